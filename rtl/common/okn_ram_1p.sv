@@ -1,0 +1,47 @@
+// Single-port RAM wrapper with one cycle of read latency.
+module okn_ram_1p #(
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 64,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              en,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] addr,
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
+);
+
+`ifdef OKN_ASAP7_MACROS
+  if (WIDTH * DEPTH > 4096) begin : g_macro
+    okn_ram_1p_asap7 #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_macro (
+        .clk  (clk),
+        .en   (en),
+        .we   (we),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(rdata)
+    );
+  end else begin : g_flops
+`else
+  begin : g_flops
+`endif
+    logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] rdata_q;
+
+    always_ff @(posedge clk) begin
+      if (en && we) begin
+        mem_q[addr] <= wdata;
+      end
+      if (en && !we) begin
+        rdata_q <= mem_q[addr];
+      end
+    end
+
+    assign rdata = rdata_q;
+  end
+
+endmodule

@@ -1,0 +1,51 @@
+// Two-port RAM wrapper, one write and one read port, one cycle of read latency.
+module okn_ram_1r1w #(
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 64,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              wr_en,
+    input  logic [ADDR_W-1:0] wr_addr,
+    input  logic [ WIDTH-1:0] wr_data,
+    input  logic              rd_en,
+    input  logic [ADDR_W-1:0] rd_addr,
+    output logic [ WIDTH-1:0] rd_data
+);
+
+  // A read and a write to one address in one cycle return the old data.
+
+`ifdef OKN_ASAP7_MACROS
+  if (WIDTH * DEPTH > 4096) begin : g_macro
+    okn_ram_1r1w_asap7 #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_macro (
+        .clk    (clk),
+        .wr_en  (wr_en),
+        .wr_addr(wr_addr),
+        .wr_data(wr_data),
+        .rd_en  (rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(rd_data)
+    );
+  end else begin : g_flops
+`else
+  begin : g_flops
+`endif
+    logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] rd_data_q;
+
+    always_ff @(posedge clk) begin
+      if (wr_en) begin
+        mem_q[wr_addr] <= wr_data;
+      end
+      if (rd_en) begin
+        rd_data_q <= mem_q[rd_addr];
+      end
+    end
+
+    assign rd_data = rd_data_q;
+  end
+
+endmodule
