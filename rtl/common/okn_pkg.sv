@@ -284,9 +284,9 @@ package okn_pkg;
     qptr_t      sq_index;
     cmd_tag_t   tag;
     fetch_tag_t fetch_tag;
-    logic       last;      // last entry of its fetch
-    logic       error;     // fetch read returned SLVERR or DECERR
-    logic       discard;   // returned during the controller reset drain
+    logic       last;       // last entry of its fetch
+    logic       error;      // fetch read returned SLVERR or DECERR
+    logic       discard;    // returned during the controller reset drain
   } fetched_sqe_t;
 
   // DISPATCH CONTEXTS
@@ -340,7 +340,7 @@ package okn_pkg;
 
   typedef struct packed {
     qid_t   qid;
-    units_t units;
+    units_t length_units;
   } charge_t;
 
   typedef struct packed {
@@ -350,7 +350,7 @@ package okn_pkg;
 
   typedef struct packed {
     group_t group;
-    units_t units;
+    units_t length_units;
   } group_charge_t;
 
   // PRP ENGINE
@@ -376,7 +376,7 @@ package okn_pkg;
     logic [7:0]  opcode;
     logic [31:0] nsid;
     logic [63:0] slba;
-    logic [15:0] nlb;      // blocks minus one
+    logic [15:0] nlb;     // blocks minus one
   } ftl_cmd_t;
 
   typedef struct packed {
@@ -430,7 +430,7 @@ package okn_pkg;
   // NAMESPACES, GROUPS, VECTORS
   typedef struct packed {
     logic        active;
-    logic        lba_4k;     // 4096-byte blocks, else 512
+    logic        lba_4k;    // 4096-byte blocks, else 512
     logic [47:0] size_lba;
   } ns_entry_t;
 
@@ -444,9 +444,9 @@ package okn_pkg;
   } group_param_e;
 
   typedef struct packed {
-    group_t              group;
-    group_param_e        param;
-    logic [RATE_W-1:0]   value;  // cycles with 8 fraction bits
+    group_t            group;
+    group_param_e      param;
+    logic [RATE_W-1:0] value;  // cycles with 8 fraction bits
   } group_cfg_t;
 
   typedef struct packed {

@@ -1,7 +1,7 @@
 // Single-port RAM wrapper with one cycle of read latency.
 module okn_ram_1p #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 64,
+    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH  = 64,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -13,7 +13,13 @@ module okn_ram_1p #(
 );
 
 `ifdef OKN_ASAP7_MACROS
-  if (WIDTH * DEPTH > 4096) begin : g_macro
+  localparam bit UseMacro = (WIDTH * DEPTH > 4096);
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (UseMacro) begin : g_macro
+`ifdef OKN_ASAP7_MACROS
     okn_ram_1p_asap7 #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH)
@@ -25,10 +31,8 @@ module okn_ram_1p #(
         .wdata(wdata),
         .rdata(rdata)
     );
-  end else begin : g_flops
-`else
-  begin : g_flops
 `endif
+  end else begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
 

@@ -1,7 +1,7 @@
 // Two-port RAM wrapper, one write and one read port, one cycle of read latency.
 module okn_ram_1r1w #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 64,
+    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH  = 64,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -16,7 +16,13 @@ module okn_ram_1r1w #(
   // A read and a write to one address in one cycle return the old data.
 
 `ifdef OKN_ASAP7_MACROS
-  if (WIDTH * DEPTH > 4096) begin : g_macro
+  localparam bit UseMacro = (WIDTH * DEPTH > 4096);
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (UseMacro) begin : g_macro
+`ifdef OKN_ASAP7_MACROS
     okn_ram_1r1w_asap7 #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH)
@@ -29,10 +35,8 @@ module okn_ram_1r1w #(
         .rd_addr(rd_addr),
         .rd_data(rd_data)
     );
-  end else begin : g_flops
-`else
-  begin : g_flops
 `endif
+  end else begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rd_data_q;
 
