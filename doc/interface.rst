@@ -1,0 +1,782 @@
+Oakham-NVMe interface specification
+===================================
+
+Oakham-NVMe is the host-side NVMe command and data path of a PCIe Gen5 x4
+SSD controller. The host rings doorbells through an AXI4-Lite slave (BAR0).
+The block fetches submission queue entries (SQEs) over a 256-bit AXI4 master,
+executes Read, Write and Flush in hardware, moves data through a 128 KB
+staging buffer that the flash translation layer (FTL) also reaches, and
+writes completion queue entries (CQEs) and MSI-X messages over the same
+master. Every other command is forwarded to firmware through a second
+AXI4-Lite slave, the mailbox.
+
+This document specifies what is seen at the ports and registers. Where two
+requests can meet on one address or resource, the outcome is given in
+`Where requests meet`_.
+
+Clock, reset and sizes
+----------------------
+
+There is one clock, ``clk`` (575 MHz target), and one active-low
+asynchronous reset, ``rst_n``. Its release is synchronized inside the block,
+so the logic leaves reset on the second rising edge after ``rst_n`` rises.
+While ``rst_n`` is low, and in the first cycle after the internal reset ends,
+every valid and ready output of the block is low and no input transfer is
+accepted. ``rst_n`` resets everything, the MSI-X table included.
+
+The controller reset (CC.EN cleared) and shutdown are sequences in the same
+clock domain, described in `Enable, shutdown and reset`_.
+
+.. list-table:: Top-level parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Release value
+     - Meaning
+   * - NUM_IO_QUEUES
+     - 128
+     - I/O queue pairs; the admin pair (qid 0) comes in addition
+   * - NUM_CMD_TAGS
+     - 1024
+     - commands in flight
+   * - NUM_FETCH_TAGS
+     - 64
+     - outstanding SQE fetch reads
+   * - NUM_DATA_READ_TAGS
+     - 64
+     - outstanding host data reads of up to 512 bytes
+   * - NUM_GROUPS
+     - 64
+     - rate regulator groups (tenants)
+   * - NUM_SLOTS
+     - 32
+     - 4 KB staging buffer slots
+   * - NUM_NAMESPACES
+     - 16
+     - namespaces known to the fast path (NSID 1 to 16)
+
+Pages are 4 KB only. Queues are physically contiguous and page aligned, up to
+4096 entries, with 64-byte SQEs and 16-byte CQEs. The maximum data transfer
+size (MDTS) is 1 MB.
+
+Ports
+-----
+
+Every channel uses valid/ready: a transfer happens in a cycle where both are
+high, and a valid, once high, holds with a stable payload until it is
+accepted. The packed types are defined in ``okn_pkg``.
+
+BAR0 slave
+~~~~~~~~~~
+
+An AXI4-Lite slave with a 16-bit byte address and 32-bit data. It faces the
+PCIe controller's AXI bridge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Type
+     - Meaning
+   * - host_bar_awvalid / bar_host_awready / host_bar_aw
+     - in / out / in
+     - axil_ax_t {addr[15:0], prot}
+     - write address
+   * - host_bar_wvalid / bar_host_wready / host_bar_w
+     - in / out / in
+     - axil_w_t {data[31:0], strb[3:0]}
+     - write data
+   * - bar_host_bvalid / host_bar_bready / bar_host_bresp
+     - out / in / out
+     - 2 bits
+     - write response, always OKAY
+   * - host_bar_arvalid / bar_host_arready / host_bar_ar
+     - in / out / in
+     - axil_ax_t
+     - read address
+   * - bar_host_rvalid / host_bar_rready / bar_host_r
+     - out / in / out
+     - axil_r_t {data[31:0], resp}
+     - read data, always OKAY
+
+Accesses are 32-bit and dword aligned; address bits 1:0 are ignored. A 64-bit
+register is accessed as two dwords, low dword first for writes. One write can
+be accepted per cycle. Undefined offsets read as zero, ignore writes and
+respond OKAY.
+
+Host memory master
+~~~~~~~~~~~~~~~~~~
+
+An AXI4 master with a 64-bit address, 256-bit data and 8-bit IDs. Every
+burst is INCR with 32-byte beats (AxSIZE 5), AxCACHE 0011 and AxPROT 000.
+No burst crosses a 4 KB boundary. BREADY and RREADY are normally high;
+RREADY can drop for a few cycles while the staging buffer is busy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Type
+   * - dma_host_awvalid / host_dma_awready / dma_host_aw
+     - out / in / out
+     - axi_ax_t {id, addr, len, size, burst, cache, prot}
+   * - dma_host_wvalid / host_dma_wready / dma_host_w
+     - out / in / out
+     - axi_w_t {data, strb, last}
+   * - host_dma_bvalid / dma_host_bready / host_dma_b
+     - in / out / in
+     - axi_b_t {id, resp}
+   * - dma_host_arvalid / host_dma_arready / dma_host_ar
+     - out / in / out
+     - axi_ax_t
+   * - host_dma_rvalid / dma_host_rready / host_dma_r
+     - in / out / in
+     - axi_r_t {id, data, resp, last}
+
+Read IDs name their source in ARID[7:6] and carry that source's tag in
+ARID[5:0], so every outstanding read has its own ID.
+
+.. list-table:: Read sources
+   :header-rows: 1
+
+   * - ARID[7:6]
+     - Source
+     - Reads
+   * - 0
+     - SQE fetch
+     - 1 to 8 entries of one SQ, 2 to 16 beats
+   * - 1
+     - PRP list
+     - one aligned 64-byte window of a PRP list, 2 beats
+   * - 2
+     - data
+     - Write data, up to 512 bytes, never crossing a 512-byte boundary
+
+Read data may return in any order between IDs and interleaved at beat
+granularity. Reads of one ID return in order.
+
+Writes are posted. A command's data writes, its CQE and the MSI-X message
+of its CQ's vector carry the same AWID, the vector number modulo 16
+(AWID[7:4] is zero). The host memory system must keep writes of one ID in
+order, as AXI requires. No CQE is issued before the AW of the last data
+write of its command, and no MSI-X message before the AW of the last CQE it
+signals. Data writes are split at 512-byte host address boundaries and at
+4 KB boundaries of the command's transfer, and use WSTRB for partial beats.
+A CQE is one beat with 16 strobe bits. An MSI-X message is one beat with 4
+strobe bits.
+
+PCIe configuration inputs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - pcie_intr_msix_enable
+     - MSI-X Enable from the MSI-X capability; while low no message is written
+   * - pcie_intr_function_mask
+     - Function Mask from the MSI-X capability; masks every vector
+
+Firmware mailbox slave
+~~~~~~~~~~~~~~~~~~~~~~
+
+An AXI4-Lite slave with the same signals and types as BAR0, prefixed
+``fw_mbx_`` (inputs) and ``mbx_fw_`` (outputs), and a level interrupt
+``mbx_fw_irq``. Its registers are in `Mailbox registers`_. Unlike BAR0, a
+completion post can answer SLVERR.
+
+FTL channels
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Dir
+     - Payload
+     - Meaning
+   * - nvme_ftl_cmd
+     - out
+     - ftl_cmd_t {tag, opcode, nsid, slba, nlb}
+     - a fast-path Read, Write or Flush that passed its checks
+   * - nvme_ftl_grant
+     - out
+     - slot_t
+     - a staging slot granted to the FTL for Read data
+   * - ftl_nvme_rd_post
+     - in
+     - ftl_rd_post_t {tag, chunk, slot, bytes}
+     - Read data of one chunk is in a granted slot
+   * - nvme_ftl_wr_post
+     - out
+     - ftl_wr_post_t {tag, chunk, slot, bytes, error}
+     - Write data of one chunk is in a slot
+   * - ftl_nvme_release
+     - in
+     - slot_t
+     - the FTL is done with a slot posted to it
+   * - ftl_nvme_cpl
+     - in
+     - ftl_cpl_t {tag, status}
+     - the FTL completes a command
+   * - nvme_ftl_abort_req / ftl_nvme_abort_ack
+     - out / in
+     - level
+     - controller reset handshake
+
+Staging buffer media port
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ftl_buf_req_valid / buf_ftl_req_ready / ftl_buf_req
+     - in / out / in
+     - media_req_t {write, slot, row, dword_en[15:0], data[511:0]}
+   * - buf_ftl_rdata_valid / buf_ftl_rdata
+     - out / out
+     - read data, 512 bits, no ready
+
+Each request reads or writes one 64-byte row (row 0 to 63) of a slot.
+Dword k of the row is data[32k+31:32k] and is written when dword_en[k] is
+set. Read data returns exactly three cycles after the request is accepted,
+in request order. The FTL must accept it.
+
+FTL protocol
+------------
+
+The FTL sees command tags, not NVMe command identifiers. A tag is in use
+from its command's ``nvme_ftl_cmd`` transfer until its completion.
+
+A command's data is handled in chunks of 4 KB of its transfer. Chunk k
+covers transfer bytes 4096k to 4096k + 4095 and fills one slot from row 0.
+Its byte count is 4096, except for the last chunk, which holds the rest.
+The transfer length is (NLB + 1) blocks of 512 or 4096 bytes, as the
+namespace is formatted.
+
+Read
+  The FTL fills granted slots through the media port and posts each chunk
+  on ``ftl_nvme_rd_post``, in increasing chunk order for one command,
+  starting at chunk 0. After the post the slot belongs to the block, which
+  returns it to its pool once the data has gone to the host. The FTL
+  completes the command on ``ftl_nvme_cpl`` after the post of its last
+  chunk has been accepted. A completion with an error status ends the
+  transfer: chunks not yet posted are never posted, and the block completes
+  the command once the posted chunks have been written.
+
+Write
+  The block posts each chunk on ``nvme_ftl_wr_post`` in increasing chunk
+  order. The FTL reads the slot through the media port and then returns it
+  on ``ftl_nvme_release``. A post with ``error`` set carries no valid data
+  (the host read failed); the FTL still releases its slot. The FTL completes
+  the command after it has taken the post of the last chunk, or earlier with
+  an error status. After an error completion the block posts no further
+  chunk of that command, and the FTL still releases every slot posted to it.
+
+Flush
+  No data. The FTL completes it when its write cache is flushed. NSID
+  FFFFFFFFh means all namespaces.
+
+Slots
+  The block grants slots while fewer than the FTL grant limit are
+  outstanding (16 at reset). Write data uses at most the write slot limit
+  (16 at reset, never less than 2). One write slot is held in reserve for
+  reads that cross a chunk boundary.
+
+Abort
+  During a controller reset the block raises ``nvme_ftl_abort_req``. The FTL
+  stops posting and completing, forgets every command and slot it holds, and
+  raises ``ftl_nvme_abort_ack``. The block lowers the request at the end of
+  the reset and the FTL then lowers the acknowledge.
+
+A completion status is the 15-bit NVMe status field (DNR, More, CRD, SCT,
+SC). Every tag the block issued is completed exactly once by the FTL, except
+across an abort.
+
+BAR0 registers
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Contents
+   * - 0x00
+     - CAP
+     - RO, 64 bit
+     - 0x0000_0020_1403_0FFF: MQES 4095, CQR 1, AMS weighted round robin
+       with urgent class, TO 20 (10 s), DSTRD 0, NSSRS 0, CSS NVM command
+       set, MPSMIN 0, MPSMAX 0
+   * - 0x08
+     - VS
+     - RO
+     - 0x0001_0400 (NVMe 1.4)
+   * - 0x0C
+     - INTMS
+     - RW1S
+     - interrupt mask set; kept for software, no effect with MSI-X
+   * - 0x10
+     - INTMC
+     - RW1C
+     - interrupt mask clear; reads the same mask as INTMS
+   * - 0x14
+     - CC
+     - RW
+     - EN [0], CSS [6:4], MPS [10:7], AMS [13:11], SHN [15:14],
+       IOSQES [19:16], IOCQES [23:20]
+   * - 0x1C
+     - CSTS
+     - RO
+     - RDY [0], CFS [1], SHST [3:2], NSSRO [4] = 0, PP [5] = 0
+   * - 0x20
+     - NSSR
+     - RO
+     - reads zero, writes ignored (subsystem reset is not supported)
+   * - 0x24
+     - AQA
+     - RW
+     - ASQS [11:0], ACQS [27:16], entries minus one
+   * - 0x28
+     - ASQ
+     - RW, 64 bit
+     - admin SQ base, bits 11:0 read as zero
+   * - 0x30
+     - ACQ
+     - RW, 64 bit
+     - admin CQ base, bits 11:0 read as zero
+   * - 0x1000 + 8y
+     - SQyTDBL
+     - WO
+     - SQ y tail [15:0]; reads zero
+   * - 0x1004 + 8y
+     - CQyHDBL
+     - WO
+     - CQ y head [15:0]; reads zero
+   * - 0x2000 + 16v
+     - MSI-X entry v
+     - RW
+     - message address low, high, message data, vector control (mask [0])
+   * - 0x3000
+     - PBA
+     - RO
+     - pending bit v at bit v mod 32 of dword v / 32
+
+CC, AQA, ASQ and ACQ reset to zero under ``rst_n`` and keep their values
+through a controller reset. Every MSI-X entry resets to masked with zero
+address and data.
+
+Setting CC.EN
+  The controller checks CC: CSS 0, MPS 0, AMS 0 (round robin) or 1
+  (weighted round robin with urgent class), IOSQES 6 and IOCQES 4. If CC is
+  supported, the admin pair is loaded from AQA, ASQ and ACQ and CSTS.RDY is
+  set. Otherwise CSTS.CFS is set and RDY stays clear.
+
+Doorbells
+  A doorbell write is checked against the queue it names. If the queue does
+  not exist or is not enabled, the write is ignored and firmware gets an
+  invalid doorbell register event. If the value is larger than the queue's
+  last index (size minus one), or a CQ head lies outside the entries the
+  block has posted and the host has not yet consumed, the write is ignored
+  and firmware gets an invalid doorbell value event. A tail equal to the
+  current tail is legal and changes nothing.
+
+Mailbox registers
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Contents
+   * - 0x000
+     - MBX_VERSION
+     - RO
+     - 0x0001_0000
+   * - 0x004
+     - IRQ_STATUS
+     - RO
+     - [0] a forwarded tag is waiting, [1] an event is waiting
+   * - 0x008
+     - IRQ_ENABLE
+     - RW
+     - enables for the IRQ_STATUS bits; ``mbx_fw_irq`` is the OR of the
+       enabled status bits
+   * - 0x010
+     - FWD_POP
+     - RO, pops
+     - [31] valid, [9:0] command tag of the oldest forwarded command
+   * - 0x014
+     - FWD_COUNT
+     - RO
+     - forwarded tags waiting
+   * - 0x018
+     - FW_HELD
+     - RO
+     - forwarded tags popped by firmware and not yet completed
+   * - 0x020
+     - EVT_POP
+     - RO, pops
+     - [31] valid, [27:24] kind, [23:0] data of the oldest event
+   * - 0x024
+     - EVT_COUNT
+     - RO
+     - events waiting
+   * - 0x030
+     - CPL_DW0
+     - RW
+     - DW0 of the next firmware completion
+   * - 0x034
+     - CPL_POST
+     - WO
+     - [9:0] tag, [30:16] status; posts a completion (see below)
+   * - 0x040
+     - CTRL_ACK
+     - WO
+     - [0] controller reset acknowledge, [1] shutdown acknowledge
+   * - 0x050
+     - Q_QID
+     - RW
+     - [7:0] queue identifier for Q_CMD and Q_INFLIGHT
+   * - 0x054
+     - Q_BASE_LO
+     - RW
+     - base address [31:12]; bits 11:0 read as zero
+   * - 0x058
+     - Q_BASE_HI
+     - RW
+     - base address [63:32]
+   * - 0x05C
+     - Q_SIZE
+     - RW
+     - [11:0] entries minus one
+   * - 0x060
+     - Q_ATTR
+     - RW
+     - [1:0] SQ priority (0 urgent, 1 high, 2 medium, 3 low), [2] CQ
+       interrupts enabled, [15:8] CQ of an SQ, [21:16] group of an SQ,
+       [31:24] interrupt vector of a CQ
+   * - 0x064
+     - Q_CMD
+     - WO
+     - [1:0] operation (0 create, 1 delete, 2 stop, 3 start), [8] 1 for a
+       CQ, 0 for an SQ
+   * - 0x068
+     - Q_INFLIGHT
+     - RO
+     - commands in flight on SQ Q_QID, admitted but unfetched entries
+       included
+   * - 0x070
+     - ARB_CFG
+     - RW
+     - [7:0] high, [15:8] medium, [23:16] low priority weight (0-based),
+       [26:24] arbitration burst (2^AB, 7 means no limit)
+   * - 0x080
+     - GRP_SEL
+     - RW
+     - [5:0] group for the GRP_* writes
+   * - 0x084 to 0x098
+     - GRP_T_PEAK, GRP_TAU_PEAK, GRP_T_SUST, GRP_TAU_SUST, GRP_T_BYTE,
+       GRP_TAU_BYTE
+     - WO
+     - regulator parameters of group GRP_SEL; reads zero
+   * - 0x0A0
+     - NS_SEL
+     - RW
+     - [3:0] namespace entry (NSID minus one)
+   * - 0x0A4
+     - NS_SIZE_LO
+     - RW
+     - namespace size in blocks [31:0] of entry NS_SEL
+   * - 0x0A8
+     - NS_SIZE_HI
+     - RW
+     - namespace size in blocks [47:32] of entry NS_SEL
+   * - 0x0AC
+     - NS_ATTR
+     - RW
+     - [0] active, [1] 4096-byte blocks (else 512) of entry NS_SEL
+   * - 0x0B0
+     - VEC_SEL
+     - RW
+     - [7:0] vector for VEC_COAL
+   * - 0x0B4
+     - VEC_COAL
+     - WO
+     - [7:0] aggregation threshold (0-based), [15:8] aggregation time in
+       ticks, of vector VEC_SEL
+   * - 0x0B8
+     - INTR_TICK
+     - RW
+     - aggregation tick in cycles, 57,500 (100 us) at reset
+   * - 0x0C0
+     - SLOT_LIMITS
+     - RW
+     - [5:0] write slot limit, [13:8] FTL grant limit, 16 each at reset
+   * - 0x100
+     - WIN_TAG
+     - RW
+     - [9:0] command tag shown in the window
+   * - 0x140 + 4k
+     - WIN_DATA k
+     - RO
+     - dword k (0 to 15) of the SQE of command WIN_TAG
+
+Undefined offsets read as zero, ignore writes and respond OKAY. Registers
+that firmware sets (queue attributes, arbitration, groups, namespaces,
+coalescing, tick, slot limits) reset to zero under ``rst_n``, except
+INTR_TICK and SLOT_LIMITS, and keep their values through a controller reset.
+
+Queues
+  Firmware creates an I/O queue by writing Q_QID, Q_BASE_LO, Q_BASE_HI,
+  Q_SIZE and Q_ATTR, then Q_CMD. The write response of Q_CMD comes after the
+  change has reached every unit. A CQ must exist before an SQ names it. To
+  delete an SQ, firmware writes stop, polls Q_INFLIGHT until it reads zero,
+  then writes delete. Stop blocks further admission, so no command of the
+  queue can start between the poll and the delete. At most eight I/O SQs
+  can be urgent.
+
+Firmware completions
+  Firmware completes a forwarded command by writing CPL_DW0 and then
+  CPL_POST with the tag and the 15-bit status. The write response is OKAY
+  if the completion was taken and SLVERR if it was refused because the admin
+  CQ is full, in which case firmware posts it again later. Completions for
+  I/O queues are never refused, because admission reserved their CQ entry.
+  A firmware completion carries no data and may be posted once firmware's
+  own data transfers for the command are done.
+
+Events
+  Events queue in order of arrival. Event data depends on the kind:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Kind
+       - Event
+       - Data
+     * - 1
+       - invalid doorbell value
+       - [7:0] qid, [8] 1 for a CQ head doorbell
+     * - 2
+       - invalid doorbell register
+       - [7:0] qid, [8] 1 for a CQ head doorbell
+     * - 3
+       - controller fatal status
+       - [1:0] cause: 0 SQE fetch read error, 1 CQE write error, 2 MSI-X
+         write error, 3 unsupported CC
+     * - 4
+       - late data write error
+       - [23:16] SQ id, [15:0] CID
+     * - 5
+       - firmware data task done
+       - reserved for the firmware data tasks, not produced yet
+     * - 6
+       - controller reset requested
+       - none
+     * - 7
+       - shutdown requested
+       - [0] 1 for abrupt shutdown
+     * - 8
+       - controller enabled
+       - none
+
+Command processing
+------------------
+
+The host writes SQEs and rings the SQ tail doorbell. The block admits up to
+eight entries of a queue at a time, fetches them in one read, checks each
+SQE, and either issues it to the FTL, completes it directly with an error,
+or forwards it to firmware.
+
+The fast path takes Read (02h), Write (01h) and Flush (00h) on an I/O queue
+with FUSE 0. Everything else, including every admin command, other opcodes
+and fused commands, is forwarded to firmware as its tag. Firmware reads the
+SQE through the mailbox window and completes it with CPL_POST.
+
+Fast-path commands are checked in this order, and the first failing check
+gives the status (status code type 0, DNR set):
+
+.. list-table:: Fast-path checks
+   :header-rows: 1
+
+   * - Order
+     - Condition
+     - Status
+   * - 1
+     - PSDT not zero
+     - Invalid Field in Command (02h)
+   * - 2
+     - NSID not an active namespace; Flush also accepts FFFFFFFFh
+     - Invalid Namespace or Format (0Bh)
+   * - 3
+     - Read or Write with SLBA + NLB + 1 beyond the namespace size
+     - LBA Out of Range (80h)
+   * - 4
+     - Read or Write transfer larger than 1 MB
+     - Invalid Field in Command (02h)
+   * - 5
+     - PRP1 not dword aligned; PRP2 with a nonzero offset when the transfer
+       needs exactly two pages; PRP2 not qword aligned when it points to a
+       list
+     - Invalid PRP Offset (13h)
+
+Errors found while data moves complete the command with the first error
+that occurred:
+
+.. list-table:: Data errors
+   :header-rows: 1
+
+   * - Event
+     - Status or outcome
+   * - host data read error (SLVERR, DECERR) on a Write
+     - Data Transfer Error (04h); later chunks go to the FTL flagged and
+       unread
+   * - host data write error on a Read, before the CQE is built
+     - Data Transfer Error (04h)
+   * - host data write error on a Read, after the CQE is built
+     - late data write error event to firmware
+   * - PRP list read error
+     - Data Transfer Error (04h)
+   * - PRP list entry with a nonzero offset
+     - Invalid PRP Offset (13h)
+   * - FTL completion with an error status
+     - that status
+   * - SQE fetch read error
+     - CSTS.CFS set, admission stops, fatal event; the entries of that read
+       are not executed
+   * - CQE or MSI-X write error
+     - CSTS.CFS set, fatal event
+
+PRP1 is the first page, with its offset. PRP2 is the second page when the
+transfer needs two pages, and otherwise points to a PRP list. The list may
+start anywhere in its page at a qword boundary. The last entry of each list
+page points to the next list page while more than one entry remains.
+
+Completion entries
+~~~~~~~~~~~~~~~~~~
+
+A CQE is written to CQ base + 16 × tail, and the tail then advances. The
+phase tag starts at 1 and inverts each time the tail wraps. The CQE carries
+DW0 (firmware's value, zero on the fast path), SQHD, the SQ identifier, the
+CID, the phase tag and the status. SQHD is the SQ head after the block
+finished with the last SQE it fetched from that queue, so it is at least
+one past the completed entry's own index. The status is taken when the CQE
+is built.
+
+A command's tag is freed when the B response of its CQE arrives.
+
+Admission and arbitration
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An SQ is eligible when it is enabled and not stopped, the controller is
+ready, it has entries the block has not admitted, fewer than eight of its
+admitted entries are still unfetched, its CQ has room, command tags are
+available to its class, and its group's regulators conform. CQ room is the
+CQ's free entries minus the completions already owed to it, so a completion
+never waits for a full CQ. The admin SQ ignores CQ room, which is why
+firmware completions to the admin CQ can be refused.
+
+With CC.AMS 0 every SQ, the admin SQ included, shares one round robin. With
+CC.AMS 1 the admin SQ goes first, urgent SQs next, and the high, medium and
+low classes share by their weights, counted in commands. One admission
+covers at most 2^AB entries and never more than eight.
+
+Each enabled admin or urgent SQ holds one fetch tag and eight command tags
+of its own, so a busy block never delays them for lack of tags.
+
+Rate regulators
+~~~~~~~~~~~~~~~
+
+Every I/O SQ belongs to a group. A group has a peak and a sustained GCRA on
+commands and a GCRA on bytes, in the virtual scheduling form of
+"Verkehrslastregelung in ATM-Netzen", section 6.2.3.2. A command arriving
+at time t conforms to GCRA(T, tau) when t is not earlier than TAT - tau, and
+then TAT becomes max(TAT, t) + T. Increments and limits are written in
+clock cycles with 8 fraction bits. A zero increment turns that GCRA off, and
+all parameters are zero at reset.
+
+A queue whose group does not conform is deferred, never dropped. The
+sustained pair admits bursts of at most MBS = 1 + floor(tau_s / (T_s - T_p))
+commands at the peak rate (section 6.1 of the same text), and in any window
+of w cycles at most 1 + (w + tau) / T commands per GCRA.
+
+The byte GCRA counts transfer length in 512-byte units and is charged when
+the SQE has been parsed: TAT_b becomes max(TAT_b, t) + units × T_b, so idle
+time is never credited. Until its charge arrives, an admitted command counts
+as a 1 MB transfer in the byte test. Commands without data count as zero.
+
+Interrupts
+~~~~~~~~~~
+
+Each CQ with interrupts enabled signals its vector. With coalescing off
+(threshold 0 and time 0) the message is written right behind the CQE.
+Otherwise it is written when threshold + 1 CQEs have been counted or when
+the aggregation time has passed since the first unsignalled CQE. Vector 0 is
+never coalesced. A message for a masked vector sets its PBA bit instead, and
+unmasking a vector whose PBA bit is set writes the message and clears the
+bit.
+
+Enable, shutdown and reset
+--------------------------
+
+Clearing CC.EN starts the controller reset, and firmware gets a reset event.
+Admission stops and no new read or write is started. Write data owed to
+accepted writes is sent, and every outstanding read and write response is
+received and dropped. The block raises the FTL abort request and waits for
+the FTL's acknowledge and for firmware's reset acknowledge (CTRL_ACK[0]).
+Then every queue, tag, counter and pending completion is cleared, and
+CSTS.RDY and CSTS.CFS clear. CC, AQA, ASQ, ACQ, the mailbox settings, the
+regulator parameters and the MSI-X table and PBA keep their values, so the
+host can set CC.EN again without rewriting AQA, ASQ or ACQ. Setting CC.EN
+while the reset is still running takes effect once it has finished.
+
+Writing CC.SHN with 01b or 10b stops admission, sets CSTS.SHST to 01b and
+sends firmware the shutdown event at once. SHST becomes 10b when no
+fast-path command is in flight, every write has its response, and firmware
+has acknowledged (CTRL_ACK[1]). Firmware's acknowledge covers the commands
+it holds, and an outstanding Asynchronous Event Request may stay.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - SQ tail doorbell in the cycle an admission is made on that SQ
+     - the admission uses the old tail; the new tail is seen one cycle
+       later; no entry is lost or admitted twice
+   * - CQ head doorbell and a CQE on the same CQ in one cycle
+     - the head check uses the tail before that CQE; both take effect
+   * - CQ head doorbell and an admission reserving room on the same CQ
+     - both take effect; room is never negative
+   * - FTL completion and data-done of one tag in one cycle
+     - one CQE
+   * - two completions to one CQ in back-to-back cycles
+     - consecutive entries in the order they left the completion pipeline
+   * - firmware completion and a fast-path completion to one CQ
+     - the order between them is free
+   * - a table write unmasking a vector and a message decision for it
+     - exactly one message is written
+   * - byte charge and admission for one group in one cycle
+     - both are applied, one after the other
+   * - a doorbell after CC.EN is set and before CSTS.RDY
+     - the queue is not enabled yet: ignored, invalid doorbell register
+       event
+   * - a BAR0 or mailbox access in the first cycle after ``rst_n``
+     - not accepted in that cycle (ready is low); it is accepted later and
+       sees reset values
+   * - a BAR0 access in the cycle after CC.EN changes
+     - accepted; CSTS reads the state before the sequence has progressed
+   * - firmware's stop and an admission of the same SQ in one cycle
+     - the admission goes ahead and is counted in Q_INFLIGHT
