@@ -1,0 +1,36 @@
+# Oakham-NVMe build targets. Outputs go to $(BUILD).
+
+BUILD ?= $(CURDIR)/build
+export BUILD
+export TMPDIR ?= /tmp
+
+.PHONY: all lint test elab model mutants synth pnr clean ci
+
+all: lint test elab
+
+lint:
+	bash scripts/lint.sh
+
+test:
+	bash scripts/run_tests.sh
+
+elab:
+	bash scripts/elab.sh
+
+model:
+	bash dv/model/run_models.sh
+
+mutants:
+	python3 scripts/mutants.py run
+
+synth:
+	bash syn/run_flow.sh synth
+
+pnr:
+	bash syn/run_flow.sh pnr
+
+clean:
+	rm -rf $(BUILD)
+
+ci:
+	bash scripts/ci.sh

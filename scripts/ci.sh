@@ -1,0 +1,39 @@
+#!/usr/bin/env bash
+# lint, test, elab and the mutants of units whose tests pass, with one closing count.
+set -u
+build="${BUILD:-build}"
+mkdir -p "$build"
+total_pass=0
+total_fail=0
+
+tally() {
+  local log="$1"
+  local line
+  line=$(grep -oE '[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
+  if [ -z "$line" ]; then
+    echo "no closing count in $log"
+    total_fail=$((total_fail + 1))
+    return
+  fi
+  total_pass=$((total_pass + $(echo "$line" | awk '{print $1}')))
+  total_fail=$((total_fail + $(echo "$line" | awk '{print $3}')))
+}
+
+bash scripts/lint.sh 2>&1 | tee "$build/ci_lint.log"
+tally "$build/ci_lint.log"
+
+bash scripts/run_tests.sh 2>&1 | tee "$build/ci_test.log"
+tally "$build/ci_test.log"
+
+if bash scripts/elab.sh 2>&1 | tee "$build/ci_elab.log" | grep -q '^ELAB PASS'; then
+  total_pass=$((total_pass + 1))
+else
+  total_fail=$((total_fail + 1))
+fi
+cat "$build/ci_elab.log"
+
+python3 scripts/mutants.py run --ci 2>&1 | tee "$build/ci_mutants.log"
+tally "$build/ci_mutants.log"
+
+echo "$total_pass passed, $total_fail failed"
+[ "$total_fail" -eq 0 ]

@@ -1,0 +1,79 @@
+// Two-port RAM built from ASAP7 fakeregfile macros, tiled in width and depth.
+module okn_ram_1r1w_asap7 #(
+    parameter  int unsigned WIDTH  = 64,
+    parameter  int unsigned DEPTH  = 128,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              wr_en,
+    input  logic [ADDR_W-1:0] wr_addr,
+    input  logic [ WIDTH-1:0] wr_data,
+    input  logic              rd_en,
+    input  logic [ADDR_W-1:0] rd_addr,
+    output logic [ WIDTH-1:0] rd_data
+);
+
+  // MACRO CHOICE
+  localparam int unsigned MACRO_W = 64;
+  localparam int unsigned MACRO_D = (DEPTH <= 64) ? 64 : 128;
+  localparam int unsigned MACRO_A = $clog2(MACRO_D);
+  localparam int unsigned COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam int unsigned ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned PAD_W = COLS * MACRO_W;
+
+  logic [PAD_W-1:0] wr_data_pad;
+  logic [PAD_W-1:0] rd_data_row [ROWS];
+  logic [ROW_W-1:0] wr_row;
+  logic [ROW_W-1:0] rd_row;
+  logic [ROW_W-1:0] rd_row_s1;
+
+  assign wr_data_pad = PAD_W'(wr_data);
+
+  if (ROWS > 1) begin : g_rows
+    assign wr_row = ROW_W'(wr_addr >> MACRO_A);
+    assign rd_row = ROW_W'(rd_addr >> MACRO_A);
+  end else begin : g_one_row
+    assign wr_row = '0;
+    assign rd_row = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_en) begin
+      rd_row_s1 <= rd_row;
+    end
+  end
+
+  for (genvar r = 0; r < ROWS; r++) begin : g_row
+    for (genvar c = 0; c < COLS; c++) begin : g_col
+      if (MACRO_D == 64) begin : g_m
+        fakeregfile_64x64 u_macro (
+            .wclk     (clk),
+            .wen_in   (wr_en && (wr_row == ROW_W'(r))),
+            .waddr_in (MACRO_A'(wr_addr)),
+            .wdata_in (wr_data_pad[c*MACRO_W+:MACRO_W]),
+            .wmask_in ({MACRO_W{1'b1}}),
+            .rclk     (clk),
+            .ren_in   (rd_en && (rd_row == ROW_W'(r))),
+            .raddr_in (MACRO_A'(rd_addr)),
+            .rdata_out(rd_data_row[r][c*MACRO_W+:MACRO_W])
+        );
+      end else begin : g_m
+        fakeregfile_128x64 u_macro (
+            .wclk     (clk),
+            .wen_in   (wr_en && (wr_row == ROW_W'(r))),
+            .waddr_in (MACRO_A'(wr_addr)),
+            .wdata_in (wr_data_pad[c*MACRO_W+:MACRO_W]),
+            .wmask_in ({MACRO_W{1'b1}}),
+            .rclk     (clk),
+            .ren_in   (rd_en && (rd_row == ROW_W'(r))),
+            .raddr_in (MACRO_A'(rd_addr)),
+            .rdata_out(rd_data_row[r][c*MACRO_W+:MACRO_W])
+        );
+      end
+    end
+  end
+
+  assign rd_data = WIDTH'(rd_data_row[rd_row_s1]);
+
+endmodule
