@@ -1,0 +1,80 @@
+// Assertions bound into okn_gcra.
+module okn_gcra_chk
+  import okn_pkg::*;
+#(
+    parameter  int unsigned COUNT_W = 4,
+    localparam int unsigned TAT_W   = TIME_W + RATE_FRAC_W
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               in_valid,
+    input logic [  TAT_W-1:0] in_tat,
+    input logic [  TAT_W-1:0] in_time,
+    input logic [ RATE_W-1:0] in_increment,
+    input logic [ RATE_W-1:0] in_limit,
+    input logic [COUNT_W-1:0] in_count,
+    input logic               in_police,
+    input logic               out_valid,
+    input logic               out_conform,
+    input logic [  TAT_W-1:0] out_tat
+);
+
+  localparam int unsigned LATENCY = 5;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Assertions are disabled through a flop so that rst_n keeps only its asynchronous use.
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_on_q <= 1'b0;
+    end else begin
+      checks_on_q <= 1'b1;
+    end
+  end
+
+  logic [TAT_W-1:0] time_delayed;
+  logic             police_delayed;
+  logic [TAT_W-1:0] tat_delayed;
+  logic [TAT_W-1:0] lead_of_time;
+
+  assign time_delayed   = $past(in_time, LATENCY);
+  assign police_delayed = $past(in_police, LATENCY);
+  assign tat_delayed    = $past(in_tat, LATENCY);
+  assign lead_of_time   = out_tat - time_delayed;
+
+  // LATENCY
+  a_latency :
+  assert property (@(posedge clk) disable iff (!checks_on_q) in_valid |-> ##LATENCY out_valid);
+
+  a_no_stray_result :
+  assert property (@(posedge clk) disable iff (!checks_on_q) out_valid |-> $past(
+      in_valid, LATENCY
+  ));
+
+  // INPUTS AND RESULTS KNOWN
+  a_inputs_known :
+  assert property (@(posedge clk) disable iff (!checks_on_q) in_valid |-> !$isunknown(
+      {in_tat, in_time, in_increment, in_limit, in_count, in_police}
+  ));
+
+  a_result_known :
+  assert property (@(posedge clk) disable iff (!checks_on_q) out_valid |-> !$isunknown(
+      {out_conform, out_tat}
+  ));
+
+  // UPDATED TAT NEVER BEHIND THE ARRIVAL
+  a_tat_not_behind :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+    out_valid && (out_conform || !police_delayed) |-> !lead_of_time[TAT_W-1]);
+
+  // POLICED ARRIVAL KEEPS TAT
+  a_late_keeps_tat :
+  assert property (@(posedge clk) disable iff (!checks_on_q)
+    out_valid && police_delayed && !out_conform |-> out_tat == tat_delayed);
+
+endmodule
+
+bind okn_gcra okn_gcra_chk #(.COUNT_W(COUNT_W)) u_gcra_chk (.*);

@@ -1,0 +1,202 @@
+// Pipelined GCRA test and update in the virtual scheduling form.
+module okn_gcra
+  import okn_pkg::*;
+#(
+    parameter  int unsigned COUNT_W = 4,
+    localparam int unsigned TAT_W   = TIME_W + RATE_FRAC_W
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               in_valid,
+    input  logic [  TAT_W-1:0] in_tat,
+    input  logic [  TAT_W-1:0] in_time,
+    input  logic [ RATE_W-1:0] in_increment,
+    input  logic [ RATE_W-1:0] in_limit,
+    input  logic [COUNT_W-1:0] in_count,      // increments added on update
+    input  logic               in_police,     // a late arrival leaves TAT unchanged
+    output logic               out_valid,
+    output logic               out_conform,
+    output logic [  TAT_W-1:0] out_tat
+);
+
+  localparam int unsigned HALF_W = TAT_W / 2;
+  localparam int unsigned PROD_W = RATE_W + COUNT_W;
+
+  logic [PROD_W-1:0] product_sum;
+  logic [PROD_W-1:0] product_carry;
+  logic [  HALF_W:0] diff_lo;
+
+  logic              valid_s1;
+  logic [ TAT_W-1:0] tat_s1;
+  logic [ TAT_W-1:0] time_s1;
+  logic [RATE_W-1:0] limit_s1;
+  logic              police_s1;
+  logic [ TAT_W-1:0] product_sum_s1;
+  logic [ TAT_W-1:0] product_carry_s1;
+  logic [HALF_W-1:0] diff_lo_s1;
+  logic              diff_borrow_s1;
+
+  logic              valid_s2;
+  logic [ TAT_W-1:0] tat_s2;
+  logic [ TAT_W-1:0] time_s2;
+  logic [RATE_W-1:0] limit_s2;
+  logic              police_s2;
+  logic [ TAT_W-1:0] diff_s2;
+  logic [HALF_W-1:0] product_sum_hi_s2;
+  logic [HALF_W-1:0] product_carry_hi_s2;
+  logic [HALF_W-1:0] product_lo_s2;
+  logic              product_cy_s2;
+
+  logic              valid_s3;
+  logic [ TAT_W-1:0] tat_s3;
+  logic [ TAT_W-1:0] base_s3;
+  logic [ TAT_W-1:0] product_s3;
+  logic              police_s3;
+  logic              conform_s3;
+
+  logic              valid_s4;
+  logic [ TAT_W-1:0] tat_s4;
+  logic [HALF_W-1:0] base_hi_s4;
+  logic [HALF_W-1:0] product_hi_s4;
+  logic [HALF_W-1:0] sum_lo_s4;
+  logic              sum_cy_s4;
+  logic              police_s4;
+  logic              conform_s4;
+
+  logic              valid_s5;
+  logic              conform_s5;
+  logic [ TAT_W-1:0] tat_s5;
+
+  // COUNT TIMES INCREMENT
+  // Partial products go through a carry-save chain, so only the final add carries.
+  always_comb begin
+    logic [PROD_W-1:0] partial;
+    logic [PROD_W-1:0] sum_next;
+    product_sum   = '0;
+    product_carry = '0;
+    for (int b = 0; b < COUNT_W; b++) begin
+      partial = in_count[b] ? (PROD_W'(in_increment) << b) : '0;
+      sum_next = product_sum ^ product_carry ^ partial;
+      product_carry = ((product_sum & product_carry) | (product_sum & partial) |
+                       (product_carry & partial)) << 1;
+      product_sum = sum_next;
+    end
+  end
+
+  assign diff_lo = {1'b0, in_tat[HALF_W-1:0]} - {1'b0, in_time[HALF_W-1:0]};
+
+  // STAGE 1
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      tat_s1           <= in_tat;
+      time_s1          <= in_time;
+      limit_s1         <= in_limit;
+      police_s1        <= in_police;
+      product_sum_s1   <= TAT_W'(product_sum);
+      product_carry_s1 <= TAT_W'(product_carry);
+      diff_lo_s1       <= diff_lo[HALF_W-1:0];
+      diff_borrow_s1   <= diff_lo[HALF_W];
+    end
+  end
+
+  // STAGE 2
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      tat_s2 <= tat_s1;
+      time_s2 <= time_s1;
+      limit_s2 <= limit_s1;
+      police_s2 <= police_s1;
+      diff_s2 <= {
+        tat_s1[TAT_W-1:HALF_W] - time_s1[TAT_W-1:HALF_W] - HALF_W'(diff_borrow_s1), diff_lo_s1
+      };
+      product_sum_hi_s2 <= product_sum_s1[TAT_W-1:HALF_W];
+      product_carry_hi_s2 <= product_carry_s1[TAT_W-1:HALF_W];
+      {product_cy_s2, product_lo_s2} <= {1'b0, product_sum_s1[HALF_W-1:0]} +
+                                        {1'b0, product_carry_s1[HALF_W-1:0]};
+    end
+  end
+
+  // STAGE 3
+  // The difference TAT - t is taken modulo 2^48, so its top bit says the arrival is past TAT.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3 <= 1'b0;
+    end else begin
+      valid_s3 <= valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      tat_s3 <= tat_s2;
+      police_s3 <= police_s2;
+      base_s3 <= diff_s2[TAT_W-1] ? time_s2 : tat_s2;
+      conform_s3 <= diff_s2[TAT_W-1] ||
+                    ((diff_s2[TAT_W-1:RATE_W] == '0) && (diff_s2[RATE_W-1:0] <= limit_s2));
+      product_s3 <= {
+        product_sum_hi_s2 + product_carry_hi_s2 + HALF_W'(product_cy_s2), product_lo_s2
+      };
+    end
+  end
+
+  // STAGE 4
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s4 <= 1'b0;
+    end else begin
+      valid_s4 <= valid_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      tat_s4 <= tat_s3;
+      police_s4 <= police_s3;
+      conform_s4 <= conform_s3;
+      base_hi_s4 <= base_s3[TAT_W-1:HALF_W];
+      product_hi_s4 <= product_s3[TAT_W-1:HALF_W];
+      {sum_cy_s4, sum_lo_s4} <= {1'b0, base_s3[HALF_W-1:0]} + {1'b0, product_s3[HALF_W-1:0]};
+    end
+  end
+
+  // STAGE 5
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s5 <= 1'b0;
+    end else begin
+      valid_s5 <= valid_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s4) begin
+      conform_s5 <= conform_s4;
+      if (police_s4 && !conform_s4) begin
+        tat_s5 <= tat_s4;
+      end else begin
+        tat_s5 <= {base_hi_s4 + product_hi_s4 + HALF_W'(sum_cy_s4), sum_lo_s4};
+      end
+    end
+  end
+
+  assign out_valid   = valid_s5;
+  assign out_conform = conform_s5;
+  assign out_tat     = tat_s5;
+
+endmodule
