@@ -1,0 +1,158 @@
+// Host memory read port: AR arbitration over three sources and R routing by ID.
+module okn_axi_rd_mux
+  import okn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic ctrl_all_quiesce,
+
+    // SQE FETCH
+    input  logic    fetch_rd_req_valid,
+    output logic    rd_fetch_req_ready,
+    input  rd_req_t fetch_rd_req,
+    output logic    rd_fetch_rsp_valid,
+    input  logic    fetch_rd_rsp_ready,
+    output rd_rsp_t rd_fetch_rsp,
+
+    // PRP LIST
+    input  logic    prp_rd_req_valid,
+    output logic    rd_prp_req_ready,
+    input  rd_req_t prp_rd_req,
+    output logic    rd_prp_rsp_valid,
+    input  logic    prp_rd_rsp_ready,
+    output rd_rsp_t rd_prp_rsp,
+
+    // DATA MOVER
+    input  logic    dm_rd_req_valid,
+    output logic    rd_dm_req_ready,
+    input  rd_req_t dm_rd_req,
+    output logic    rd_dm_rsp_valid,
+    input  logic    dm_rd_rsp_ready,
+    output rd_rsp_t rd_dm_rsp,
+
+    // HOST PORT
+    output logic    dma_host_arvalid,
+    input  logic    host_dma_arready,
+    output axi_ax_t dma_host_ar,
+    input  logic    host_dma_rvalid,
+    output logic    dma_host_rready,
+    input  axi_r_t  host_dma_r,
+
+    output logic rd_ctrl_idle
+);
+
+  // Enough for every fetch, PRP and data tag at once.
+  localparam int unsigned OUTSTANDING_W = RD_TAG_W + 3;
+  localparam logic [3:0] AR_CACHE = 4'b0011;
+
+  typedef logic [OUTSTANDING_W-1:0] outstanding_t;
+
+  logic         ar_valid_s1;
+  axi_ax_t      ar_s1;
+  logic         ar_slot_free;
+  logic         ar_load;
+  logic         ar_fire;
+  logic         grant_fetch;
+  logic         grant_prp;
+  logic         grant_dm;
+  rd_src_e      grant_source;
+  rd_req_t      grant_req;
+  rd_src_e      r_source;
+  logic         r_fire;
+  logic         r_last_fire;
+  outstanding_t outstanding_q;
+
+  // AR ARBITRATION
+  assign ar_slot_free = !ar_valid_s1 || host_dma_arready;
+
+  assign grant_fetch = fetch_rd_req_valid;
+  assign grant_prp = prp_rd_req_valid && !fetch_rd_req_valid;
+  assign grant_dm = dm_rd_req_valid && !fetch_rd_req_valid && !prp_rd_req_valid;
+
+  assign rd_fetch_req_ready = ar_slot_free && !ctrl_all_quiesce;
+  assign rd_prp_req_ready = ar_slot_free && !ctrl_all_quiesce && !fetch_rd_req_valid;
+  assign rd_dm_req_ready = ar_slot_free && !ctrl_all_quiesce && !fetch_rd_req_valid
+      && !prp_rd_req_valid;
+
+  assign ar_load = ar_slot_free && !ctrl_all_quiesce && (grant_fetch || grant_prp || grant_dm);
+
+  always_comb begin
+    grant_source = RD_SRC_DATA;
+    grant_req    = dm_rd_req;
+    if (grant_fetch) begin
+      grant_source = RD_SRC_FETCH;
+      grant_req    = fetch_rd_req;
+    end else if (grant_prp) begin
+      grant_source = RD_SRC_PRP;
+      grant_req    = prp_rd_req;
+    end
+  end
+
+  // AR REGISTER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_s1 <= 1'b0;
+    end else if (ar_slot_free) begin
+      ar_valid_s1 <= ar_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      ar_s1.id    <= {grant_source, grant_req.tag};
+      ar_s1.addr  <= grant_req.addr;
+      ar_s1.len   <= grant_req.len;
+      ar_s1.size  <= AXI_SIZE_32B;
+      ar_s1.burst <= AXI_BURST_INCR;
+      ar_s1.cache <= AR_CACHE;
+      ar_s1.prot  <= '0;
+    end
+  end
+
+  assign dma_host_arvalid = ar_valid_s1;
+  assign dma_host_ar      = ar_s1;
+  assign ar_fire          = ar_valid_s1 && host_dma_arready;
+
+  // R ROUTING
+  assign r_source         = rd_src_e'(host_dma_r.id[AXI_ID_W-1-:2]);
+
+  always_comb begin
+    rd_fetch_rsp.tag     = host_dma_r.id[RD_TAG_W-1:0];
+    rd_fetch_rsp.data    = host_dma_r.data;
+    rd_fetch_rsp.resp    = host_dma_r.resp;
+    rd_fetch_rsp.last    = host_dma_r.last;
+    rd_fetch_rsp.discard = ctrl_all_quiesce;
+  end
+
+  assign rd_prp_rsp = rd_fetch_rsp;
+  assign rd_dm_rsp = rd_fetch_rsp;
+
+  assign rd_fetch_rsp_valid = host_dma_rvalid && (r_source == RD_SRC_FETCH);
+  assign rd_prp_rsp_valid = host_dma_rvalid && (r_source == RD_SRC_PRP);
+  assign rd_dm_rsp_valid = host_dma_rvalid && (r_source == RD_SRC_DATA);
+
+  // An R beat with the unused source code is taken and dropped so the port cannot hang.
+  always_comb begin
+    case (r_source)
+      RD_SRC_FETCH: dma_host_rready = fetch_rd_rsp_ready;
+      RD_SRC_PRP:   dma_host_rready = prp_rd_rsp_ready;
+      RD_SRC_DATA:  dma_host_rready = dm_rd_rsp_ready;
+      default:      dma_host_rready = 1'b1;
+    endcase
+  end
+
+  // OUTSTANDING READS
+  assign r_fire      = host_dma_rvalid && dma_host_rready;
+  assign r_last_fire = r_fire && host_dma_r.last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else if (ar_fire != r_last_fire) begin
+      outstanding_q <= ar_fire ? outstanding_q + 1'b1 : outstanding_q - 1'b1;
+    end
+  end
+
+  assign rd_ctrl_idle = (outstanding_q == '0) && !ar_valid_s1;
+
+endmodule
