@@ -1,0 +1,194 @@
+// Staging buffer: sixteen dword lanes shared by the host and media ports, plus the slot pool.
+module okn_stage_buf
+  import okn_pkg::*;
+#(
+    parameter int unsigned NUM_SLOTS = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ctrl_all_clear,
+
+    input logic [SLOT_W:0] mbx_buf_wr_limit,
+    input logic [SLOT_W:0] mbx_buf_ftl_limit,
+
+    input  logic          dm_buf_req_valid,
+    output logic          buf_dm_req_ready,
+    input  buf_host_req_t dm_buf_req,
+    output logic          buf_dm_rdata_valid,
+    output buf_row_t      buf_dm_rdata,
+
+    input  logic  dm_buf_alloc_valid,
+    input  logic  dm_buf_alloc_cont,
+    output logic  buf_dm_alloc_ready,
+    output slot_t buf_dm_alloc_slot,
+    input  logic  dm_buf_free_valid,
+    input  slot_t dm_buf_free,
+
+    output logic  nvme_ftl_grant_valid,
+    input  logic  ftl_nvme_grant_ready,
+    output slot_t nvme_ftl_grant,
+    input  logic  ftl_nvme_release_valid,
+    output logic  nvme_ftl_release_ready,
+    input  slot_t ftl_nvme_release,
+
+    input  logic       ftl_buf_req_valid,
+    output logic       buf_ftl_req_ready,
+    input  media_req_t ftl_buf_req,
+    output logic       buf_ftl_rdata_valid,
+    output buf_row_t   buf_ftl_rdata
+);
+
+  localparam int unsigned LANE_DEPTH = NUM_SLOTS * (PAGE_BYTES / SQE_BYTES);
+  localparam int unsigned LANE_ADDR_W = $clog2(LANE_DEPTH);
+  localparam int unsigned LANE_IDX_W = $clog2(BUF_LANES);
+  localparam int unsigned SLOT_IDX_W = $clog2(NUM_SLOTS);
+
+  typedef logic [LANE_IDX_W-1:0] lane_idx_t;
+  typedef logic [LANE_ADDR_W-1:0] lane_addr_t;
+
+  // ACCESS ARBITRATION
+  logic phase_media_q;
+  logic host_fire;
+  logic media_fire;
+
+  assign buf_dm_req_ready  = !phase_media_q || !ftl_buf_req_valid;
+  assign buf_ftl_req_ready = phase_media_q || !dm_buf_req_valid;
+  assign host_fire         = dm_buf_req_valid && buf_dm_req_ready;
+  assign media_fire        = ftl_buf_req_valid && buf_ftl_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_media_q <= 1'b0;
+    end else begin
+      phase_media_q <= !phase_media_q;
+    end
+  end
+
+  // LANE ADDRESSES AND WRITE DATA
+  lane_idx_t                        host_start;
+  logic       [BUF_LANES-1:0]       lane_en;
+  logic       [BUF_LANES-1:0]       lane_we;
+  lane_addr_t [BUF_LANES-1:0]       lane_addr;
+  logic       [BUF_LANES-1:0][31:0] lane_wdata;
+  logic       [BUF_LANES-1:0][31:0] lane_rdata;
+
+  assign host_start = dm_buf_req.dword[LANE_IDX_W-1:0];
+
+  always_comb begin
+    for (int lane = 0; lane < BUF_LANES; lane++) begin
+      lane_idx_t window_idx;
+      logic      wrap;
+      row_t      row;
+      slot_t     slot;
+
+      window_idx = lane_idx_t'(lane) - host_start;
+      wrap = lane_idx_t'(lane) < host_start;
+      row = dm_buf_req.dword[SLOT_DWORD_W-1:LANE_IDX_W] + row_t'(wrap);
+      slot = (wrap && (&dm_buf_req.dword[SLOT_DWORD_W-1:LANE_IDX_W])) ? dm_buf_req.slot_next :
+          dm_buf_req.slot_first;
+
+      if (host_fire) begin
+        lane_we[lane] = dm_buf_req.write;
+        lane_en[lane] = !dm_buf_req.write || dm_buf_req.dword_en[window_idx];
+        lane_addr[lane] = lane_addr_t'({slot[SLOT_IDX_W-1:0], row});
+        lane_wdata[lane] = dm_buf_req.data[int'(window_idx)*32+:32];
+      end else begin
+        lane_we[lane] = ftl_buf_req.write;
+        lane_en[lane] = media_fire && (!ftl_buf_req.write || ftl_buf_req.dword_en[lane]);
+        lane_addr[lane] = lane_addr_t'({ftl_buf_req.slot[SLOT_IDX_W-1:0], ftl_buf_req.row});
+        lane_wdata[lane] = ftl_buf_req.data[lane*32+:32];
+      end
+    end
+  end
+
+  // LANE RAMS
+  for (genvar lane = 0; lane < BUF_LANES; lane++) begin : g_lane
+    okn_ram_1p #(
+        .WIDTH(32),
+        .DEPTH(LANE_DEPTH)
+    ) u_lane_ram (
+        .clk  (clk),
+        .en   (lane_en[lane]),
+        .we   (lane_we[lane]),
+        .addr (lane_addr[lane]),
+        .wdata(lane_wdata[lane]),
+        .rdata(lane_rdata[lane])
+    );
+  end
+
+  // READ RETURN
+  logic      host_rd_s1;
+  lane_idx_t host_start_s1;
+  logic      host_rd_s2;
+  buf_row_t  host_rdata_s2;
+  logic      media_rd_s1;
+  logic      media_rd_s2;
+  logic      media_rd_s3;
+  buf_row_t  media_rdata_s2;
+  buf_row_t  media_rdata_s3;
+  buf_row_t  host_rotated;
+
+  always_comb begin
+    for (int idx = 0; idx < BUF_LANES; idx++) begin
+      host_rotated[idx*32+:32] = lane_rdata[lane_idx_t'(idx)+host_start_s1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_rd_s1  <= 1'b0;
+      host_rd_s2  <= 1'b0;
+      media_rd_s1 <= 1'b0;
+      media_rd_s2 <= 1'b0;
+      media_rd_s3 <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      host_rd_s1  <= 1'b0;
+      host_rd_s2  <= 1'b0;
+      media_rd_s1 <= 1'b0;
+      media_rd_s2 <= 1'b0;
+      media_rd_s3 <= 1'b0;
+    end else begin
+      host_rd_s1  <= host_fire && !dm_buf_req.write;
+      host_rd_s2  <= host_rd_s1;
+      media_rd_s1 <= media_fire && !ftl_buf_req.write;
+      media_rd_s2 <= media_rd_s1;
+      media_rd_s3 <= media_rd_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_fire) host_start_s1 <= host_start;
+    if (host_rd_s1) host_rdata_s2 <= host_rotated;
+    if (media_rd_s1) media_rdata_s2 <= lane_rdata;
+    if (media_rd_s2) media_rdata_s3 <= media_rdata_s2;
+  end
+
+  assign buf_dm_rdata_valid  = host_rd_s2;
+  assign buf_dm_rdata        = host_rdata_s2;
+  assign buf_ftl_rdata_valid = media_rd_s3;
+  assign buf_ftl_rdata       = media_rdata_s3;
+
+  // SLOT POOL
+  okn_stage_pool #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_pool (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ctrl_all_clear        (ctrl_all_clear),
+      .mbx_buf_wr_limit      (mbx_buf_wr_limit),
+      .mbx_buf_ftl_limit     (mbx_buf_ftl_limit),
+      .dm_buf_alloc_valid    (dm_buf_alloc_valid),
+      .dm_buf_alloc_cont     (dm_buf_alloc_cont),
+      .buf_dm_alloc_ready    (buf_dm_alloc_ready),
+      .buf_dm_alloc_slot     (buf_dm_alloc_slot),
+      .dm_buf_free_valid     (dm_buf_free_valid),
+      .dm_buf_free           (dm_buf_free),
+      .nvme_ftl_grant_valid  (nvme_ftl_grant_valid),
+      .ftl_nvme_grant_ready  (ftl_nvme_grant_ready),
+      .nvme_ftl_grant        (nvme_ftl_grant),
+      .ftl_nvme_release_valid(ftl_nvme_release_valid),
+      .nvme_ftl_release_ready(nvme_ftl_release_ready),
+      .ftl_nvme_release      (ftl_nvme_release)
+  );
+
+endmodule
