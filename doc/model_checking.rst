@@ -1,0 +1,201 @@
+Model checking
+==============
+
+We checked the queue protocol and the admission and completion pipelines in
+Murphi before their RTL was written. There are two models, run with Rumur by
+``make model``. CI does not run them.
+
+Message model
+-------------
+
+The message model holds one SQ/CQ pair, two command tags and three CIDs. Every
+unit is a set of rules that take a message and produce the next one:
+
+- the host writes an SQE, rings the SQ tail doorbell, consumes CQEs by phase
+  and rings the CQ head doorbell,
+- admission moves the admitted count, reserves a tag and one CQ entry,
+- fetch issues one read for all admitted entries and stays outstanding until
+  parse has finished the last SQE,
+- parse takes a free tag, advances the SQ head and issues the command,
+- the FTL posts read data and completes, the data mover issues the data AW
+  and then reports data-done,
+- the join releases the CQE when both halves are in, in either order or in one
+  step,
+- completion writes the CQE with SQHD, tail and phase on the write ID of the
+  data,
+- host memory takes writes of that ID in AW order, and B responses return in
+  the same order,
+- the tag is released by the B response of its CQE.
+
+The host can clear CC.EN once at any point. Admission, fetch and new AWs stop,
+outstanding R data and B responses are delivered marked discarded, the FTL
+abort completes, and the drain ends with every control flop cleared and
+CSTS.RDY low. The host then re-enables without rewriting the admin queue
+registers.
+
+A message in a state that does not expect it is an assertion. The model
+checks:
+
+- every command completes exactly once with its CID, and never before it was
+  rung,
+- a CQE never lands in host memory ahead of its data write,
+- a CQE never lands on an entry the host has not consumed,
+- SQHD never passes an SQE that has not been parsed, so an SQ slot is never
+  reused early,
+- a tag is never owned twice, and every B response finds the tag and the CID
+  it was issued for,
+- owed CQ entries always equal reserved tags plus tags without a CQE, and used
+  plus owed entries never exceed the CQ size minus one,
+- from every state all commands can still complete (liveness), and no state is
+  without a move (deadlock).
+
+We run it twice. With an SQ of two entries the host learns the SQ head only
+from a CQE, so it can never submit a second command before the first CQE has
+landed, and CQ room never limits admission. The second run uses an SQ of three
+entries with the CQ of two, which is the smallest size at which CQ room does
+the limiting.
+
+Pipeline model
+--------------
+
+The pipeline model advances one clock cycle per rule. It has two SQs and two
+CQs of three entries each, two tags, and a start state in which both SQs share
+CQ 0 or each has its own CQ. In every cycle the rule chooses one BAR0 write
+(an SQ tail or a CQ head doorbell, or none), whether a completion enters the
+pipeline, the arbiter's pick when both SQs are eligible, and whether the host
+consumes an entry.
+
+The stages follow the latency budget:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - action
+   * - tail
+     - doorbell write lands in the SQ tail flop
+   * - pending
+     - eligibility, entries, CQ room and free tags registered per SQ
+   * - pick
+     - one eligible SQ chosen
+   * - commit
+     - n = min(8, entries, room, tags), admitted count, owed count and tags
+       updated
+   * - completion 1, 2
+     - context read
+   * - completion 3
+     - CQ tail and phase read, with a bypass from stage 4
+   * - completion 4
+     - tail and phase written back, owed count decremented
+   * - completion 5, 6
+     - address
+   * - completion 7
+     - CQE AW, lands in host memory, tag returns
+
+It checks that a commit never admits past the SQ tail, past the CQ room or
+past the free tags, that every CQE lands in the next slot of its CQ with the
+right phase and never on an unconsumed entry, that tags are conserved, and
+that every rung entry can still be admitted and completed.
+
+Decisions
+---------
+
+Writing the models forced the following choices, which the RTL must follow.
+
+- The SQ tail flop is written only by the doorbell and the admitted count only
+  by admission. Pending is recomputed every cycle from the two. A doorbell and
+  an admission on one queue in the same cycle therefore both take effect, and
+  no doorbell is lost. A pending bit that is set by the doorbell and cleared
+  by admission would lose it.
+- A commit on a CQ and a CQE tail write-back on the same CQ in one cycle both
+  change the owed count. The count takes +n and -1 together. Writing back
+  either one alone loses an entry and was caught as a CQE without an owed
+  entry.
+- The pending and pick registers carry counts up to two cycles old. Every
+  commit is subtracted from the counts held in the pick register and in the
+  pending registers being loaded that cycle (entries for the same SQ, room for
+  the same CQ, tags for all). A CQ head doorbell or a returned tag is not
+  bypassed, because a stale value only admits fewer entries.
+- Two CQEs for one CQ in consecutive cycles need the bypass from stage 4 to
+  stage 3. Because the tail is written back at the end of stage 4, one bypass
+  is enough, and a CQE one bubble behind reads the flop.
+- FTL completion and data-done in the same cycle set both join bits, and the
+  CQE is released once.
+- The data B and the CQE B of one command return in AW order on one ID, so the
+  tag is still owned when the data B arrives, and it is released only by the
+  CQE B.
+- During the drain a discarded SQE returns its reserved tag and its owed CQ
+  entry. Entries that were admitted but not fetched have no response to
+  retire them, so their reservations are returned only by the final clear,
+  and the tag pool must come out of the clear whole.
+
+Results
+-------
+
+Rumur 2025.02.02, verifier built with ``gcc -O2 -mcx16`` and run with one thread per core.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - size
+     - states
+     - time
+     - result
+   * - model_queue_msg_sq2
+     - SQ 2, CQ 2, 2 tags, 3 CIDs
+     - 10,204
+     - 1 s
+     - pass
+   * - model_queue_msg_sq3
+     - SQ 3, CQ 2, 2 tags, 4 CIDs
+     - 192,756
+     - 5 s
+     - pass
+   * - model_pipe_cycle
+     - 2 SQs of 3, 2 CQs of 3, 2 tags
+     - 533,466
+     - 106 s
+     - pass
+
+We also ran each model with one rule broken, to see that the checks catch it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - change
+     - caught as
+   * - admission ignores owed completions (SQ of three)
+     - CQ room overbooked
+   * - data-done reported before the data AW
+     - CQE ahead of its data
+   * - fetch no longer outstanding once its read returns
+     - two fetches outstanding
+   * - tag released at the CQE AW
+     - B for a free tag
+   * - no commit correction in the admission stages
+     - admitted past the SQ tail, after a single doorbell of one entry
+   * - entries corrected but not CQ room
+     - admitted past the CQ room, two tail doorbells in consecutive cycles
+   * - no CQ tail bypass
+     - CQE overwrote an unconsumed entry, two completions in consecutive
+       cycles
+   * - owed count written back by the CQE alone
+     - CQE without an owed entry
+
+The counterexamples are kept as test cases with the other directed cases.
+
+What the models leave out
+-------------------------
+
+- The message model has one queue pair, Read and Flush commands only, one
+  data write per Read, no error responses, no direct error completions, no
+  firmware path, no MSI-X and no shutdown. Doorbell writes update the register
+  in one step, and there is one controller reset per run.
+- The pair is admitted with the I/O rules (CQ room applies) but keeps its
+  configuration through the reset as the admin pair does. Admin admission
+  without CQ room is not modeled.
+- The pipeline model has all regulators open, so the group allowance and its
+  write-back are not modeled. The arbiter's rotation is a free choice, fetch
+  and parse are left out (a command can complete at any time after its
+  commit), and a tag returns at the CQE AW rather than at its B.

@@ -1,0 +1,35 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+model_dir=$(cd "$(dirname "$0")" && pwd)
+build_dir=${BUILD_DIR:-${TMPDIR:-/tmp}/okn_model}
+mkdir -p "$build_dir"
+
+command -v rumur >/dev/null || { echo "FAIL model: rumur not installed"; exit 1; }
+
+# name, source, constant overrides
+runs=(
+  "model_queue_msg_sq2|okn_queue_msg.m|"
+  "model_queue_msg_sq3|okn_queue_msg.m|s/SQ_SIZE : 2;/SQ_SIZE : 3;/;s/NUM_CIDS : 3;/NUM_CIDS : 4;/"
+  "model_pipe_cycle|okn_pipe_cycle.m|"
+)
+
+status=0
+for run in "${runs[@]}"; do
+  IFS='|' read -r name source overrides <<<"$run"
+  sed -e "${overrides:-}" "$model_dir/$source" >"$build_dir/$name.m"
+  rumur --quiet --deadlock-detection stuck --output "$build_dir/$name.c" "$build_dir/$name.m"
+  gcc -O2 -mcx16 -o "$build_dir/$name" "$build_dir/$name.c" -lpthread
+
+  start=$(date +%s)
+  if timeout 600 "$build_dir/$name" >"$build_dir/$name.log" 2>&1 \
+    && grep -q "No error found" "$build_dir/$name.log"; then
+    result=PASS
+  else
+    result=FAIL
+    status=1
+  fi
+  states=$(grep -Eo '[0-9]+ states' "$build_dir/$name.log" | tail -1 || true)
+  echo "$result $name: ${states:-no state count}, $(($(date +%s) - start)) s, log $build_dir/$name.log"
+done
+exit $status
