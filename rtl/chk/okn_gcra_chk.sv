@@ -24,8 +24,11 @@ module okn_gcra_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  // Assertions are disabled through a flop so that rst_n keeps only its asynchronous use.
+  // Assertions wait for a flop that leaves reset, because every flop starts random.
   logic checks_on_q;
+  logic in_reset;
+
+  assign in_reset = !rst_n;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -47,32 +50,32 @@ module okn_gcra_chk
 
   // LATENCY
   a_latency :
-  assert property (@(posedge clk) disable iff (!checks_on_q) in_valid |-> ##LATENCY out_valid);
+  assert property (@(posedge clk) disable iff (in_reset || !checks_on_q) in_valid |-> ##LATENCY out_valid);
 
   a_no_stray_result :
-  assert property (@(posedge clk) disable iff (!checks_on_q) out_valid |-> $past(
+  assert property (@(posedge clk) disable iff (in_reset || !checks_on_q) out_valid |-> $past(
       in_valid, LATENCY
   ));
 
   // INPUTS AND RESULTS KNOWN
   a_inputs_known :
-  assert property (@(posedge clk) disable iff (!checks_on_q) in_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (in_reset || !checks_on_q) in_valid |-> !$isunknown(
       {in_tat, in_time, in_increment, in_limit, in_count, in_police}
   ));
 
   a_result_known :
-  assert property (@(posedge clk) disable iff (!checks_on_q) out_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (in_reset || !checks_on_q) out_valid |-> !$isunknown(
       {out_conform, out_tat}
   ));
 
   // UPDATED TAT NEVER BEHIND THE ARRIVAL
   a_tat_not_behind :
-  assert property (@(posedge clk) disable iff (!checks_on_q)
+  assert property (@(posedge clk) disable iff (in_reset || !checks_on_q)
     out_valid && (out_conform || !police_delayed) |-> !lead_of_time[TAT_W-1]);
 
   // POLICED ARRIVAL KEEPS TAT
   a_late_keeps_tat :
-  assert property (@(posedge clk) disable iff (!checks_on_q)
+  assert property (@(posedge clk) disable iff (in_reset || !checks_on_q)
     out_valid && police_delayed && !out_conform |-> out_tat == tat_delayed);
 
 endmodule

@@ -42,9 +42,16 @@ module tb_gcra;
   );
 
   // CLOCK AND WATCHDOG
+  // reset falls before the first clock edge so that every flop sees it
   initial begin
     clk = 1'b0;
+    #2;
     forever #1 clk = ~clk;
+  end
+
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
   end
 
   initial begin
@@ -200,7 +207,6 @@ module tb_gcra;
   initial begin
     longint increment;
     errors    = 0;
-    rst_n     = 1'b0;
     in_valid  = 1'b0;
     in_police = 1'b0;
     in_count  = '0;

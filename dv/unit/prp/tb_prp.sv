@@ -1,0 +1,538 @@
+// Unit testbench of the PRP engine with a host memory model holding the PRP lists.
+module tb_prp;
+  import okn_pkg::*;
+
+  localparam int unsigned NUM_CMD_TAGS = 1024;
+  localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
+  localparam int unsigned MAX_PAGES = 257;
+  localparam longint unsigned LIST_REGION = 64'h0000_0040_0000_0000;
+  localparam longint unsigned DATA_REGION = 64'h0000_0800_0000_0000;
+
+  logic           clk;
+  logic           rst_n;
+  logic           ctrl_all_quiesce;
+  logic           ctrl_all_clear;
+  logic           parse_all_xfer_valid;
+  xfer_dispatch_t parse_all_xfer;
+  logic           dm_prp_req_valid;
+  logic           prp_dm_req_ready;
+  prp_req_t       dm_prp_req;
+  logic           prp_dm_rsp_valid;
+  logic           dm_prp_rsp_ready;
+  prp_rsp_t       prp_dm_rsp;
+  logic           prp_rd_req_valid;
+  logic           rd_prp_req_ready;
+  rd_req_t        prp_rd_req;
+  logic           rd_prp_rsp_valid;
+  logic           prp_rd_rsp_ready;
+  rd_rsp_t        rd_prp_rsp;
+
+  okn_prp #(
+      .NUM_CMD_TAGS(NUM_CMD_TAGS)
+  ) u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctrl_all_quiesce    (ctrl_all_quiesce),
+      .ctrl_all_clear      (ctrl_all_clear),
+      .parse_all_xfer_valid(parse_all_xfer_valid),
+      .parse_all_xfer      (parse_all_xfer),
+      .dm_prp_req_valid    (dm_prp_req_valid),
+      .prp_dm_req_ready    (prp_dm_req_ready),
+      .dm_prp_req          (dm_prp_req),
+      .prp_dm_rsp_valid    (prp_dm_rsp_valid),
+      .dm_prp_rsp_ready    (dm_prp_rsp_ready),
+      .prp_dm_rsp          (prp_dm_rsp),
+      .prp_rd_req_valid    (prp_rd_req_valid),
+      .rd_prp_req_ready    (rd_prp_req_ready),
+      .prp_rd_req          (prp_rd_req),
+      .rd_prp_rsp_valid    (rd_prp_rsp_valid),
+      .prp_rd_rsp_ready    (prp_rd_rsp_ready),
+      .rd_prp_rsp          (rd_prp_rsp)
+  );
+
+  // CLOCK AND WATCHDOG
+  longint unsigned cycle;
+  int unsigned     errors;
+
+  // reset falls before the first clock edge so that every flop sees it
+  initial begin
+    clk = 1'b0;
+    #2;
+    forever #1 clk = ~clk;
+  end
+
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+  end
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) begin
+        $display("TEST FAIL prp: watchdog after %0d cycles", cycle);
+        $finish;
+      end
+    end
+  end
+
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      if (errors < 20) $display("ERROR @%0d %s", cycle, what);
+    end
+  endtask
+
+  // HOST MEMORY MODEL
+  longint unsigned host_qword    [longint unsigned];
+  bit              failing_window[longint unsigned];
+  int unsigned     latency_min;
+  int unsigned     latency_max;
+  int unsigned     ar_ready_pct;
+  bit              discard_all;
+  int unsigned     list_reads;
+
+  typedef struct {
+    rd_tag_t         tag;
+    longint unsigned addr;
+    longint unsigned due;
+    int unsigned     beat;
+  } host_read_t;
+
+  host_read_t host_reads[$];
+
+  function automatic longint unsigned host_read_qword(longint unsigned addr);
+    if (host_qword.exists(addr >> 3)) return host_qword[addr>>3];
+    return 64'hBAD0_0000_0000_0000 | addr;
+  endfunction
+
+  always @(negedge clk) begin
+    rd_prp_req_ready <= ($urandom_range(0, 99) < ar_ready_pct);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && prp_rd_req_valid && rd_prp_req_ready) begin
+      host_read_t r;
+      r.tag  = prp_rd_req.tag;
+      r.addr = prp_rd_req.addr;
+      r.due  = cycle + longint'($urandom_range(latency_min, latency_max));
+      r.beat = 0;
+      host_reads.push_back(r);
+      list_reads++;
+    end
+  end
+
+  // R beats of reads that are due, interleaved by a random pick each cycle
+  always @(negedge clk) begin
+    int ready_idx[$];
+    ready_idx.delete();
+    rd_prp_rsp_valid <= 1'b0;
+    if (rst_n && prp_rd_rsp_ready) begin
+      for (int i = 0; i < host_reads.size(); i++) begin
+        if (host_reads[i].due <= cycle) ready_idx.push_back(i);
+      end
+      if (ready_idx.size() > 0 && $urandom_range(0, 3) != 0) begin
+        int pick;
+        host_read_t r;
+        rd_rsp_t beat;
+        pick = ready_idx[$urandom_range(0, ready_idx.size()-1)];
+        r = host_reads[pick];
+        beat.tag = r.tag;
+        for (int q = 0; q < 4; q++) begin
+          beat.data[q*64+:64] = host_read_qword(r.addr + longint'(r.beat * 32 + q * 8));
+        end
+        beat.resp = failing_window.exists(r.addr >> 6) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        beat.last = (r.beat == 1);
+        beat.discard = discard_all;
+        rd_prp_rsp_valid <= 1'b1;
+        rd_prp_rsp <= beat;
+        if (r.beat == 1) begin
+          host_reads.delete(pick);
+        end else begin
+          host_reads[pick].beat = 1;
+        end
+      end
+    end
+  end
+
+  // COMMAND BUILDER
+  // Expected page addresses and statuses follow the PRP rules: index 0 is PRP1, index 1 is
+  // PRP2 for a two-page transfer, and otherwise the list runs from PRP2 with the last entry
+  // of each list page pointing to the next page while more than one entry remains.
+  typedef struct {
+    cmd_tag_t        tag;
+    longint unsigned prp1;
+    longint unsigned prp2;
+    int unsigned     length;
+    int unsigned     npages;
+    longint unsigned addr[MAX_PAGES];
+    prp_status_e     status[MAX_PAGES];
+    longint unsigned entry_window[MAX_PAGES];
+  } command_t;
+
+  longint unsigned next_list_page;
+  longint unsigned next_data_page;
+
+  function automatic longint unsigned new_list_page();
+    next_list_page += 64'h1000 * longint'($urandom_range(1, 3));
+    return next_list_page;
+  endfunction
+
+  function automatic longint unsigned new_data_page();
+    next_data_page += 64'h1000 * longint'($urandom_range(1, 1000));
+    return next_data_page;
+  endfunction
+
+  // bad_offset_index: a list entry (or PRP2) given a nonzero offset; fail_entry_index: the
+  // entry whose 64-byte window answers with SLVERR
+  function automatic void build_command(ref command_t cmd, input cmd_tag_t tag,
+                                        input longint unsigned prp1_offset,
+                                        input int unsigned length, input int unsigned list_qword,
+                                        input int bad_offset_index, input int fail_entry_index);
+    longint unsigned page;
+    int unsigned     q;
+    bit              failed_chain;
+    cmd.tag    = tag;
+    cmd.prp1   = new_data_page() + prp1_offset;
+    cmd.length = length;
+    cmd.npages = int'((prp1_offset + longint'(length) + 4095) >> 12);
+    for (int i = 0; i < MAX_PAGES; i++) begin
+      cmd.status[i] = PRP_OK;
+      cmd.addr[i] = 0;
+      cmd.entry_window[i] = 0;
+    end
+    cmd.addr[0] = cmd.prp1;
+    if (cmd.npages <= 2) begin
+      cmd.prp2 = new_data_page();
+      if (bad_offset_index == 1) begin
+        cmd.prp2 += 64'h800;
+        cmd.status[1] = PRP_INVALID_OFFS;
+      end
+      cmd.addr[1] = cmd.prp2;
+      return;
+    end
+
+    page = new_list_page();
+    q = list_qword;
+    cmd.prp2 = page + longint'(q * 8);
+    for (int i = 1; i < cmd.npages; i++) begin
+      if (q == 511 && (cmd.npages - i) > 1) begin
+        longint unsigned next_page;
+        next_page = new_list_page();
+        host_qword[(page+longint'(q*8))>>3] = next_page;
+        page = next_page;
+        q = 0;
+      end
+      cmd.addr[i] = new_data_page();
+      if (i == bad_offset_index) begin
+        cmd.addr[i] += 64'h200;
+        cmd.status[i] = PRP_INVALID_OFFS;
+      end
+      host_qword[(page+longint'(q*8))>>3] = cmd.addr[i];
+      cmd.entry_window[i] = (page + longint'(q * 8)) >> 6;
+      q++;
+    end
+
+    // a failing window spoils its own entries and, when it holds a chain entry, every
+    // entry behind that chain
+    if (fail_entry_index > 0) begin
+      longint unsigned bad;
+      bad = cmd.entry_window[fail_entry_index];
+      failing_window[bad] = 1'b1;
+      failed_chain = 1'b0;
+      for (int i = 1; i < cmd.npages; i++) begin
+        if (i > 1 && cmd.entry_window[i] >> 6 != cmd.entry_window[i-1] >> 6 &&
+            cmd.entry_window[i-1] == bad && (cmd.entry_window[i-1] & 63) == 63) begin
+          failed_chain = 1'b1;
+        end
+        if (cmd.entry_window[i] == bad || failed_chain) cmd.status[i] = PRP_XFER_ERROR;
+      end
+    end
+  endfunction
+
+  task automatic dispatch(ref command_t cmd);
+    @(negedge clk);
+    parse_all_xfer_valid = 1'b1;
+    parse_all_xfer.tag = cmd.tag;
+    parse_all_xfer.xfer.dir = DIR_TO_HOST;
+    parse_all_xfer.xfer.length = xfer_len_t'(cmd.length);
+    parse_all_xfer.xfer.prp1 = cmd.prp1;
+    parse_all_xfer.xfer.prp2 = cmd.prp2;
+    parse_all_xfer.xfer.awid = '0;
+    @(negedge clk);
+    parse_all_xfer_valid = 1'b0;
+    parse_all_xfer = 'x;
+  endtask
+
+  // DATA MOVER MODEL
+  command_t        active        [        $];
+  int              next_index    [        $];
+  prp_req_t        expected_req  [        $];
+  longint unsigned sent_cycle    [        $];
+  int unsigned     rsp_ready_pct;
+  int unsigned     req_gap_max;
+  longint unsigned max_wait;
+  command_t        by_tag        [cmd_tag_t];
+
+  always @(negedge clk) begin
+    dm_prp_rsp_ready <= ($urandom_range(0, 99) < rsp_ready_pct);
+  end
+
+  // responses are checked against the request they answer, in request order
+  always @(posedge clk) begin
+    if (rst_n && prp_dm_rsp_valid && dm_prp_rsp_ready) begin
+      if (expected_req.size() == 0) begin
+        check(1'b0, "response without a request");
+      end else begin
+        prp_req_t r;
+        command_t c;
+        longint unsigned waited;
+        r = expected_req.pop_front();
+        waited = cycle - sent_cycle.pop_front();
+        if (waited > max_wait) max_wait = waited;
+        c = by_tag[r.tag];
+        check(prp_dm_rsp.status == c.status[r.index], $sformatf(
+              "tag %0d index %0d status %s, expected %s",
+              r.tag,
+              r.index,
+              prp_dm_rsp.status.name(),
+              c.status[r.index].name()
+              ));
+        if (c.status[r.index] == PRP_OK) begin
+          check(prp_dm_rsp.addr == c.addr[r.index], $sformatf(
+                "tag %0d index %0d address %0h, expected %0h",
+                r.tag,
+                r.index,
+                prp_dm_rsp.addr,
+                c.addr[r.index]
+                ));
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dm_prp_req_valid && prp_dm_req_ready) begin
+      expected_req.push_back(dm_prp_req);
+      sent_cycle.push_back(cycle);
+    end
+  end
+
+  // ready depends only on flops, so its value at the falling edge is what the rising edge takes
+  task automatic wait_accept();
+    bit accepted;
+    do begin
+      accepted = prp_dm_req_ready;
+      @(negedge clk);
+    end while (!accepted);
+  endtask
+
+  // Each request comes from a random active command, in non-decreasing page index with
+  // an occasional repeat, until every page of every command has been asked for.
+  task automatic run_requests(input int unsigned bound);
+    while (active.size() > 0) begin
+      int pick;
+      if (expected_req.size() < bound && $urandom_range(0, req_gap_max) == 0) begin
+        pick = $urandom_range(0, active.size() - 1);
+        dm_prp_req_valid = 1'b1;
+        dm_prp_req.tag = active[pick].tag;
+        dm_prp_req.index = page_idx_t'(next_index[pick]);
+        wait_accept();
+        dm_prp_req_valid = 1'b0;
+        if ($urandom_range(0, 9) != 0) next_index[pick]++;
+        if (next_index[pick] >= active[pick].npages) begin
+          active.delete(pick);
+          next_index.delete(pick);
+        end
+      end else begin
+        dm_prp_req_valid = 1'b0;
+        @(negedge clk);
+      end
+    end
+    dm_prp_req_valid = 1'b0;
+    while (expected_req.size() > 0) @(negedge clk);
+  endtask
+
+  task automatic add_command(ref command_t cmd);
+    by_tag[cmd.tag] = cmd;
+    dispatch(cmd);
+    active.push_back(cmd);
+    next_index.push_back(0);
+  endtask
+
+  // TESTS
+  task automatic directed_commands();
+    command_t c;
+    // PRP1 only, aligned and unaligned
+    build_command(c, 10'd1, 0, 4096, 0, -1, -1);
+    add_command(c);
+    build_command(c, 10'd2, 64'h123, 512, 0, -1, -1);
+    add_command(c);
+    // PRP1 and PRP2
+    build_command(c, 10'd3, 64'h800, 4096, 0, -1, -1);
+    add_command(c);
+    build_command(c, 10'd4, 0, 8192, 0, -1, -1);
+    add_command(c);
+    run_requests(6);
+
+    // lists of 3 to 257 pages
+    build_command(c, 10'd5, 0, 3 * 4096, 0, -1, -1);
+    add_command(c);
+    build_command(c, 10'd6, 64'h10, 4096 * 16, 13, -1, -1);
+    add_command(c);
+    build_command(c, 10'd7, 0, 1 << 20, 0, -1, -1);
+    add_command(c);
+    build_command(c, 10'd8, 64'hFFC, 1 << 20, 200, -1, -1);
+    add_command(c);
+    run_requests(8);
+
+    // list two entries before its page ends behind an unaligned PRP1, and other chains
+    build_command(c, 10'd9, 64'h204, 1 << 20, 510, -1, -1);
+    add_command(c);
+    build_command(c, 10'd10, 64'h40, 4096 * 20, 505, -1, -1);
+    add_command(c);
+    build_command(c, 10'd11, 0, 4096 * 40, 511, -1, -1);
+    add_command(c);
+    build_command(c, 10'd12, 64'h204, 4096 * 3, 510, -1, -1);
+    add_command(c);
+    run_requests(8);
+
+    // lists that fill their page exactly end on a data entry, not a chain
+    build_command(c, 10'd17, 0, 4096 * 13, 500, -1, -1);
+    add_command(c);
+    build_command(c, 10'd18, 64'h4, 1 << 20, 256, -1, -1);
+    add_command(c);
+    build_command(c, 10'd19, 0, 4096 * 14, 500, -1, -1);
+    add_command(c);
+    run_requests(8);
+
+    // invalid offsets and list read errors
+    build_command(c, 10'd13, 0, 8192, 0, 1, -1);
+    add_command(c);
+    build_command(c, 10'd14, 0, 4096 * 30, 100, 17, -1);
+    add_command(c);
+    build_command(c, 10'd15, 64'h8, 4096 * 30, 40, -1, 9);
+    add_command(c);
+    build_command(c, 10'd16, 0, 4096 * 60, 500, -1, 12);
+    add_command(c);
+    run_requests(8);
+  endtask
+
+  task automatic random_commands(input int unsigned rounds);
+    command_t c;
+    for (int r = 0; r < rounds; r++) begin
+      int unsigned n;
+      n = $urandom_range(1, 6);
+      for (int k = 0; k < n; k++) begin
+        int unsigned length;
+        int bad;
+        int fail;
+        cmd_tag_t tag;
+        tag = cmd_tag_t'(100 + r * 8 + k);
+        length = $urandom_range(1, 1 << 20);
+        if ($urandom_range(0, 3) == 0) length = $urandom_range(1, 3) * 4096;
+        build_command(c, tag, longint'($urandom_range(0, 1023)) * 4, length, $urandom_range(0, 511),
+                      -1, -1);
+        bad  = -1;
+        fail = -1;
+        if ($urandom_range(0, 9) == 0 && c.npages > 3) bad = $urandom_range(2, c.npages - 1);
+        if ($urandom_range(0, 9) == 0 && c.npages > 3) fail = $urandom_range(2, c.npages - 1);
+        if (bad > 0 || fail > 0) begin
+          build_command(c, tag, c.prp1 & 64'hFFF, length, int'((c.prp2 & 64'hFFF) >> 3), bad, fail);
+        end
+        add_command(c);
+      end
+      run_requests($urandom_range(1, 12));
+    end
+  endtask
+
+  // One 1 MB list at line rate, a page every 147 cycles behind a 1,150-cycle host latency.
+  // The list starts on the last window of its page, so its second page needs two dependent
+  // reads, and the data mover starts after both could have returned.
+  task automatic paced_command();
+    command_t c;
+    build_command(c, 10'd900, 64'h204, 1 << 20, 510, -1, -1);
+    by_tag[c.tag] = c;
+    latency_min   = 1150;
+    latency_max   = 1150;
+    dispatch(c);
+    repeat (2500) @(negedge clk);
+    max_wait = 0;
+    for (int i = 0; i < c.npages; i++) begin
+      dm_prp_req_valid = 1'b1;
+      dm_prp_req.tag   = c.tag;
+      dm_prp_req.index = page_idx_t'(i);
+      wait_accept();
+      dm_prp_req_valid = 1'b0;
+      repeat (146) @(negedge clk);
+    end
+    while (expected_req.size() > 0) @(negedge clk);
+    $display("MEASURE prp_paced_max_wait cycles=%0d pages=%0d", max_wait, c.npages);
+    // a cached entry answers in four cycles and a list page hop adds one
+    check(max_wait <= 5, $sformatf("paced list stalled the data mover for %0d cycles", max_wait));
+  endtask
+
+  // controller reset with list reads outstanding: reads are dropped, then a new command runs
+  task automatic reset_drain();
+    command_t c;
+    latency_min = 200;
+    latency_max = 400;
+    build_command(c, 10'd950, 0, 1 << 20, 0, -1, -1);
+    by_tag[c.tag] = c;
+    dispatch(c);
+    repeat (20) @(negedge clk);
+    ctrl_all_quiesce = 1'b1;
+    discard_all = 1'b1;
+    while (host_reads.size() > 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+    ctrl_all_clear = 1'b1;
+    @(negedge clk);
+    ctrl_all_clear   = 1'b0;
+    ctrl_all_quiesce = 1'b0;
+    discard_all      = 1'b0;
+    build_command(c, 10'd950, 64'h100, 4096 * 50, 7, -1, -1);
+    add_command(c);
+    run_requests(8);
+  endtask
+
+  initial begin
+    errors = 0;
+    list_reads = 0;
+    next_list_page = LIST_REGION;
+    next_data_page = DATA_REGION;
+    latency_min = 20;
+    latency_max = 300;
+    ar_ready_pct = 70;
+    rsp_ready_pct = 80;
+    req_gap_max = 2;
+    discard_all = 1'b0;
+    ctrl_all_quiesce = 1'b0;
+    ctrl_all_clear = 1'b0;
+    parse_all_xfer_valid = 1'b0;
+    dm_prp_req_valid = 1'b0;
+    rd_prp_rsp_valid = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    directed_commands();
+    random_commands(40);
+    rsp_ready_pct = 100;
+    req_gap_max   = 0;
+    random_commands(10);
+    reset_drain();
+    ar_ready_pct = 100;
+    paced_command();
+
+    $display("MEASURE prp_list_reads count=%0d", list_reads);
+    if (errors == 0) begin
+      $display("TEST PASS prp");
+    end else begin
+      $display("TEST FAIL prp: %0d mismatches", errors);
+    end
+    $finish;
+  end
+
+endmodule

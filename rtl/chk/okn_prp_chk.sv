@@ -1,0 +1,116 @@
+// Assertions bound into okn_prp.
+module okn_prp_chk
+  import okn_pkg::*;
+#(
+    parameter int unsigned NUM_WINDOWS = 16
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       ctrl_all_quiesce,
+    input logic                       ctrl_all_clear,
+    input logic                       dm_prp_req_valid,
+    input logic                       prp_dm_req_ready,
+    input prp_req_t                   dm_prp_req,
+    input logic                       prp_dm_rsp_valid,
+    input logic                       dm_prp_rsp_ready,
+    input prp_rsp_t                   prp_dm_rsp,
+    input logic                       prp_rd_req_valid,
+    input rd_req_t                    prp_rd_req,
+    input logic                       rd_prp_rsp_valid,
+    input logic                       prp_rd_rsp_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input rd_rsp_t                    rd_prp_rsp,        // only the tag is checked
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                       c_valid_q,
+    input logic                       rsp_push_ready,
+    input logic     [NUM_WINDOWS-1:0] window_pending
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Assertions wait for a flop that leaves reset, because every flop starts random.
+  logic checks_on_q;
+  logic in_reset;
+
+  assign in_reset = !rst_n;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_on_q <= 1'b0;
+    end else begin
+      checks_on_q <= 1'b1;
+    end
+  end
+
+  // OUTSTANDING REQUESTS
+  int outstanding_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= 0;
+    end else if (ctrl_all_clear) begin
+      outstanding_q <= 0;
+    end else begin
+      outstanding_q <= outstanding_q + int'(dm_prp_req_valid && prp_dm_req_ready) -
+                       int'(prp_dm_rsp_valid && dm_prp_rsp_ready);
+    end
+  end
+
+  // PORTS QUIET IN AND JUST AFTER RESET
+  a_quiet_in_reset :
+  assert property (!checks_on_q |-> !prp_dm_req_ready && !prp_rd_rsp_ready &&
+                                    !prp_dm_rsp_valid && !prp_rd_req_valid);
+
+  // RESPONSE HANDSHAKE
+  a_rsp_held :
+  assert property (disable iff (in_reset || !checks_on_q)
+    prp_dm_rsp_valid && !dm_prp_rsp_ready && !ctrl_all_clear |=>
+      prp_dm_rsp_valid && $stable(
+      prp_dm_rsp
+  ));
+
+  a_rsp_known :
+  assert property (disable iff (in_reset || !checks_on_q) prp_dm_rsp_valid |-> !$isunknown(
+      prp_dm_rsp
+  ));
+
+  a_rsp_after_req :
+  assert property (disable iff (in_reset || !checks_on_q) prp_dm_rsp_valid |-> outstanding_q > 0);
+
+  a_rsp_fifo_room :
+  assert property (disable iff (in_reset || !checks_on_q) c_valid_q |-> rsp_push_ready);
+
+  // REQUEST HANDSHAKE FROM THE DATA MOVER
+  a_req_held :
+  assert property (disable iff (in_reset || !checks_on_q)
+    dm_prp_req_valid && !prp_dm_req_ready && !ctrl_all_clear |=>
+      dm_prp_req_valid && $stable(
+      dm_prp_req
+  ));
+
+  // LIST READS
+  a_no_read_in_drain :
+  assert property (disable iff (in_reset || !checks_on_q) prp_rd_req_valid |-> !ctrl_all_quiesce);
+
+  a_read_is_window :
+  assert property (disable iff (in_reset || !checks_on_q)
+    prp_rd_req_valid |-> (prp_rd_req.addr[5:0] == '0) && (prp_rd_req.len == AXI_LEN_W'(1)) &&
+                         (32'(prp_rd_req.tag) < NUM_WINDOWS));
+
+  a_r_always_ready :
+  assert property (disable iff (in_reset || !checks_on_q) prp_rd_rsp_ready);
+
+  a_r_for_pending_window :
+  assert property (disable iff (in_reset || !checks_on_q)
+    rd_prp_rsp_valid |-> (32'(rd_prp_rsp.tag) < NUM_WINDOWS) &&
+                         window_pending[rd_prp_rsp.tag[$clog2(
+      NUM_WINDOWS
+  )-1:0]]);
+
+endmodule
+
+bind okn_prp okn_prp_chk u_prp_chk (
+    .*,
+    .window_pending(u_cache.pending_q)
+);

@@ -1,0 +1,501 @@
+// PRP engine: host page address of page index i of a command, from PRP1, PRP2 or its list.
+module okn_prp
+  import okn_pkg::*;
+#(
+    parameter int unsigned NUM_CMD_TAGS = 1024
+) (
+    input  logic           clk,
+    input  logic           rst_n,
+    input  logic           ctrl_all_quiesce,
+    input  logic           ctrl_all_clear,
+    input  logic           parse_all_xfer_valid,
+    input  xfer_dispatch_t parse_all_xfer,
+    input  logic           dm_prp_req_valid,
+    output logic           prp_dm_req_ready,
+    input  prp_req_t       dm_prp_req,
+    output logic           prp_dm_rsp_valid,
+    input  logic           dm_prp_rsp_ready,
+    output prp_rsp_t       prp_dm_rsp,
+    output logic           prp_rd_req_valid,
+    input  logic           rd_prp_req_ready,
+    output rd_req_t        prp_rd_req,
+    input  logic           rd_prp_rsp_valid,
+    output logic           prp_rd_rsp_ready,
+    input  rd_rsp_t        rd_prp_rsp
+);
+
+  localparam int unsigned TAG_AW = $clog2(NUM_CMD_TAGS);
+  localparam int unsigned WADDR_W = AXI_ADDR_W - 6;
+  localparam int unsigned QIDX_W = 9;  // qword index in a list page
+  localparam int unsigned RSP_DEPTH = 4;
+  localparam int unsigned PREFETCH_DEPTH = 4;
+  localparam int unsigned SPAN_W = XFER_W + 1;
+  localparam logic [QIDX_W-1:0] LAST_QWORD = '1;
+
+  typedef struct packed {
+    logic [63:0] prp1;
+    logic [63:0] ptr;        // PRP2, or the first entry of the current list page
+    page_idx_t   npages;
+    page_idx_t   first_idx;  // page index of the entry at ptr
+    prp_status_e status;     // holds for every entry from ptr on
+  } cursor_t;
+
+  typedef struct packed {
+    cmd_tag_t           tag;
+    logic [WADDR_W-1:0] addr;
+    logic               follow;  // fetch the window the chain entry of addr points to
+  } prefetch_t;
+
+  logic                                       live_q;
+
+  // DISPATCH
+  logic        [                  SPAN_W-1:0] xfer_span;
+  cursor_t                                    dispatch_cursor;
+  logic                                       dispatch_list;
+
+  // CURSOR RAM
+  logic                                       cursor_wr_en;
+  logic        [                  TAG_AW-1:0] cursor_wr_addr;
+  cursor_t                                    cursor_wr_data;
+  logic        [                  TAG_AW-1:0] cursor_rd_addr;
+  cursor_t                                    cursor_rd_data;
+  logic                                       cursor_write_q;
+  cmd_tag_t                                   cursor_write_tag_q;
+  cursor_t                                    cursor_write_data_q;
+  cursor_t                                    cursor_for_a;
+
+  // STAGE A
+  logic                                       a_valid_q;
+  prp_req_t                                   a_req_q;
+  logic                                       a_advance;
+
+  // STAGE B
+  logic                                       b_valid_q;
+  prp_req_t                                   b_req_q;
+  cursor_t                                    b_cursor_q;
+  logic                                       b_list;
+  logic                                       b_direct;
+  logic        [                        63:0] b_direct_addr;
+  prp_status_e                                b_direct_status;
+  logic        [                  QIDX_W-1:0] b_first_q;
+  page_idx_t                                  b_rel;
+  logic        [                    QIDX_W:0] b_qword;
+  page_idx_t                                  b_remaining;
+  logic        [                    QIDX_W:0] b_capacity;
+  logic                                       b_chained;
+  logic                                       b_hop;
+  logic        [                  QIDX_W-1:0] b_last_qword;
+  logic        [                         5:0] b_window;
+  logic                                       b_done;
+  logic                                       b_hop_done;
+  cursor_t                                    b_hop_cursor;
+  logic                                       rsp_room;
+
+  // PREFETCH
+  page_idx_t                                  next_pages_after;
+  prefetch_t                                  near_offer;
+  prefetch_t                                  far_offer;
+  logic                                       near_needed;
+  logic                                       far_needed;
+  logic                                       near_seen;
+  logic                                       far_seen;
+  logic        [                         1:0] offer_seen_q;
+  prefetch_t                                  offer_history_q        [2];
+  prefetch_t                                  dispatch_offer;
+  prefetch_t                                  dispatch_second;
+  logic                                       dispatch_second_needed;
+  page_idx_t                                  dispatch_entries;
+  logic                                       second_pending_q;
+  prefetch_t                                  second_offer_q;
+  logic                                       prefetch_push;
+  prefetch_t                                  prefetch_push_data;
+  logic                                       prefetch_push_ready;
+  logic                                       prefetch_pop_valid;
+  prefetch_t                                  prefetch_pop_data;
+  logic                                       prefetch_pop;
+
+  // CACHE PORT
+  logic                                       lookup_valid;
+  logic        [                 WADDR_W-1:0] lookup_addr;
+  logic                                       lookup_hit;
+  logic                                       lookup_ready;
+  logic                                       lookup_error;
+  logic        [                        63:0] lookup_chain;
+  logic                                       read_en;
+  logic        [                        63:0] read_data;
+  logic                                       fetch_valid;
+
+  // STAGE C AND RESPONSES
+  logic                                       c_valid_q;
+  logic                                       c_read_q;
+  logic        [                        63:0] c_addr_q;
+  prp_status_e                                c_status_q;
+  prp_rsp_t                                   c_rsp;
+  logic        [     $clog2(RSP_DEPTH+1)-1:0] rsp_count;
+
+  // The room check ahead of stage C already keeps these FIFOs from refusing a push.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                       rsp_push_ready;
+  logic        [$clog2(PREFETCH_DEPTH+1)-1:0] prefetch_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // LIVE AFTER RESET
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // DISPATCH
+  // The page count is ceil((PRP1 offset + length) / 4096), taken once here so no request
+  // ever divides.
+  assign xfer_span = SPAN_W'(parse_all_xfer.xfer.prp1[PAGE_SHIFT-1:0]) +
+                     SPAN_W'(parse_all_xfer.xfer.length) + SPAN_W'(PAGE_BYTES - 1);
+
+  always_comb begin
+    dispatch_cursor.prp1      = parse_all_xfer.xfer.prp1;
+    dispatch_cursor.ptr       = parse_all_xfer.xfer.prp2;
+    dispatch_cursor.npages    = page_idx_t'(xfer_span >> PAGE_SHIFT);
+    dispatch_cursor.first_idx = page_idx_t'(1);
+    dispatch_cursor.status    = PRP_OK;
+  end
+
+  assign dispatch_list = parse_all_xfer_valid && (dispatch_cursor.npages > page_idx_t'(2));
+
+  // CURSOR RAM
+  // Dispatch owns the write port when both write; a list page hop then waits a cycle.
+  assign cursor_wr_en = parse_all_xfer_valid || b_hop_done;
+  assign cursor_wr_addr = parse_all_xfer_valid ? TAG_AW'(parse_all_xfer.tag) : TAG_AW'(b_req_q.tag);
+  assign cursor_wr_data = parse_all_xfer_valid ? dispatch_cursor : b_hop_cursor;
+  assign cursor_rd_addr = (a_valid_q && !a_advance) ? TAG_AW'(a_req_q.tag) :
+                          TAG_AW'(dm_prp_req.tag);
+
+  okn_ram_1r1w #(
+      .WIDTH($bits(cursor_t)),
+      .DEPTH(NUM_CMD_TAGS)
+  ) u_cursor (
+      .clk    (clk),
+      .wr_en  (cursor_wr_en),
+      .wr_addr(cursor_wr_addr),
+      .wr_data(cursor_wr_data),
+      .rd_en  (1'b1),
+      .rd_addr(cursor_rd_addr),
+      .rd_data(cursor_rd_data)
+  );
+
+  // The RAM returns old data for a read in the cycle of a write, so the last write is kept
+  // for one cycle and the write in progress is forwarded as well.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cursor_write_q <= 1'b0;
+    end else begin
+      cursor_write_q <= cursor_wr_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cursor_wr_en) begin
+      cursor_write_tag_q  <= cmd_tag_t'(cursor_wr_addr);
+      cursor_write_data_q <= cursor_wr_data;
+    end
+  end
+
+  always_comb begin
+    cursor_for_a = cursor_rd_data;
+    if (cursor_write_q && (cursor_write_tag_q == a_req_q.tag)) begin
+      cursor_for_a = cursor_write_data_q;
+    end
+    if (cursor_wr_en && (cursor_wr_addr == TAG_AW'(a_req_q.tag))) begin
+      cursor_for_a = cursor_wr_data;
+    end
+  end
+
+  // STAGE A
+  assign prp_dm_req_ready = live_q && (!a_valid_q || a_advance);
+  assign a_advance = a_valid_q && (!b_valid_q || b_done);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      a_valid_q <= 1'b0;
+    end else if (prp_dm_req_ready || a_advance) begin
+      a_valid_q <= dm_prp_req_valid && prp_dm_req_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dm_prp_req_valid && prp_dm_req_ready) begin
+      a_req_q <= dm_prp_req;
+    end
+  end
+
+  // STAGE B: WHERE THE ENTRY IS
+  always_comb begin
+    b_list = b_cursor_q.npages > page_idx_t'(2);
+    b_first_q = b_cursor_q.ptr[PAGE_SHIFT-1:3];
+    b_rel = b_req_q.index - b_cursor_q.first_idx;
+    b_qword = {1'b0, b_first_q} + {1'b0, b_rel};
+    b_remaining = b_cursor_q.npages - b_cursor_q.first_idx;
+    b_capacity = (QIDX_W + 1)'(512) - {1'b0, b_first_q};
+    b_chained = {1'b0, b_remaining} > b_capacity;
+    b_last_qword = b_chained ? LAST_QWORD : b_first_q + b_remaining - QIDX_W'(1);
+    b_hop = b_chained && (b_qword >= {1'b0, LAST_QWORD});
+    b_window = b_qword[QIDX_W-1:3];
+  end
+
+  // index 0, PRP2 as the second page, and a list page already known bad need no list entry
+  always_comb begin
+    b_direct        = 1'b1;
+    b_direct_addr   = '0;
+    b_direct_status = PRP_OK;
+    if (b_req_q.index == '0) begin
+      b_direct_addr = b_cursor_q.prp1;
+    end else if (!b_list) begin
+      b_direct_addr = b_cursor_q.ptr;
+      if (b_cursor_q.ptr[PAGE_SHIFT-1:0] != '0) begin
+        b_direct_status = PRP_INVALID_OFFS;
+      end
+    end else if (b_cursor_q.status != PRP_OK) begin
+      b_direct_status = b_cursor_q.status;
+    end else begin
+      b_direct = 1'b0;
+    end
+  end
+
+  assign lookup_valid = b_valid_q && !b_direct;
+  assign lookup_addr = b_hop ? {b_cursor_q.ptr[AXI_ADDR_W-1:PAGE_SHIFT], 6'h3F} :
+                               {b_cursor_q.ptr[AXI_ADDR_W-1:PAGE_SHIFT], b_window};
+  assign fetch_valid = lookup_valid && !lookup_hit;
+  assign rsp_room = (32'(rsp_count) + 32'(c_valid_q)) < RSP_DEPTH;
+  assign b_done = b_valid_q && rsp_room && (b_direct || (!b_hop && lookup_ready));
+  assign read_en = b_done && !b_direct;
+  assign b_hop_done = lookup_valid && b_hop && lookup_ready && !parse_all_xfer_valid;
+
+  // next list page from the chain entry
+  always_comb begin
+    b_hop_cursor = b_cursor_q;
+    b_hop_cursor.ptr = {lookup_chain[AXI_ADDR_W-1:PAGE_SHIFT], PAGE_SHIFT'(0)};
+    b_hop_cursor.first_idx = b_cursor_q.first_idx + page_idx_t'(LAST_QWORD) -
+                             page_idx_t'(b_first_q);
+    if (lookup_error) begin
+      b_hop_cursor.status = PRP_XFER_ERROR;
+    end else if (lookup_chain[PAGE_SHIFT-1:0] != '0) begin
+      b_hop_cursor.status = PRP_INVALID_OFFS;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      b_valid_q <= 1'b0;
+    end else if (a_advance || b_done) begin
+      b_valid_q <= a_advance;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_advance) begin
+      b_req_q    <= a_req_q;
+      b_cursor_q <= cursor_for_a;
+    end else if (b_hop_done) begin
+      b_cursor_q <= b_hop_cursor;
+    end
+  end
+
+  // PREFETCH
+  // Each hit offers the next two windows of its list. The first window of the next list page
+  // comes from the chain entry, so from the second-last window of a page the offer asks the
+  // cache to follow the chain once the last window is present.
+  always_comb begin
+    next_pages_after = b_remaining - (page_idx_t'(LAST_QWORD) - page_idx_t'(b_first_q));
+    near_offer = '0;
+    far_offer = '0;
+    near_needed = 1'b0;
+    far_needed = 1'b0;
+    near_offer.tag = b_req_q.tag;
+    far_offer.tag = b_req_q.tag;
+    near_offer.addr = {b_cursor_q.ptr[AXI_ADDR_W-1:PAGE_SHIFT], b_window + 6'd1};
+    far_offer.addr = {b_cursor_q.ptr[AXI_ADDR_W-1:PAGE_SHIFT], b_window + 6'd2};
+    if (b_window < 6'd62) begin
+      near_needed = b_last_qword > {b_window, 3'd7};
+      far_needed  = b_last_qword > {b_window + 6'd1, 3'd7};
+    end else if (b_window == 6'd62) begin
+      near_needed = b_last_qword > {b_window, 3'd7};
+      far_needed = b_chained;
+      far_offer.addr = {b_cursor_q.ptr[AXI_ADDR_W-1:PAGE_SHIFT], 6'h3F};
+      far_offer.follow = 1'b1;
+    end else if (b_chained && !lookup_error && (lookup_chain[PAGE_SHIFT-1:0] == '0)) begin
+      near_needed = 1'b1;
+      near_offer.addr = {lookup_chain[AXI_ADDR_W-1:PAGE_SHIFT], 6'd0};
+      far_needed = next_pages_after > page_idx_t'(8);
+      far_offer.addr = {lookup_chain[AXI_ADDR_W-1:PAGE_SHIFT], 6'd1};
+    end
+  end
+
+  assign near_seen = (offer_seen_q[0] && (offer_history_q[0] == near_offer)) ||
+                     (offer_seen_q[1] && (offer_history_q[1] == near_offer));
+  assign far_seen = (offer_seen_q[0] && (offer_history_q[0] == far_offer)) ||
+                    (offer_seen_q[1] && (offer_history_q[1] == far_offer));
+
+  // dispatch offers the first two windows of its list, the second one a cycle later
+  always_comb begin
+    dispatch_offer.tag = parse_all_xfer.tag;
+    dispatch_offer.addr = parse_all_xfer.xfer.prp2[AXI_ADDR_W-1:6];
+    dispatch_offer.follow = 1'b0;
+    dispatch_second = dispatch_offer;
+    dispatch_entries = dispatch_cursor.npages - page_idx_t'(1);
+    dispatch_second_needed = dispatch_list &&
+        (dispatch_entries > (page_idx_t'(8) - page_idx_t'(parse_all_xfer.xfer.prp2[5:3])));
+    if (parse_all_xfer.xfer.prp2[11:6] == '1) begin
+      dispatch_second.follow = 1'b1;
+    end else begin
+      dispatch_second.addr = dispatch_offer.addr + WADDR_W'(1);
+    end
+  end
+
+  always_comb begin
+    prefetch_push = 1'b0;
+    prefetch_push_data = dispatch_offer;
+    if (dispatch_list) begin
+      prefetch_push = 1'b1;
+    end else if (second_pending_q) begin
+      prefetch_push = 1'b1;
+      prefetch_push_data = second_offer_q;
+    end else if (read_en && !ctrl_all_quiesce) begin
+      if (near_needed && !near_seen) begin
+        prefetch_push = 1'b1;
+        prefetch_push_data = near_offer;
+      end else if (far_needed && !far_seen) begin
+        prefetch_push = 1'b1;
+        prefetch_push_data = far_offer;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_seen_q     <= '0;
+      second_pending_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      offer_seen_q     <= '0;
+      second_pending_q <= 1'b0;
+    end else begin
+      if (prefetch_push && prefetch_push_ready) begin
+        offer_seen_q <= {offer_seen_q[0], 1'b1};
+      end
+      if (dispatch_list) begin
+        second_pending_q <= dispatch_second_needed;
+      end else if (prefetch_push_ready || ctrl_all_quiesce) begin
+        second_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prefetch_push && prefetch_push_ready) begin
+      offer_history_q[1] <= offer_history_q[0];
+      offer_history_q[0] <= prefetch_push_data;
+    end
+    if (dispatch_list) begin
+      second_offer_q <= dispatch_second;
+    end
+  end
+
+  // a full queue drops the hint, and a later hit offers it again
+  okn_fifo #(
+      .WIDTH($bits(prefetch_t)),
+      .DEPTH(PREFETCH_DEPTH)
+  ) u_prefetch_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (ctrl_all_clear),
+      .push_valid(prefetch_push),
+      .push_ready(prefetch_push_ready),
+      .push_data (prefetch_push_data),
+      .pop_valid (prefetch_pop_valid),
+      .pop_ready (prefetch_pop),
+      .pop_data  (prefetch_pop_data),
+      .count     (prefetch_count)
+  );
+
+  // WINDOW CACHE
+  okn_prp_cache u_cache (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctrl_all_quiesce(ctrl_all_quiesce),
+      .ctrl_all_clear  (ctrl_all_clear),
+      .lookup_valid    (lookup_valid),
+      .lookup_tag      (b_req_q.tag),
+      .lookup_addr     (lookup_addr),
+      .lookup_hit      (lookup_hit),
+      .lookup_ready    (lookup_ready),
+      .lookup_error    (lookup_error),
+      .lookup_chain    (lookup_chain),
+      .read_en         (read_en),
+      .read_qword      (b_qword[2:0]),
+      .read_data       (read_data),
+      .fetch_valid     (fetch_valid),
+      .prefetch_valid  (prefetch_pop_valid),
+      .prefetch_done   (prefetch_pop),
+      .prefetch_tag    (prefetch_pop_data.tag),
+      .prefetch_addr   (prefetch_pop_data.addr),
+      .prefetch_follow (prefetch_pop_data.follow),
+      .inval_valid     (parse_all_xfer_valid),
+      .inval_tag       (parse_all_xfer.tag),
+      .prp_rd_req_valid(prp_rd_req_valid),
+      .rd_prp_req_ready(rd_prp_req_ready),
+      .prp_rd_req      (prp_rd_req),
+      .rd_prp_rsp_valid(rd_prp_rsp_valid),
+      .prp_rd_rsp_ready(prp_rd_rsp_ready),
+      .rd_prp_rsp      (rd_prp_rsp)
+  );
+
+  // STAGE C
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      c_valid_q <= 1'b0;
+    end else begin
+      c_valid_q <= b_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_done) begin
+      c_read_q   <= !b_direct;
+      c_addr_q   <= b_direct_addr;
+      c_status_q <= b_direct ? b_direct_status : (lookup_error ? PRP_XFER_ERROR : PRP_OK);
+    end
+  end
+
+  always_comb begin
+    c_rsp.addr   = c_read_q ? read_data : c_addr_q;
+    c_rsp.status = c_status_q;
+    if (c_read_q && (c_status_q == PRP_OK) && (read_data[PAGE_SHIFT-1:0] != '0)) begin
+      c_rsp.status = PRP_INVALID_OFFS;
+    end
+  end
+
+  // RESPONSES IN REQUEST ORDER
+  okn_fifo #(
+      .WIDTH($bits(prp_rsp_t)),
+      .DEPTH(RSP_DEPTH)
+  ) u_rsp_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (ctrl_all_clear),
+      .push_valid(c_valid_q),
+      .push_ready(rsp_push_ready),
+      .push_data (c_rsp),
+      .pop_valid (prp_dm_rsp_valid),
+      .pop_ready (dm_prp_rsp_ready),
+      .pop_data  (prp_dm_rsp),
+      .count     (rsp_count)
+  );
+
+endmodule

@@ -1,0 +1,360 @@
+// PRP list window cache: sixteen aligned 64-byte windows, their list reads and R beats.
+module okn_prp_cache
+  import okn_pkg::*;
+#(
+    parameter  int unsigned NUM_WINDOWS = 16,
+    localparam int unsigned WIN_W       = $clog2(NUM_WINDOWS),
+    localparam int unsigned WADDR_W     = AXI_ADDR_W - 6
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ctrl_all_quiesce,
+    input logic ctrl_all_clear,
+
+    // DEMAND LOOKUP AND READ
+    input  logic                   lookup_valid,
+    input  cmd_tag_t               lookup_tag,
+    input  logic     [WADDR_W-1:0] lookup_addr,
+    output logic                   lookup_hit,    // window allocated
+    output logic                   lookup_ready,  // data present
+    output logic                   lookup_error,  // list read failed
+    output logic     [       63:0] lookup_chain,  // last qword of the window
+    input  logic                   read_en,
+    input  logic     [        2:0] read_qword,
+    output logic     [       63:0] read_data,     // cycle after read_en
+    input  logic                   fetch_valid,   // allocate the looked-up window on a miss
+
+    // PREFETCH AND INVALIDATION
+    input  logic                   prefetch_valid,
+    output logic                   prefetch_done,
+    input  cmd_tag_t               prefetch_tag,
+    input  logic     [WADDR_W-1:0] prefetch_addr,
+    input  logic                   prefetch_follow,  // fetch where the chain entry of addr points
+    input  logic                   inval_valid,
+    input  cmd_tag_t               inval_tag,
+
+    // LIST READS
+    output logic    prp_rd_req_valid,
+    input  logic    rd_prp_req_ready,
+    output rd_req_t prp_rd_req,
+    input  logic    rd_prp_rsp_valid,
+    output logic    prp_rd_rsp_ready,
+    input  rd_rsp_t rd_prp_rsp
+);
+
+  localparam int unsigned ROW_AW = WIN_W + 1;
+  localparam int unsigned QWORD_W = 64;
+
+  // WINDOW STATE
+  logic     [NUM_WINDOWS-1:0] valid_q;  // allocated to a tag and address
+  logic     [NUM_WINDOWS-1:0] pending_q;  // read issued or waiting to issue
+  logic     [NUM_WINDOWS-1:0] issue_q;  // waiting for the AR
+  logic     [NUM_WINDOWS-1:0] filled_q;
+  logic     [NUM_WINDOWS-1:0] error_q;
+  logic     [NUM_WINDOWS-1:0] stale_q;  // invalidated while its read is out
+  logic     [NUM_WINDOWS-1:0] used_q;
+  logic     [NUM_WINDOWS-1:0] second_beat_q;
+  cmd_tag_t                   tag_q                                         [NUM_WINDOWS];
+  logic     [    WADDR_W-1:0] addr_q                                        [NUM_WINDOWS];
+  logic     [    QWORD_W-1:0] chain_q                                       [NUM_WINDOWS];
+
+  logic                       live_q;
+
+  logic     [NUM_WINDOWS-1:0] lookup_match;
+  logic     [NUM_WINDOWS-1:0] prefetch_match;
+  logic     [      WIN_W-1:0] prefetch_window;
+  logic     [NUM_WINDOWS-1:0] follow_q;
+  logic                       follow_found;
+  logic     [      WIN_W-1:0] follow_window;
+  logic     [    QWORD_W-1:0] follow_chain;
+  logic                       follow_ok;
+  logic     [    WADDR_W-1:0] follow_addr;
+  logic     [NUM_WINDOWS-1:0] follow_match;
+  logic                       follow_wanted;
+  logic                       follow_alloc;
+  logic                       follow_done;
+  logic                       prefetch_wanted;
+  logic                       demand_wanted;
+  logic     [      WIN_W-1:0] lookup_window;
+  logic     [NUM_WINDOWS-1:0] inval_match;
+
+  logic     [NUM_WINDOWS-1:0] victim_free;
+  logic     [NUM_WINDOWS-1:0] victim_old;
+  logic     [NUM_WINDOWS-1:0] victim_rotated;
+  logic                       victim_found;
+  logic     [      WIN_W-1:0] victim_window;
+  logic     [      WIN_W-1:0] victim_start_q;
+  logic                       ages_clear;
+
+  logic                       demand_alloc;
+  logic                       prefetch_alloc;
+  logic                       alloc;
+  cmd_tag_t                   alloc_tag;
+  logic     [    WADDR_W-1:0] alloc_addr;
+
+  logic                       ar_found;
+  logic     [      WIN_W-1:0] ar_window;
+  logic                       ar_fire;
+
+  logic                       rsp_fire;
+  logic     [      WIN_W-1:0] rsp_window;
+  logic                       rsp_failed;
+
+  logic                       ram_wr_en;
+  logic     [     ROW_AW-1:0] ram_wr_addr;
+  logic     [     ROW_AW-1:0] ram_rd_addr;
+  logic     [ AXI_DATA_W-1:0] ram_rd_data;
+  logic     [            1:0] read_lane_s1;
+
+  // LIVE AFTER RESET
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // LOOKUPS
+  always_comb begin
+    lookup_match   = '0;
+    prefetch_match = '0;
+    inval_match    = '0;
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      lookup_match[w]   = valid_q[w] && (tag_q[w] == lookup_tag) && (addr_q[w] == lookup_addr);
+      prefetch_match[w] = valid_q[w] && (tag_q[w] == prefetch_tag) &&
+                          (addr_q[w] == prefetch_addr);
+      inval_match[w]    = valid_q[w] && (tag_q[w] == inval_tag);
+    end
+  end
+
+  always_comb begin
+    lookup_window   = '0;
+    prefetch_window = '0;
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      if (lookup_match[w]) lookup_window = WIN_W'(w);
+      if (prefetch_match[w]) prefetch_window = WIN_W'(w);
+    end
+  end
+
+  assign lookup_hit   = |lookup_match;
+  assign lookup_ready = lookup_hit && filled_q[lookup_window];
+  assign lookup_error = error_q[lookup_window];
+  assign lookup_chain = chain_q[lookup_window];
+
+  // CHAIN FOLLOWING
+  // A follow offer marks its window, and once that window has arrived its chain entry names
+  // the next list page, whose first window is then fetched.
+  always_comb begin
+    follow_found  = 1'b0;
+    follow_window = '0;
+    for (int w = NUM_WINDOWS - 1; w >= 0; w--) begin
+      if (follow_q[w] && filled_q[w]) begin
+        follow_found  = 1'b1;
+        follow_window = WIN_W'(w);
+      end
+    end
+  end
+
+  assign follow_chain = chain_q[follow_window];
+  assign follow_ok = !error_q[follow_window] && (follow_chain[PAGE_SHIFT-1:0] == '0);
+  assign follow_addr = {follow_chain[AXI_ADDR_W-1:PAGE_SHIFT], 6'd0};
+
+  always_comb begin
+    follow_match = '0;
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      follow_match[w] = valid_q[w] && (tag_q[w] == tag_q[follow_window]) &&
+                        (addr_q[w] == follow_addr);
+    end
+  end
+
+  // VICTIM CHOICE
+  // Free windows go first, then windows not used since the last sweep of the use bits,
+  // searched from a rotating start so that replacement runs round the cache.
+  always_comb begin
+    victim_free = ~valid_q & ~pending_q;
+    victim_old = valid_q & ~pending_q & ~used_q;
+    victim_rotated = (victim_free != '0) ? victim_free : victim_old;
+    victim_found = (victim_rotated != '0);
+    victim_window = '0;
+    for (int k = NUM_WINDOWS - 1; k >= 0; k--) begin
+      if (victim_rotated[(int'(victim_start_q)+k)%NUM_WINDOWS]) begin
+        victim_window = WIN_W'((int'(victim_start_q) + k) % NUM_WINDOWS);
+      end
+    end
+  end
+
+  assign demand_wanted = lookup_valid && fetch_valid && !lookup_hit;
+  assign prefetch_wanted = prefetch_valid && !prefetch_follow && !(|prefetch_match);
+  assign follow_wanted = follow_found && follow_ok && !(|follow_match);
+  assign demand_alloc = demand_wanted && victim_found;
+  assign prefetch_alloc = prefetch_wanted && victim_found && !demand_wanted;
+  assign follow_alloc = follow_wanted && victim_found && !demand_wanted && !prefetch_wanted;
+  assign prefetch_done = prefetch_valid && (!prefetch_wanted || prefetch_alloc);
+  assign follow_done = follow_found && (!follow_wanted || follow_alloc);
+  assign alloc = demand_alloc || prefetch_alloc || follow_alloc;
+  always_comb begin
+    alloc_tag  = tag_q[follow_window];
+    alloc_addr = follow_addr;
+    if (demand_alloc) begin
+      alloc_tag  = lookup_tag;
+      alloc_addr = lookup_addr;
+    end else if (prefetch_alloc) begin
+      alloc_tag  = prefetch_tag;
+      alloc_addr = prefetch_addr;
+    end
+  end
+  assign ages_clear = !victim_found && ((valid_q & ~pending_q) != '0) &&
+                      (demand_wanted || prefetch_wanted || follow_wanted);
+
+  // AR ISSUE
+  always_comb begin
+    ar_found  = 1'b0;
+    ar_window = '0;
+    for (int w = NUM_WINDOWS - 1; w >= 0; w--) begin
+      if (issue_q[w]) begin
+        ar_found  = 1'b1;
+        ar_window = WIN_W'(w);
+      end
+    end
+  end
+
+  assign prp_rd_req_valid = ar_found && !ctrl_all_quiesce;
+  assign prp_rd_req.addr = {addr_q[ar_window], 6'd0};
+  assign prp_rd_req.len = AXI_LEN_W'(1);
+  assign prp_rd_req.tag = rd_tag_t'(ar_window);
+  assign ar_fire = prp_rd_req_valid && rd_prp_req_ready;
+
+  // R BEATS
+  assign prp_rd_rsp_ready = live_q;
+  assign rsp_fire = rd_prp_rsp_valid && live_q;
+  assign rsp_window = rd_prp_rsp.tag[WIN_W-1:0];
+  assign rsp_failed = (rd_prp_rsp.resp == AXI_RESP_SLVERR) || (rd_prp_rsp.resp == AXI_RESP_DECERR);
+
+  // WINDOW FLAGS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q        <= '0;
+      pending_q      <= '0;
+      issue_q        <= '0;
+      filled_q       <= '0;
+      error_q        <= '0;
+      stale_q        <= '0;
+      used_q         <= '0;
+      second_beat_q  <= '0;
+      follow_q       <= '0;
+      victim_start_q <= '0;
+    end else if (ctrl_all_clear) begin
+      valid_q        <= '0;
+      pending_q      <= '0;
+      issue_q        <= '0;
+      filled_q       <= '0;
+      error_q        <= '0;
+      stale_q        <= '0;
+      used_q         <= '0;
+      second_beat_q  <= '0;
+      follow_q       <= '0;
+      victim_start_q <= '0;
+    end else begin
+      if (follow_done) begin
+        follow_q[follow_window] <= 1'b0;
+      end
+      if (prefetch_valid && prefetch_follow && (|prefetch_match)) begin
+        follow_q[prefetch_window] <= 1'b1;
+      end
+      if (ages_clear) begin
+        used_q <= '0;
+      end
+      if (lookup_valid && lookup_hit && read_en) begin
+        used_q[lookup_window] <= 1'b1;
+      end
+
+      // invalidation of a reused command tag
+      if (inval_valid) begin
+        for (int w = 0; w < NUM_WINDOWS; w++) begin
+          if (inval_match[w]) begin
+            if (pending_q[w]) begin
+              stale_q[w] <= 1'b1;
+            end else begin
+              valid_q[w]  <= 1'b0;
+              filled_q[w] <= 1'b0;
+              follow_q[w] <= 1'b0;
+            end
+          end
+        end
+      end
+
+      if (alloc) begin
+        valid_q[victim_window]       <= 1'b1;
+        pending_q[victim_window]     <= 1'b1;
+        issue_q[victim_window]       <= 1'b1;
+        filled_q[victim_window]      <= 1'b0;
+        error_q[victim_window]       <= 1'b0;
+        stale_q[victim_window]       <= 1'b0;
+        used_q[victim_window]        <= 1'b1;
+        second_beat_q[victim_window] <= 1'b0;
+        follow_q[victim_window]      <= 1'b0;
+        victim_start_q               <= victim_window + 1'b1;
+      end
+
+      if (ar_fire) begin
+        issue_q[ar_window] <= 1'b0;
+      end
+
+      if (rsp_fire) begin
+        second_beat_q[rsp_window] <= !rd_prp_rsp.last;
+        if (rsp_failed) begin
+          error_q[rsp_window] <= 1'b1;
+        end
+        if (rd_prp_rsp.last) begin
+          pending_q[rsp_window] <= 1'b0;
+          if (rd_prp_rsp.discard || stale_q[rsp_window] ||
+              (inval_valid && inval_match[rsp_window])) begin
+            valid_q[rsp_window]  <= 1'b0;
+            follow_q[rsp_window] <= 1'b0;
+          end else begin
+            filled_q[rsp_window] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // WINDOW KEYS AND CHAIN ENTRY
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      tag_q[victim_window]  <= alloc_tag;
+      addr_q[victim_window] <= alloc_addr;
+    end
+    if (rsp_fire && second_beat_q[rsp_window]) begin
+      chain_q[rsp_window] <= rd_prp_rsp.data[AXI_DATA_W-1-:QWORD_W];
+    end
+  end
+
+  // ENTRY STORAGE
+  assign ram_wr_en   = rsp_fire && !rd_prp_rsp.discard;
+  assign ram_wr_addr = {rsp_window, second_beat_q[rsp_window]};
+  assign ram_rd_addr = {lookup_window, read_qword[2]};
+
+  okn_ram_1r1w #(
+      .WIDTH(AXI_DATA_W),
+      .DEPTH(NUM_WINDOWS * 2)
+  ) u_entries (
+      .clk    (clk),
+      .wr_en  (ram_wr_en),
+      .wr_addr(ram_wr_addr),
+      .wr_data(rd_prp_rsp.data),
+      .rd_en  (read_en),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_data)
+  );
+
+  always_ff @(posedge clk) begin
+    if (read_en) begin
+      read_lane_s1 <= read_qword[1:0];
+    end
+  end
+
+  assign read_data = ram_rd_data[read_lane_s1*QWORD_W+:QWORD_W];
+
+endmodule
