@@ -2,7 +2,7 @@
 set -euo pipefail
 
 model_dir=$(cd "$(dirname "$0")" && pwd)
-build_dir=${BUILD_DIR:-${TMPDIR:-/tmp}/okn_model}
+build_dir=${BUILD_DIR:-${BUILD:-${TMPDIR:-/tmp}}/model}
 mkdir -p "$build_dir"
 
 command -v rumur >/dev/null || { echo "FAIL model: rumur not installed"; exit 1; }

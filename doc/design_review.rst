@@ -1,0 +1,227 @@
+Design review
+=============
+
+The plan was reviewed twice by reviewers who had no part in it. They worked
+concrete cases through it and reported only faults they could show. Each
+fault below was fixed in the plan before the RTL was written. The last
+column names the test or model run that covers the case, or says open where
+none does yet.
+
+Test names follow the suites: ``top_<name>`` for a top-level test,
+``unit_<name>`` for a unit testbench and ``model_<name>`` for a Murphi run.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - The FTL keeps its command channel not ready until queued Write data
+       arrives. Parse stalls on the next SQE, drops RREADY, and the Write
+       data behind it on the R channel never arrives.
+     - high
+     - Parse never stalls R. SQEs go whole into a command table indexed by
+       tag, and FTL issue, forwards and direct errors pass through tag queues
+       that cannot overflow.
+     - open (top_many_queues has random FTL command backpressure only)
+   * - DR-02
+     - A completion finds its CQ full and parks. A head doorbell in the
+       cycle between the check and the park re-checks an empty list, and the
+       parked completion is never woken.
+     - high
+     - Parking removed. Admission reserves CQ room, counting completions
+       already owed, so an I/O completion never meets a full CQ.
+     - model_pipe_cycle, model_queue_msg_sq3, top_cq_full_one_at_a_time
+   * - DR-03
+     - CC.EN cleared with 64 read tags and fetches out. Responses dropped at
+       the port leave tags, fetch bits and write records busy, and the
+       controller is dead after re-enable.
+     - high
+     - Drained R and B responses reach their owners marked discarded and
+       retire normally. The reset then clears every control flop except the
+       listed persistent settings.
+     - model_queue_msg_sq2, top_cc_en_toggle
+   * - DR-04
+     - The host holds an Asynchronous Event Request, deletes its I/O queues
+       and sets CC.SHN. Shutdown waits for the AER and never completes.
+     - high
+     - Firmware gets the shutdown request at once. SHST waits only for
+       fast-path commands, write responses and firmware's acknowledge.
+     - top_shutdown without a held AER, so the AER case is open
+   * - DR-05
+     - A byte-limited group with slack for eight maximum transfers admits
+       eight entries on each of 16 queues before any charge lands, 128 MB
+       against 24 MB allowed.
+     - medium
+     - Slack extension removed. The uncharged-admission rule is now the one
+       of second-review case 5.
+     - unit_regulator
+   * - DR-06
+     - Read A's tag is freed at its CQE AW and reused by Write B. A's last
+       data write then returns SLVERR, which is charged to B, and A was
+       reported as a success.
+     - high
+     - A tag is freed by the B response of its own CQE, which follows every
+       data B of the command on one ID. A data error after the CQE status is
+       taken becomes a late-error event.
+     - model_queue_msg_sq2, top_axi_errors, unit_cpl
+   * - DR-07
+     - Firmware posts a device-to-host data task and then the completion of
+       Identify. With data-done preset the CQE passes the data, and with it
+       clear a command without data never completes.
+     - high
+     - Data tasks report done by event after their last AW. Firmware posts
+       the completion after that, and firmware completions start with
+       data-done set.
+     - open (firmware data tasks are not built yet)
+   * - DR-08
+     - One tenant stops consuming its CQ. Its SQs keep being fetched and the
+       parked completions hold every unreserved tag, starving other tenants.
+     - high
+     - As DR-02. CQ room limits admission, so a stalled CQ stops only its
+       own SQs.
+     - model_queue_msg_sq3, top level open
+   * - DR-09
+     - The forwarded SQE RAM is nearly full. An I/O fetch of Dataset
+       Management commands fills it, and the admin SQEs of a later fetch find
+       no room and no way out.
+     - high
+     - Forwarded SQE RAM removed. Forwarded commands stay in the command
+       table and reach firmware as tags.
+     - top_admin_forward
+   * - DR-10
+     - A group idle for 10^6 cycles has a stale TAT_b, so several 1 MB
+       writes pass at line rate. Two charges to one group two cycles apart
+       also lose an update.
+     - medium
+     - A charge sets TAT_b to max(TAT_b, t) plus the charge. Admissions,
+       charges and the sweep to one group are serialized in the regulator
+       pipeline.
+     - unit_regulator
+   * - DR-11
+     - Idle doorbell to AR counts about 12 cycles against 8, from RAM reads
+       of queue and group state and the 40-bit allowance arithmetic.
+     - high
+     - Queue size, class, group and CQ number in flops. Group verdict and
+       allowance kept in flops ahead of time. SQ address from a page base
+       and a small index in one stage.
+     - top_lat_doorbell_idle
+   * - DR-12
+     - Each interleaved R beat took its own buffer access, so a sustained
+       Write reaches 12.3 GB/s against 15.75 GB/s.
+     - high
+     - R beats paired per read tag, so every host-side access moves 64
+       bytes. The 18.4 GB/s total for mixed traffic is stated as a limit.
+     - top_bw_write
+   * - DR-13
+     - With tau_p below T_p and one fetch per queue, a single-queue tenant is
+       admitted once per host round trip, about half of a 1M commands/s
+       contract.
+     - high
+     - Admission separated from fetch. A queue is admitted at its contract
+       spacing while its fetch is outstanding, and one fetch reads every
+       admitted entry.
+     - unit_regulator for the rate, top level open
+   * - DR-14
+     - Shared reserved fetch and command tags run out when the admin queue
+       and some urgent queues are busy, and other grants wait ahead of the
+       urgent one, breaking the 64-cycle target.
+     - high
+     - Each enabled admin or urgent queue holds one fetch tag and eight
+       command tags. At most eight urgent SQs. A class with an empty pool is
+       masked from admission.
+     - top_lat_doorbell_urgent
+   * - DR-15
+     - Reads split at 512-byte host boundaries and at chunk boundaries
+       average 455 bytes with an unaligned PRP1, so 64 tags reach only
+       14.4 GB/s.
+     - medium
+     - Reads split only at 512-byte host boundaries. A read that crosses a
+       chunk boundary lands in two slots.
+     - top_unaligned_prp1, top_data_read_tags
+   * - DR-16
+     - The fetch-outstanding flag clears when the read returns. The next
+       fetch starts from a head parse has not yet advanced and fetches SQEs
+       twice.
+     - medium
+     - The fetch stays outstanding until parse has finished its last SQE.
+     - model_queue_msg_sq2, top_queue_size_two_wrap
+   * - DR-17
+     - A Read whose PRP list read fails has no rule for its other chunks, so
+       its slots leak and data-done never comes.
+     - medium
+     - The remaining chunks are dropped, their slots return, and data-done
+       follows the last one with Data Transfer Error.
+     - top_axi_errors
+   * - DR-18
+     - The MSI-X entry is read ahead of the message. A table write that
+       unmasks the vector in between leaves the PBA bit set and no message.
+     - medium
+     - Mask, PBA and message decisions for a vector are made at one point.
+     - open (no interrupt test yet)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R2-01
+     - Sixteen unaligned 8 KB Writes take all 16 write slots for their
+       first chunks. Each needs the next chunk's slot for its
+       chunk-crossing read, and none can finish.
+     - high
+     - One write slot is kept for chunk-crossing reads. A Write takes a slot
+       for a new first chunk only if another write slot stays free. The
+       write slot limit is at least two.
+     - unit_data_mover
+   * - R2-02
+     - A Read fails in the FTL before all chunks are posted. Data-done waits
+       for chunks that never come, and the command never completes.
+     - high
+     - The FTL error completion follows its last posted chunk and ends the
+       transfer. The data mover cancels the missing chunks and sets
+       data-done once the posted chunks' AWs are accepted.
+     - top_ftl_error_read, unit_data_mover
+   * - R2-03
+     - A controller reset clears AQA, ASQ and ACQ, so a host that sets CC.EN
+       again without rewriting them gets an admin pair at address zero.
+     - medium
+     - AQA, ASQ and ACQ keep their values through a controller reset.
+     - top_cc_en_toggle, model_queue_msg_sq2
+   * - R2-04
+     - One tenant's sixteen 1 MB Writes hold every active place, and another
+       tenant's 4 KB Write waits more than 1 ms for one.
+     - high
+     - The write scheduler gives turns by group, one chunk per turn, and a
+       Write can give up its active place after a chunk.
+     - unit_data_mover with eight 256 KB Writes, top level open
+   * - R2-05
+     - A byte-regulated queue may hold only one uncharged command, so it is
+       admitted once per fetch round trip whatever its contract.
+     - medium
+     - More uncharged admissions are allowed while the byte GCRA would still
+       conform with a maximum transfer counted for each uncharged command.
+       The charge at parse corrects it.
+     - unit_regulator
+   * - R2-06
+     - Firmware finds an SQ idle and deletes it, and the SQ is admitted in
+       between.
+     - high
+     - A per-SQ stop blocks admission. Firmware stops the queue, waits for
+       its in-flight count (admitted but unfetched entries included) to read
+       zero, then deletes it.
+     - unit_queue_arb, top level open
