@@ -1,0 +1,142 @@
+// Assertions for the completion unit.
+// Checkers take whole port structs and test some fields, and disable on the async reset.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off SYNCASYNCNET */
+module okn_cpl_chk
+  import okn_pkg::*;
+#(
+    parameter int unsigned NUM_CMD_TAGS = 1024,
+    parameter int unsigned OUT_DEPTH    = 8
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         ctrl_all_clear,
+    input logic                         ftl_nvme_cpl_valid,
+    input logic                         nvme_ftl_cpl_ready,
+    input ftl_cpl_t                     ftl_nvme_cpl,
+    input logic                         mbx_cpl_fw_valid,
+    input logic                         cpl_mbx_fw_ready,
+    input logic                         cpl_mbx_fw_result_valid,
+    input logic                         cpl_wr_req_valid,
+    input logic                         wr_cpl_req_ready,
+    input wr_req_t                      cpl_wr_req,
+    input logic                         cpl_wr_beat_valid,
+    input logic                         wr_cpl_beat_ready,
+    input wr_beat_t                     cpl_wr_beat,
+    input logic                         cpl_mbx_event_valid,
+    input logic                         mbx_cpl_event_ready,
+    input fw_event_t                    cpl_mbx_event,
+    input logic      [NUM_CMD_TAGS-1:0] ftl_done_q,
+    input logic      [NUM_CMD_TAGS-1:0] built_q,
+    input logic                         entry_valid,
+    input logic                         entry_fw,
+    input cmd_tag_t                     entry_tag,
+    input logic                         join_push,
+    input logic                         join_push_ready,
+    input logic                         late_valid_s2,
+    input logic                         late_push_ready,
+    input logic      [             3:0] occupancy_q,
+    input logic                         build_push,
+    input logic                         build_push_ready,
+    input logic                         alloc_valid,
+    input logic                         alloc_firmware,
+    input qid_t                         alloc_cqid,
+    input logic                         alloc_full,
+    input logic                         alloc_enabled
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctrl_all_clear);
+
+  // HANDSHAKES DRIVEN HERE
+  a_aw_hold :
+  assert property (cpl_wr_req_valid && !wr_cpl_req_ready |=> cpl_wr_req_valid && $stable(
+      cpl_wr_req
+  ));
+  a_beat_hold :
+  assert property (cpl_wr_beat_valid && !wr_cpl_beat_ready |=> cpl_wr_beat_valid && $stable(
+      cpl_wr_beat
+  ));
+  a_event_hold :
+  assert property (cpl_mbx_event_valid && !mbx_cpl_event_ready |=> cpl_mbx_event_valid && $stable(
+      cpl_mbx_event
+  ));
+
+  // JOIN
+  a_ftl_once :
+  assert property (ftl_nvme_cpl_valid && nvme_ftl_cpl_ready |-> !ftl_done_q[ftl_nvme_cpl.tag]);
+  a_build_once :
+  assert property (entry_valid && !entry_fw |-> !built_q[entry_tag]);
+
+  // QUEUES THAT MUST NOT FILL
+  a_join_fifo_room :
+  assert property (join_push |-> join_push_ready);
+  a_late_fifo_room :
+  assert property (late_valid_s2 |-> late_push_ready);
+  a_output_room :
+  assert property (build_push |-> build_push_ready);
+  a_occupancy_bound :
+  assert property (occupancy_q <= 4'(OUT_DEPTH));
+
+  // Admission reserved room for every completion except firmware ones on the admin queue.
+  a_io_cq_not_full :
+  assert property (alloc_valid && !(alloc_firmware && alloc_cqid == '0) |-> !alloc_full);
+  a_cq_enabled :
+  assert property (alloc_valid && !alloc_firmware |-> alloc_enabled);
+
+  // FIRMWARE RESULTS
+  int fw_pending;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || ctrl_all_clear) begin
+      fw_pending <= 0;
+    end else begin
+      fw_pending <= fw_pending + int'(mbx_cpl_fw_valid && cpl_mbx_fw_ready)
+          - int'(cpl_mbx_fw_result_valid);
+    end
+  end
+  a_fw_result_owed :
+  assert property (cpl_mbx_fw_result_valid |-> fw_pending > 0);
+
+endmodule
+
+bind okn_cpl okn_cpl_chk #(
+    .NUM_CMD_TAGS(NUM_CMD_TAGS),
+    .OUT_DEPTH   (OUT_DEPTH)
+) u_okn_cpl_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .ctrl_all_clear         (ctrl_all_clear),
+    .ftl_nvme_cpl_valid     (ftl_nvme_cpl_valid),
+    .nvme_ftl_cpl_ready     (nvme_ftl_cpl_ready),
+    .ftl_nvme_cpl           (ftl_nvme_cpl),
+    .mbx_cpl_fw_valid       (mbx_cpl_fw_valid),
+    .cpl_mbx_fw_ready       (cpl_mbx_fw_ready),
+    .cpl_mbx_fw_result_valid(cpl_mbx_fw_result_valid),
+    .cpl_wr_req_valid       (cpl_wr_req_valid),
+    .wr_cpl_req_ready       (wr_cpl_req_ready),
+    .cpl_wr_req             (cpl_wr_req),
+    .cpl_wr_beat_valid      (cpl_wr_beat_valid),
+    .wr_cpl_beat_ready      (wr_cpl_beat_ready),
+    .cpl_wr_beat            (cpl_wr_beat),
+    .cpl_mbx_event_valid    (cpl_mbx_event_valid),
+    .mbx_cpl_event_ready    (mbx_cpl_event_ready),
+    .cpl_mbx_event          (cpl_mbx_event),
+    .ftl_done_q             (ftl_done_q),
+    .built_q                (built_q),
+    .entry_valid            (entry_valid),
+    .entry_fw               (entry_fw),
+    .entry_tag              (entry_tag),
+    .join_push              (join_push),
+    .join_push_ready        (join_push_ready),
+    .late_valid_s2          (late_valid_s2),
+    .late_push_ready        (late_push_ready),
+    .occupancy_q            (occupancy_q),
+    .build_push             (u_cq.build_valid_s5),
+    .build_push_ready       (u_cq.out_push_ready),
+    .alloc_valid            (u_cq.join_cq_valid),
+    .alloc_firmware         (u_cq.join_cq_firmware),
+    .alloc_cqid             (u_cq.join_cq_cqid),
+    .alloc_full             (u_cq.alloc_full),
+    .alloc_enabled          (u_cq.enabled_q[u_cq.join_cq_cqid])
+);

@@ -1,0 +1,353 @@
+// Completion queue state, CQE build and the CQE write towards the host port.
+module okn_cpl_cq
+  import okn_pkg::*;
+#(
+    parameter int unsigned NUM_QUEUES = 129,
+    parameter int unsigned OUT_DEPTH  = 8
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       ctrl_all_quiesce,
+    input logic       ctrl_all_clear,
+    input logic       ctrl_all_qcfg_valid,
+    // The broadcast carries submission queue fields that are not kept here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input queue_cfg_t ctrl_all_qcfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // COMPLETIONS FROM THE JOIN
+    input  logic                join_cq_valid,
+    input  logic                join_cq_firmware,
+    input  cmd_tag_t            join_cq_tag,
+    input  qid_t                join_cq_sqid,
+    input  qid_t                join_cq_cqid,
+    input  logic         [15:0] join_cq_cid,
+    input  nvme_status_t        join_cq_status,
+    input  logic         [31:0] join_cq_dw0,
+    output logic                cq_join_drop,
+    output logic                cq_join_sent,
+
+    // QUEUE POINTERS
+    input  qptr_t [NUM_QUEUES-1:0] parse_cpl_sq_head,
+    input  qptr_t [NUM_QUEUES-1:0] arb_cpl_cq_head,
+    output qptr_t [NUM_QUEUES-1:0] cpl_arb_cq_tail,
+
+    // FIRMWARE RESULT
+    output logic cpl_mbx_fw_result_valid,
+    output logic cpl_mbx_fw_refused,
+
+    // CQE WRITE
+    output logic     cpl_wr_req_valid,
+    input  logic     wr_cpl_req_ready,
+    output wr_req_t  cpl_wr_req,
+    output logic     cpl_wr_beat_valid,
+    input  logic     wr_cpl_beat_ready,
+    output wr_beat_t cpl_wr_beat,
+
+    // INTERRUPTS
+    output logic cpl_intr_cqe_valid,
+    output vec_t cpl_intr_cqe_vector
+);
+
+  localparam int unsigned CQE_W = $bits(nvme_cqe_t);
+  localparam int unsigned HALF_STRB_W = AXI_STRB_W / 2;
+  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned LOW_ADD_W = 32;
+  localparam int unsigned BASE_LOW_W = LOW_ADD_W - PAGE_SHIFT;
+  localparam int unsigned BASE_HIGH_W = PAGE_NUM_W - BASE_LOW_W;
+  localparam int unsigned CQE_SHIFT = $clog2(CQE_BYTES);
+
+  typedef struct packed {
+    wr_req_t   req;
+    nvme_cqe_t cqe;
+    logic      upper_half;
+    qid_t      cq;
+    qptr_t     next_tail;
+    vec_t      vector;
+    logic      ien;
+  } cqe_out_t;
+
+  // QUEUE STATE
+  qptr_t     [ NUM_QUEUES-1:0] size_q;
+  vec_t      [ NUM_QUEUES-1:0] vector_q;
+  logic      [ NUM_QUEUES-1:0] ien_q;
+  logic      [ NUM_QUEUES-1:0] enabled_q;
+  qptr_t     [ NUM_QUEUES-1:0] alloc_tail_q;
+  logic      [ NUM_QUEUES-1:0] alloc_phase_q;
+  qptr_t     [ NUM_QUEUES-1:0] tail_q;
+  logic                        cq_create;
+  logic                        cq_delete;
+
+  // SLOT ALLOCATION
+  qptr_t                       alloc_tail;
+  logic                        alloc_phase;
+  logic                        alloc_wrap;
+  qptr_t                       alloc_next_tail;
+  logic                        alloc_full;
+  logic                        alloc_refuse;
+  logic                        alloc_take;
+  page_num_t                   base_page;
+
+  // BUILD STAGES
+  logic                        build_valid_s4;
+  nvme_cqe_t                   cqe_s4;
+  cmd_tag_t                    tag_s4;
+  qid_t                        cq_s4;
+  qptr_t                       tail_s4;
+  qptr_t                       next_tail_s4;
+  vec_t                        vector_s4;
+  logic                        ien_s4;
+  logic                        fw_result_valid_s4;
+  logic                        fw_refused_s4;
+  logic      [  LOW_ADD_W-1:0] addr_low;
+  logic                        addr_carry;
+  logic                        build_valid_s5;
+  cqe_out_t                    out_s5;
+  logic      [  LOW_ADD_W-1:0] addr_low_s5;
+  logic                        addr_carry_s5;
+  logic      [BASE_HIGH_W-1:0] base_high_s5;
+  cqe_out_t                    out_push;
+
+  // OUTPUT
+  logic                        out_valid;
+  cqe_out_t                    out_head;
+  // Room is reserved before a completion enters, so these are read by the checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        out_push_ready;
+  logic      [  OUT_CNT_W-1:0] out_count;
+  logic      [            1:0] beat_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        aw_offer;
+  logic                        aw_fire;
+  logic                        presented_q;
+  wr_beat_t                    beat_push;
+  logic                        beat_push_ready;
+
+  // QUEUE CONFIGURATION
+  assign cq_create = ctrl_all_qcfg_valid && ctrl_all_qcfg.is_cq && (ctrl_all_qcfg.op == QOP_CREATE);
+  assign cq_delete = ctrl_all_qcfg_valid && ctrl_all_qcfg.is_cq && (ctrl_all_qcfg.op == QOP_DELETE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      size_q    <= '0;
+      vector_q  <= '0;
+      ien_q     <= '0;
+      enabled_q <= '0;
+    end else if (ctrl_all_clear) begin
+      size_q    <= '0;
+      vector_q  <= '0;
+      ien_q     <= '0;
+      enabled_q <= '0;
+    end else if (cq_create || cq_delete) begin
+      enabled_q[ctrl_all_qcfg.qid] <= cq_create;
+      if (cq_create) begin
+        size_q[ctrl_all_qcfg.qid]   <= ctrl_all_qcfg.size;
+        vector_q[ctrl_all_qcfg.qid] <= ctrl_all_qcfg.vector;
+        ien_q[ctrl_all_qcfg.qid]    <= ctrl_all_qcfg.ien;
+      end
+    end
+  end
+
+  okn_ram_1r1w #(
+      .WIDTH(PAGE_NUM_W),
+      .DEPTH(NUM_QUEUES)
+  ) u_base_ram (
+      .clk    (clk),
+      .wr_en  (cq_create),
+      .wr_addr(ctrl_all_qcfg.qid),
+      .wr_data(ctrl_all_qcfg.base_page),
+      .rd_en  (join_cq_valid),
+      .rd_addr(join_cq_cqid),
+      .rd_data(base_page)
+  );
+
+  // SLOT ALLOCATION
+  // The slot is taken here, in the stage that reads the tail, so a CQE right behind on the same
+  // queue sees the advanced tail without a compare against later stages.
+  assign alloc_tail = alloc_tail_q[join_cq_cqid];
+  assign alloc_phase = alloc_phase_q[join_cq_cqid];
+  assign alloc_wrap = (alloc_tail == size_q[join_cq_cqid]);
+  assign alloc_next_tail = alloc_wrap ? '0 : alloc_tail + 1'b1;
+  assign alloc_full = (alloc_next_tail == arb_cpl_cq_head[join_cq_cqid]);
+
+  // Firmware completions to a full admin queue or to a queue that is gone are handed back.
+  assign alloc_refuse = join_cq_firmware && (!enabled_q[join_cq_cqid]
+      || (alloc_full && (join_cq_cqid == '0)));
+  assign alloc_take = join_cq_valid && !alloc_refuse;
+  assign cq_join_drop = join_cq_valid && alloc_refuse;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_tail_q  <= '0;
+      alloc_phase_q <= '1;
+    end else if (ctrl_all_clear) begin
+      alloc_tail_q  <= '0;
+      alloc_phase_q <= '1;
+    end else begin
+      if (alloc_take) begin
+        alloc_tail_q[join_cq_cqid]  <= alloc_next_tail;
+        alloc_phase_q[join_cq_cqid] <= alloc_phase ^ alloc_wrap;
+      end
+      if (cq_create) begin
+        alloc_tail_q[ctrl_all_qcfg.qid]  <= '0;
+        alloc_phase_q[ctrl_all_qcfg.qid] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_valid_s4     <= 1'b0;
+      fw_result_valid_s4 <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      build_valid_s4     <= 1'b0;
+      fw_result_valid_s4 <= 1'b0;
+    end else begin
+      build_valid_s4     <= alloc_take;
+      fw_result_valid_s4 <= join_cq_valid && join_cq_firmware;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (join_cq_valid) begin
+      cqe_s4.status   <= join_cq_status;
+      cqe_s4.phase    <= alloc_phase;
+      cqe_s4.cid      <= join_cq_cid;
+      cqe_s4.sqid     <= 16'(join_cq_sqid);
+      cqe_s4.sqhd     <= 16'(parse_cpl_sq_head[join_cq_sqid]);
+      cqe_s4.rsvd_dw1 <= '0;
+      cqe_s4.dw0      <= join_cq_dw0;
+      tag_s4          <= join_cq_tag;
+      cq_s4           <= join_cq_cqid;
+      tail_s4         <= alloc_tail;
+      next_tail_s4    <= alloc_next_tail;
+      vector_s4       <= vector_q[join_cq_cqid];
+      ien_s4          <= ien_q[join_cq_cqid];
+      fw_refused_s4   <= alloc_refuse;
+    end
+  end
+
+  assign cpl_mbx_fw_result_valid = fw_result_valid_s4;
+  assign cpl_mbx_fw_refused = fw_refused_s4;
+
+  // CQE ADDRESS
+  // base + tail * 16 is split at bit 32 so each stage holds one 32-bit add.
+  assign {addr_carry, addr_low} = {1'b0, base_page[BASE_LOW_W-1:0], PAGE_SHIFT'(0)}
+      + (LOW_ADD_W + 1)'({tail_s4, CQE_SHIFT'(0)});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_valid_s5 <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      build_valid_s5 <= 1'b0;
+    end else begin
+      build_valid_s5 <= build_valid_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (build_valid_s4) begin
+      out_s5.req.addr   <= '0;
+      out_s5.req.len    <= '0;
+      out_s5.req.awid   <= vector_s4[AWID_W-1:0];
+      out_s5.req.tag    <= tag_s4;
+      out_s5.cqe        <= cqe_s4;
+      out_s5.upper_half <= tail_s4[0];
+      out_s5.cq         <= cq_s4;
+      out_s5.next_tail  <= next_tail_s4;
+      out_s5.vector     <= vector_s4;
+      out_s5.ien        <= ien_s4;
+      addr_low_s5       <= addr_low;
+      addr_carry_s5     <= addr_carry;
+      base_high_s5      <= base_page[PAGE_NUM_W-1:BASE_LOW_W];
+    end
+  end
+
+  always_comb begin
+    out_push = out_s5;
+    out_push.req.addr = {base_high_s5 + BASE_HIGH_W'(addr_carry_s5), addr_low_s5};
+  end
+
+  // OUTPUT QUEUE
+  okn_fifo #(
+      .WIDTH($bits(cqe_out_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (ctrl_all_clear),
+      .push_valid(build_valid_s5),
+      .push_ready(out_push_ready),
+      .push_data (out_push),
+      .pop_valid (out_valid),
+      .pop_ready (aw_fire),
+      .pop_data  (out_head),
+      .count     (out_count)
+  );
+
+  // A CQE is not offered once quiesce is up, but one already offered stays until taken.
+  assign aw_offer = out_valid && beat_push_ready && (!ctrl_all_quiesce || presented_q);
+  assign cpl_wr_req_valid = aw_offer;
+  assign cpl_wr_req = out_head.req;
+  assign aw_fire = aw_offer && wr_cpl_req_ready;
+  assign cq_join_sent = aw_fire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      presented_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      presented_q <= 1'b0;
+    end else begin
+      presented_q <= aw_offer && !wr_cpl_req_ready;
+    end
+  end
+
+  // CQE BEAT
+  always_comb begin
+    beat_push.last = 1'b1;
+    if (out_head.upper_half) begin
+      beat_push.data = {out_head.cqe, CQE_W'(0)};
+      beat_push.strb = {{HALF_STRB_W{1'b1}}, HALF_STRB_W'(0)};
+    end else begin
+      beat_push.data = {CQE_W'(0), out_head.cqe};
+      beat_push.strb = {HALF_STRB_W'(0), {HALF_STRB_W{1'b1}}};
+    end
+  end
+
+  okn_fifo #(
+      .WIDTH($bits(wr_beat_t)),
+      .DEPTH(2)
+  ) u_beat_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (ctrl_all_clear),
+      .push_valid(aw_fire),
+      .push_ready(beat_push_ready),
+      .push_data (beat_push),
+      .pop_valid (cpl_wr_beat_valid),
+      .pop_ready (wr_cpl_beat_ready),
+      .pop_data  (cpl_wr_beat),
+      .count     (beat_count)
+  );
+
+  // COMMITTED TAIL AND INTERRUPT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_q <= '0;
+    end else if (ctrl_all_clear) begin
+      tail_q <= '0;
+    end else begin
+      if (aw_fire) begin
+        tail_q[out_head.cq] <= out_head.next_tail;
+      end
+      if (cq_create) begin
+        tail_q[ctrl_all_qcfg.qid] <= '0;
+      end
+    end
+  end
+
+  assign cpl_arb_cq_tail = tail_q;
+  assign cpl_intr_cqe_valid = aw_fire && out_head.ien;
+  assign cpl_intr_cqe_vector = out_head.vector;
+
+endmodule
