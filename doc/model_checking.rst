@@ -16,9 +16,12 @@ unit is a set of rules that take a message and produce the next one:
 - admission moves the admitted count, reserves a tag and one CQ entry,
 - fetch issues one read for all admitted entries and stays outstanding until
   parse has finished the last SQE,
-- parse takes a free tag, advances the SQ head and issues the command,
-- the FTL posts read data and completes, the data mover issues the data AW
-  and then reports data-done,
+- parse takes a free tag, advances the SQ head, and issues the command or
+  completes it at once with a parse error,
+- for a Read the FTL posts the data and completes, and the data mover issues
+  the data AW and then reports data-done,
+- for a Write the data mover reads the data from the host, and data-done is
+  set when it lands, after which the FTL can complete,
 - the join releases the CQE when both halves are in, in either order or in one
   step,
 - completion writes the CQE with SQHD, tail and phase on the write ID of the
@@ -38,7 +41,8 @@ checks:
 
 - every command completes exactly once with its CID, and never before it was
   rung,
-- a CQE never lands in host memory ahead of its data write,
+- a CQE never lands in host memory ahead of its data write, or ahead of the
+  host read of its Write data,
 - a CQE never lands on an entry the host has not consumed,
 - SQHD never passes an SQE that has not been parsed, so an SQ slot is never
   reused early,
@@ -53,7 +57,8 @@ We run it twice. With an SQ of two entries the host learns the SQ head only
 from a CQE, so it can never submit a second command before the first CQE has
 landed, and CQ room never limits admission. The second run uses an SQ of three
 entries with the CQ of two, which is the smallest size at which CQ room does
-the limiting.
+the limiting. To stay well inside five minutes the second run submits Reads
+and Flushes only.
 
 Pipeline model
 --------------
@@ -143,20 +148,23 @@ Rumur 2025.02.02, verifier built with ``gcc -O2 -mcx16`` and run with one thread
      - time
      - result
    * - model_queue_msg_sq2
-     - SQ 2, CQ 2, 2 tags, 3 CIDs
-     - 10,204
-     - 1 s
+     - SQ 2, CQ 2, 2 tags, 3 CIDs, all four command kinds
+     - 46,832
+     - 2 s
      - pass
    * - model_queue_msg_sq3
-     - SQ 3, CQ 2, 2 tags, 4 CIDs
+     - SQ 3, CQ 2, 2 tags, 4 CIDs, Read and Flush
      - 192,756
-     - 5 s
+     - 9 s
      - pass
    * - model_pipe_cycle
      - 2 SQs of 3, 2 CQs of 3, 2 tags
      - 533,466
-     - 106 s
+     - 106 to 142 s
      - pass
+
+With every command kind the SQ-of-three run reaches 1,712,016 states and
+takes over three minutes on a loaded machine, which is why it is cut down.
 
 We also ran each model with one rule broken, to see that the checks catch it.
 
@@ -169,6 +177,10 @@ We also ran each model with one rule broken, to see that the checks catch it.
      - CQ room overbooked
    * - data-done reported before the data AW
      - CQE ahead of its data
+   * - Write treated as a command without data
+     - CQE ahead of its data
+   * - discarded Write data not retired during the drain
+     - deadlock, the drain never ends
    * - fetch no longer outstanding once its read returns
      - two fetches outstanding
    * - tag released at the CQE AW
@@ -188,10 +200,10 @@ The counterexamples are kept as test cases with the other directed cases.
 What the models leave out
 -------------------------
 
-- The message model has one queue pair, Read and Flush commands only, one
-  data write per Read, no error responses, no direct error completions, no
-  firmware path, no MSI-X and no shutdown. Doorbell writes update the register
-  in one step, and there is one controller reset per run.
+- The message model has one queue pair, one data write per Read and one data
+  read per Write, no PRP lists, no error responses, no firmware path, no
+  MSI-X and no shutdown. Doorbell writes update the register in one step, and
+  there is one controller reset per run.
 - The pair is admitted with the I/O rules (CQ room applies) but keeps its
   configuration through the reset as the admin pair does. Admin admission
   without CQ room is not modeled.

@@ -6,6 +6,7 @@ const
   NUM_CIDS : 3;
   MAX_FETCH : 8;
   WQ_DEPTH : 4;  -- a data write and a CQE per tag
+  ALL_KINDS : true;  -- Writes and parse errors besides Reads and Flushes
 
 type
   sq_ptr_t : 0..SQ_SIZE-1;
@@ -20,10 +21,10 @@ type
   cid_t : scalarset(NUM_CIDS);
   tag_t : scalarset(NUM_TAGS);
 
-  kind_t : enum { K_READ, K_FLUSH };
+  kind_t : enum { K_READ, K_WRITE, K_FLUSH, K_BAD };  -- K_BAD fails a parse check
   host_cmd_state_t : enum { H_FREE, H_WRITTEN, H_RUNG };
   ftl_state_t : enum { F_WORK, F_DONE, F_ABORTED };
-  data_state_t : enum { D_NONE, D_POSTED, D_AW, D_DONE };
+  data_state_t : enum { D_NONE, D_POSTED, D_AW, D_AR, D_R, D_DONE };
   cqe_state_t : enum { C_NONE, C_SENT };
   write_kind_t : enum { W_DATA, W_CQE };
 
@@ -161,7 +162,7 @@ end;
 
 function data_done(t : tag_t) : boolean;
 begin
-  return tag[t].kind = K_FLUSH | tag[t].data = D_DONE;
+  return tag[t].kind = K_FLUSH | tag[t].kind = K_BAD | tag[t].data = D_DONE;
 end;
 
 procedure free_tag(t : tag_t);
@@ -289,6 +290,7 @@ ruleset c : cid_t; k : kind_t do
   rule "host writes SQE"
     cc_en & csts_rdy & host_cmd[c].state = H_FREE
     & sq_next(host_sq_tail) != host_sq_head
+    & (ALL_KINDS | k = K_READ | k = K_FLUSH)
   ==>
   begin
     assert isundefined(sq_mem[host_sq_tail].cid) "SQ slot still owned";
@@ -382,7 +384,11 @@ ruleset t : tag_t do
     tag[t].busy := true;
     tag[t].cid := entry.cid;
     tag[t].kind := entry.kind;
-    tag[t].ftl := F_WORK;
+    if entry.kind = K_BAD then
+      tag[t].ftl := F_DONE;
+    else
+      tag[t].ftl := F_WORK;
+    endif;
     tag[t].data := D_NONE;
     tag[t].cqe := C_NONE;
     sq_head := sq_next(entry.slot);
@@ -419,7 +425,9 @@ ruleset t : tag_t do
 
   rule "FTL completion reaches join"
     !resetting & tag[t].busy & tag[t].ftl = F_WORK
-    & (tag[t].kind = K_FLUSH | tag[t].data != D_NONE)
+    & (tag[t].kind = K_FLUSH
+       | (tag[t].kind = K_READ & tag[t].data != D_NONE)
+       | (tag[t].kind = K_WRITE & tag[t].data = D_DONE))
   ==>
   begin
     tag[t].ftl := F_DONE;
@@ -439,6 +447,37 @@ ruleset t : tag_t do
     rec.cid := tag[t].cid;
     wq_push(rec);
     tag[t].data := D_AW;
+  end;
+endruleset;
+
+-- Write data: one host read, posted to the FTL when it lands
+ruleset t : tag_t do
+  rule "data read AR"
+    cc_en & !resetting & tag[t].busy & tag[t].kind = K_WRITE & tag[t].data = D_NONE
+  ==>
+  begin
+    tag[t].data := D_AR;
+  end;
+
+  rule "host memory returns write data"
+    tag[t].busy & tag[t].data = D_AR
+  ==>
+  begin
+    assert host_cmd[tag[t].cid].state = H_RUNG "data read for a command not submitted";
+    assert host_cmd[tag[t].cid].kind = K_WRITE "data read for a command without write data";
+    host_cmd[tag[t].cid].data_landed := true;
+    tag[t].data := D_R;
+  end;
+
+  rule "write data lands"
+    tag[t].busy & tag[t].data = D_R
+  ==>
+  begin
+    if resetting then
+      tag[t].data := D_NONE;
+    else
+      tag[t].data := D_DONE;
+    endif;
   end;
 endruleset;
 
@@ -499,7 +538,7 @@ begin
   else
     assert !cq_mem[rec.slot].unconsumed "CQE overwrote an unconsumed entry";
     assert host_cmd[rec.cid].state = H_RUNG "CQE for a command not submitted";
-    if host_cmd[rec.cid].kind = K_READ then
+    if host_cmd[rec.cid].kind = K_READ | host_cmd[rec.cid].kind = K_WRITE then
       assert host_cmd[rec.cid].data_landed "CQE ahead of its data";
     endif;
     cq_mem[rec.slot].phase := rec.phase;
@@ -542,7 +581,7 @@ begin
   c := cq_mem[host_cq_head].cid;
   new_head := cq_mem[host_cq_head].sqhd;
   assert host_cmd[c].state = H_RUNG "CQE for a command not outstanding";
-  if host_cmd[c].kind = K_READ then
+  if host_cmd[c].kind = K_READ | host_cmd[c].kind = K_WRITE then
     assert host_cmd[c].data_landed "CQE consumed before its data";
   endif;
   assert sq_distance(host_sq_head, new_head) <= sq_distance(host_sq_head, host_sq_tail)
@@ -609,6 +648,9 @@ end;
 rule "reset drain complete"
   resetting & abort_done & !ar_pending & r_count = 0
   & wq_count = 0 & bq_count = 0
+  & forall t : tag_t do
+      !(tag[t].busy & (tag[t].data = D_AR | tag[t].data = D_R))
+    endforall
 ==>
 begin
   assert !fetch_outstanding "fetch still outstanding after the drain";

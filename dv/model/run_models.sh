@@ -10,7 +10,7 @@ command -v rumur >/dev/null || { echo "FAIL model: rumur not installed"; exit 1;
 # name, source, constant overrides
 runs=(
   "model_queue_msg_sq2|okn_queue_msg.m|"
-  "model_queue_msg_sq3|okn_queue_msg.m|s/SQ_SIZE : 2;/SQ_SIZE : 3;/;s/NUM_CIDS : 3;/NUM_CIDS : 4;/"
+  "model_queue_msg_sq3|okn_queue_msg.m|s/SQ_SIZE : 2;/SQ_SIZE : 3;/;s/NUM_CIDS : 3;/NUM_CIDS : 4;/;s/ALL_KINDS : true;/ALL_KINDS : false;/"
   "model_pipe_cycle|okn_pipe_cycle.m|"
 )
 
