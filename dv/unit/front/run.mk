@@ -16,7 +16,7 @@ FW_MAILBOX_SRCS := $(FRONT_COMMON) rtl/units/okn_event_fifo.sv rtl/units/okn_fw_
 
 .PHONY: run bar_regs_run ctrl_fsm_run fw_mailbox_run
 
-run: bar_regs_run ctrl_fsm_run
+run: bar_regs_run ctrl_fsm_run fw_mailbox_run
 
 # build and run one testbench: $(1) name, $(2) sources, $(3) seed
 define front_test

@@ -1,0 +1,1049 @@
+// Unit testbench of the firmware mailbox registers, queues and handshakes.
+module tb_fw_mailbox;
+  import okn_pkg::*;
+
+  localparam int unsigned NUM_QUEUES = 129;
+  localparam int unsigned NUM_CMD_TAGS = 1024;
+  localparam int unsigned NUM_GROUPS = 64;
+  localparam int unsigned NUM_SLOTS = 32;
+  localparam int unsigned NUM_NAMESPACES = 16;
+  localparam longint WATCHDOG_CYCLES = 400_000;
+  localparam int unsigned WIN_LATENCY = 2;
+
+  // Mailbox offsets and reset values as the register table gives them
+  localparam logic [15:0] A_MBX_VERSION = 16'h000;
+  localparam logic [15:0] A_IRQ_STATUS = 16'h004;
+  localparam logic [15:0] A_IRQ_ENABLE = 16'h008;
+  localparam logic [15:0] A_FWD_POP = 16'h010;
+  localparam logic [15:0] A_FWD_COUNT = 16'h014;
+  localparam logic [15:0] A_FW_HELD = 16'h018;
+  localparam logic [15:0] A_EVT_POP = 16'h020;
+  localparam logic [15:0] A_EVT_COUNT = 16'h024;
+  localparam logic [15:0] A_CPL_DW0 = 16'h030;
+  localparam logic [15:0] A_CPL_POST = 16'h034;
+  localparam logic [15:0] A_CTRL_ACK = 16'h040;
+  localparam logic [15:0] A_Q_QID = 16'h050;
+  localparam logic [15:0] A_Q_BASE_LO = 16'h054;
+  localparam logic [15:0] A_Q_BASE_HI = 16'h058;
+  localparam logic [15:0] A_Q_SIZE = 16'h05C;
+  localparam logic [15:0] A_Q_ATTR = 16'h060;
+  localparam logic [15:0] A_Q_CMD = 16'h064;
+  localparam logic [15:0] A_Q_INFLIGHT = 16'h068;
+  localparam logic [15:0] A_ARB_CFG = 16'h070;
+  localparam logic [15:0] A_GRP_SEL = 16'h080;
+  localparam logic [15:0] A_GRP_T_PEAK = 16'h084;
+  localparam logic [15:0] A_NS_SEL = 16'h0A0;
+  localparam logic [15:0] A_NS_SIZE_LO = 16'h0A4;
+  localparam logic [15:0] A_NS_SIZE_HI = 16'h0A8;
+  localparam logic [15:0] A_NS_ATTR = 16'h0AC;
+  localparam logic [15:0] A_VEC_SEL = 16'h0B0;
+  localparam logic [15:0] A_VEC_COAL = 16'h0B4;
+  localparam logic [15:0] A_INTR_TICK = 16'h0B8;
+  localparam logic [15:0] A_SLOT_LIMITS = 16'h0C0;
+  localparam logic [15:0] A_WIN_TAG = 16'h100;
+  localparam logic [15:0] A_WIN_DATA = 16'h140;
+  localparam logic [31:0] EXP_VERSION = 32'h0001_0000;
+  localparam logic [31:0] EXP_TICK_RESET = 32'd57500;
+  localparam logic [31:0] EXP_SLOT_LIMITS_RESET = 32'h0000_1010;
+
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+  int     errors;
+
+  `include "tb_axil_master.svh"
+
+  longint m_b_done_cycle;
+
+  always @(negedge clk) begin
+    #1;
+    if (m_bvalid && m_bready) m_b_done_cycle = cycle;
+  end
+
+  logic                            ctrl_all_clear;
+  logic                            mbx_ctrl_qcfg_valid;
+  logic                            ctrl_mbx_qcfg_ready;
+  queue_cfg_t                      mbx_ctrl_qcfg;
+  arb_cfg_t                        mbx_arb_cfg;
+  qid_t                            mbx_arb_stat_qid;
+  logic       [       CMD_TAG_W:0] arb_mbx_stat_inflight;
+  logic                            mbx_reg_cfg_valid;
+  group_cfg_t                      mbx_reg_cfg;
+  ns_entry_t  [NUM_NAMESPACES-1:0] mbx_parse_ns;
+  logic                            mbx_intr_vec_cfg_valid;
+  vec_cfg_t                        mbx_intr_vec_cfg;
+  logic       [              31:0] mbx_intr_tick;
+  logic       [          SLOT_W:0] mbx_buf_wr_limit;
+  logic       [          SLOT_W:0] mbx_buf_ftl_limit;
+  logic                            parse_mbx_fwd_valid;
+  logic                            mbx_parse_fwd_ready;
+  cmd_tag_t                        parse_mbx_fwd;
+  logic                            mbx_parse_win_valid;
+  cmd_tag_t                        mbx_parse_win_tag;
+  logic       [               3:0] mbx_parse_win_dword;
+  logic                            parse_mbx_win_valid;
+  logic       [              31:0] parse_mbx_win_data;
+  logic                            mbx_cpl_fw_valid;
+  logic                            cpl_mbx_fw_ready;
+  fw_cpl_t                         mbx_cpl_fw;
+  logic                            cpl_mbx_fw_result_valid;
+  logic                            cpl_mbx_fw_refused;
+  logic       [               2:0] src_valid;
+  logic       [               2:0] src_ready;
+  fw_event_t  [               2:0] src_event;
+  logic                            mbx_ctrl_reset_ack;
+  logic                            mbx_ctrl_shutdown_ack;
+  logic       [       CMD_TAG_W:0] mbx_ctrl_fw_held;
+  logic                            mbx_fw_irq;
+
+  okn_fw_mailbox #(
+      .NUM_QUEUES    (NUM_QUEUES),
+      .NUM_CMD_TAGS  (NUM_CMD_TAGS),
+      .NUM_GROUPS    (NUM_GROUPS),
+      .NUM_NAMESPACES(NUM_NAMESPACES),
+      .NUM_SLOTS     (NUM_SLOTS)
+  ) u_dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ctrl_all_clear         (ctrl_all_clear),
+      .fw_mbx_awvalid         (m_awvalid),
+      .mbx_fw_awready         (m_awready),
+      .fw_mbx_aw              (m_aw),
+      .fw_mbx_wvalid          (m_wvalid),
+      .mbx_fw_wready          (m_wready),
+      .fw_mbx_w               (m_w),
+      .mbx_fw_bvalid          (m_bvalid),
+      .fw_mbx_bready          (m_bready),
+      .mbx_fw_bresp           (m_bresp),
+      .fw_mbx_arvalid         (m_arvalid),
+      .mbx_fw_arready         (m_arready),
+      .fw_mbx_ar              (m_ar),
+      .mbx_fw_rvalid          (m_rvalid),
+      .fw_mbx_rready          (m_rready),
+      .mbx_fw_r               (m_r),
+      .mbx_fw_irq             (mbx_fw_irq),
+      .mbx_ctrl_qcfg_valid    (mbx_ctrl_qcfg_valid),
+      .ctrl_mbx_qcfg_ready    (ctrl_mbx_qcfg_ready),
+      .mbx_ctrl_qcfg          (mbx_ctrl_qcfg),
+      .mbx_arb_cfg            (mbx_arb_cfg),
+      .mbx_arb_stat_qid       (mbx_arb_stat_qid),
+      .arb_mbx_stat_inflight  (arb_mbx_stat_inflight),
+      .mbx_reg_cfg_valid      (mbx_reg_cfg_valid),
+      .mbx_reg_cfg            (mbx_reg_cfg),
+      .mbx_parse_ns           (mbx_parse_ns),
+      .mbx_intr_vec_cfg_valid (mbx_intr_vec_cfg_valid),
+      .mbx_intr_vec_cfg       (mbx_intr_vec_cfg),
+      .mbx_intr_tick          (mbx_intr_tick),
+      .mbx_buf_wr_limit       (mbx_buf_wr_limit),
+      .mbx_buf_ftl_limit      (mbx_buf_ftl_limit),
+      .parse_mbx_fwd_valid    (parse_mbx_fwd_valid),
+      .mbx_parse_fwd_ready    (mbx_parse_fwd_ready),
+      .parse_mbx_fwd          (parse_mbx_fwd),
+      .mbx_parse_win_valid    (mbx_parse_win_valid),
+      .mbx_parse_win_tag      (mbx_parse_win_tag),
+      .mbx_parse_win_dword    (mbx_parse_win_dword),
+      .parse_mbx_win_valid    (parse_mbx_win_valid),
+      .parse_mbx_win_data     (parse_mbx_win_data),
+      .mbx_cpl_fw_valid       (mbx_cpl_fw_valid),
+      .cpl_mbx_fw_ready       (cpl_mbx_fw_ready),
+      .mbx_cpl_fw             (mbx_cpl_fw),
+      .cpl_mbx_fw_result_valid(cpl_mbx_fw_result_valid),
+      .cpl_mbx_fw_refused     (cpl_mbx_fw_refused),
+      .arb_mbx_event_valid    (src_valid[0]),
+      .mbx_arb_event_ready    (src_ready[0]),
+      .arb_mbx_event          (src_event[0]),
+      .ctrl_mbx_event_valid   (src_valid[1]),
+      .mbx_ctrl_event_ready   (src_ready[1]),
+      .ctrl_mbx_event         (src_event[1]),
+      .cpl_mbx_event_valid    (src_valid[2]),
+      .mbx_cpl_event_ready    (src_ready[2]),
+      .cpl_mbx_event          (src_event[2]),
+      .mbx_ctrl_reset_ack     (mbx_ctrl_reset_ack),
+      .mbx_ctrl_shutdown_ack  (mbx_ctrl_shutdown_ack),
+      .mbx_ctrl_fw_held       (mbx_ctrl_fw_held)
+  );
+
+  // CLOCK, CYCLE COUNT, WATCHDOG
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) begin
+        $display("TEST FAIL fw_mailbox: watchdog after %0d cycles", cycle);
+        $finish;
+      end
+    end
+  end
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 10) $display("ERROR cycle %0d: %s", cycle, what);
+  endtask
+
+  // UNIT STUBS
+  // Every stub drives at the falling edge and samples one time unit later.
+
+  // forwarded tags from parse
+  cmd_tag_t fwd_to_send[$];
+  int unsigned fwd_valid_percent;
+
+  always @(negedge clk) begin
+    if (!parse_mbx_fwd_valid && fwd_to_send.size() != 0 && $urandom_range(
+            0, 99
+        ) < fwd_valid_percent) begin
+      parse_mbx_fwd_valid = 1'b1;
+      parse_mbx_fwd = fwd_to_send.pop_front();
+    end
+    #1;
+    if (parse_mbx_fwd_valid && mbx_parse_fwd_ready) begin
+      @(negedge clk);
+      parse_mbx_fwd_valid = 1'b0;
+      parse_mbx_fwd = cmd_tag_t'($urandom);
+    end
+  end
+
+  // SQE window: the dword comes back a fixed two cycles after the request
+  function automatic logic [31:0] win_pattern(input cmd_tag_t tag, input logic [3:0] dword);
+    return {tag, 2'b10, dword, 16'hC0DE ^ {6'd0, tag}};
+  endfunction
+
+  logic        [31:0] win_pipe_data [WIN_LATENCY];
+  logic               win_pipe_valid[WIN_LATENCY];
+  int unsigned        win_requests;
+
+  always @(negedge clk) begin
+    parse_mbx_win_valid = win_pipe_valid[WIN_LATENCY-1];
+    parse_mbx_win_data  = win_pipe_valid[WIN_LATENCY-1] ? win_pipe_data[WIN_LATENCY-1] : $urandom;
+    for (int i = WIN_LATENCY - 1; i > 0; i--) begin
+      win_pipe_valid[i] = win_pipe_valid[i-1];
+      win_pipe_data[i]  = win_pipe_data[i-1];
+    end
+    #1;
+    win_pipe_valid[0] = mbx_parse_win_valid;
+    win_pipe_data[0]  = win_pattern(mbx_parse_win_tag, mbx_parse_win_dword);
+    if (mbx_parse_win_valid) win_requests++;
+  end
+
+  // completion unit: random ready, result after 0 to 3 cycles, refusals on request
+  fw_cpl_t cpl_taken[$];
+  int unsigned cpl_ready_percent;
+  logic cpl_refuse_next;
+  int unsigned cpl_result_wait;
+  logic cpl_result_pending;
+  logic cpl_result_refused;
+
+  always @(negedge clk) begin
+    cpl_mbx_fw_result_valid = 1'b0;
+    cpl_mbx_fw_refused = 1'b0;
+    if (cpl_result_pending) begin
+      if (cpl_result_wait == 0) begin
+        cpl_mbx_fw_result_valid = 1'b1;
+        cpl_mbx_fw_refused = cpl_result_refused;
+        cpl_result_pending = 1'b0;
+      end else begin
+        cpl_result_wait--;
+      end
+    end
+    cpl_mbx_fw_ready = !cpl_result_pending && !cpl_mbx_fw_result_valid &&
+        ($urandom_range(0, 99) < cpl_ready_percent);
+    // a result in the cycle of the handshake itself
+    if (cpl_mbx_fw_ready && $urandom_range(0, 3) == 0) begin
+      #1;
+      if (mbx_cpl_fw_valid) begin
+        cpl_mbx_fw_result_valid = 1'b1;
+        cpl_mbx_fw_refused = cpl_refuse_next;
+        cpl_taken.push_back(mbx_cpl_fw);
+        cpl_result_wait = 0;
+      end
+    end else begin
+      #1;
+      if (mbx_cpl_fw_valid && cpl_mbx_fw_ready) begin
+        cpl_taken.push_back(mbx_cpl_fw);
+        cpl_result_pending = 1'b1;
+        cpl_result_refused = cpl_refuse_next;
+        cpl_result_wait = $urandom_range(0, 3);
+      end
+    end
+  end
+
+  // controller side of queue commands
+  typedef struct {
+    longint     cycle;
+    queue_cfg_t cfg;
+  } qcfg_seen_t;
+
+  qcfg_seen_t qcfg_taken[$];
+  int unsigned qcfg_ready_percent;
+
+  always @(negedge clk) begin
+    ctrl_mbx_qcfg_ready = ($urandom_range(0, 99) < qcfg_ready_percent);
+    #1;
+    if (mbx_ctrl_qcfg_valid && ctrl_mbx_qcfg_ready) qcfg_taken.push_back('{cycle, mbx_ctrl_qcfg});
+  end
+
+  // in-flight count of the queue named one cycle earlier
+  function automatic logic [CMD_TAG_W:0] inflight_of(input qid_t qid);
+    return (CMD_TAG_W + 1)'(qid) * 3 + 1;
+  endfunction
+
+  always @(negedge clk) begin
+    arb_mbx_stat_inflight = inflight_of(mbx_arb_stat_qid);
+  end
+
+  // event sources
+  fw_event_t events_to_send[3][$];
+  fw_event_t events_stored[$];
+  int unsigned event_source_of[$];
+  int unsigned event_valid_percent;
+
+  for (genvar s = 0; s < 3; s++) begin : g_source
+    always @(negedge clk) begin
+      if (!src_valid[s] && events_to_send[s].size() != 0 && $urandom_range(
+              0, 99
+          ) < event_valid_percent) begin
+        src_valid[s] = 1'b1;
+        src_event[s] = events_to_send[s].pop_front();
+      end
+      #1;
+      if (src_valid[s] && src_ready[s]) begin
+        events_stored.push_back(src_event[s]);
+        event_source_of.push_back(s);
+        @(negedge clk);
+        src_valid[s] = 1'b0;
+        src_event[s] = fw_event_t'($urandom);
+      end
+    end
+  end
+
+  // pulse monitors
+  group_cfg_t reg_cfg_seen[$];
+  vec_cfg_t vec_cfg_seen[$];
+  int unsigned reset_acks;
+  int unsigned shutdown_acks;
+
+  always @(negedge clk) begin
+    #1;
+    if (rst_n) begin
+      if (mbx_reg_cfg_valid) reg_cfg_seen.push_back(mbx_reg_cfg);
+      if (mbx_intr_vec_cfg_valid) vec_cfg_seen.push_back(mbx_intr_vec_cfg);
+      if (mbx_ctrl_reset_ack) reset_acks++;
+      if (mbx_ctrl_shutdown_ack) shutdown_acks++;
+    end
+  end
+
+  // REGISTER MODEL
+  logic        [ 1:0] model_irq_enable;
+  logic        [31:0] model_cpl_dw0;
+  logic        [31:0] model_q_qid;
+  logic        [31:0] model_q_base_lo;
+  logic        [31:0] model_q_base_hi;
+  logic        [31:0] model_q_size;
+  logic        [31:0] model_q_attr;
+  logic        [31:0] model_arb_cfg;
+  logic        [31:0] model_grp_sel;
+  logic        [31:0] model_ns_sel;
+  logic        [31:0] model_ns_size_lo  [NUM_NAMESPACES];
+  logic        [31:0] model_ns_size_hi  [NUM_NAMESPACES];
+  logic        [31:0] model_ns_attr     [NUM_NAMESPACES];
+  logic        [31:0] model_vec_sel;
+  logic        [31:0] model_tick;
+  logic        [31:0] model_slot_limits;
+  logic        [31:0] model_win_tag;
+  cmd_tag_t           model_fwd         [             $];
+  int unsigned        model_held;
+
+  task automatic model_reset();
+    model_irq_enable  = '0;
+    model_cpl_dw0     = '0;
+    model_q_qid       = '0;
+    model_q_base_lo   = '0;
+    model_q_base_hi   = '0;
+    model_q_size      = '0;
+    model_q_attr      = '0;
+    model_arb_cfg     = '0;
+    model_grp_sel     = '0;
+    model_ns_sel      = '0;
+    model_vec_sel     = '0;
+    model_tick        = EXP_TICK_RESET;
+    model_slot_limits = EXP_SLOT_LIMITS_RESET;
+    model_win_tag     = '0;
+    model_held        = 0;
+    for (int n = 0; n < NUM_NAMESPACES; n++) begin
+      model_ns_size_lo[n] = '0;
+      model_ns_size_hi[n] = '0;
+      model_ns_attr[n]    = '0;
+    end
+  endtask
+
+  task automatic model_setting_write(input logic [15:0] addr, input logic [31:0] data);
+    case (addr)
+      A_IRQ_ENABLE: model_irq_enable = data[1:0];
+      A_CPL_DW0: model_cpl_dw0 = data;
+      A_Q_QID: model_q_qid = data & 32'h0000_00FF;
+      A_Q_BASE_LO: model_q_base_lo = data & 32'hFFFF_F000;
+      A_Q_BASE_HI: model_q_base_hi = data;
+      A_Q_SIZE: model_q_size = data & 32'h0000_0FFF;
+      A_Q_ATTR: model_q_attr = data & 32'hFF3F_FF07;
+      A_ARB_CFG: model_arb_cfg = data & 32'h07FF_FFFF;
+      A_GRP_SEL: model_grp_sel = data & 32'h0000_003F;
+      A_NS_SEL: model_ns_sel = data & 32'h0000_000F;
+      A_NS_SIZE_LO: if (model_ns_sel < NUM_NAMESPACES) model_ns_size_lo[model_ns_sel] = data;
+      A_NS_SIZE_HI: begin
+        if (model_ns_sel < NUM_NAMESPACES) model_ns_size_hi[model_ns_sel] = data & 32'h0000_FFFF;
+      end
+      A_NS_ATTR: if (model_ns_sel < NUM_NAMESPACES) model_ns_attr[model_ns_sel] = data & 32'h3;
+      A_VEC_SEL: model_vec_sel = data & 32'h0000_00FF;
+      A_INTR_TICK: model_tick = data;
+      A_SLOT_LIMITS: begin
+        model_slot_limits = data & 32'h0000_3F3F;
+        if (model_slot_limits[5:0] < 6'd2) model_slot_limits[5:0] = 6'd2;
+      end
+      A_WIN_TAG: model_win_tag = data & 32'h0000_03FF;
+      default: ;
+    endcase
+  endtask
+
+  function automatic logic [31:0] model_setting_read(input logic [15:0] addr);
+    case (addr)
+      A_MBX_VERSION: return EXP_VERSION;
+      A_IRQ_ENABLE: return {30'd0, model_irq_enable};
+      A_CPL_DW0: return model_cpl_dw0;
+      A_Q_QID: return model_q_qid;
+      A_Q_BASE_LO: return model_q_base_lo;
+      A_Q_BASE_HI: return model_q_base_hi;
+      A_Q_SIZE: return model_q_size;
+      A_Q_ATTR: return model_q_attr;
+      A_Q_INFLIGHT: return 32'(inflight_of(model_q_qid[7:0]));
+      A_ARB_CFG: return model_arb_cfg;
+      A_GRP_SEL: return model_grp_sel;
+      A_NS_SEL: return model_ns_sel;
+      A_NS_SIZE_LO: return model_ns_size_lo[model_ns_sel];
+      A_NS_SIZE_HI: return model_ns_size_hi[model_ns_sel];
+      A_NS_ATTR: return model_ns_attr[model_ns_sel];
+      A_VEC_SEL: return model_vec_sel;
+      A_INTR_TICK: return model_tick;
+      A_SLOT_LIMITS: return model_slot_limits;
+      A_WIN_TAG: return model_win_tag;
+      default: return 32'd0;
+    endcase
+  endfunction
+
+  localparam logic [15:0] SETTINGS[19] = '{
+      A_IRQ_ENABLE,
+      A_CPL_DW0,
+      A_Q_QID,
+      A_Q_BASE_LO,
+      A_Q_BASE_HI,
+      A_Q_SIZE,
+      A_Q_ATTR,
+      A_ARB_CFG,
+      A_GRP_SEL,
+      A_NS_SEL,
+      A_NS_SIZE_LO,
+      A_NS_SIZE_HI,
+      A_NS_ATTR,
+      A_VEC_SEL,
+      A_INTR_TICK,
+      A_SLOT_LIMITS,
+      A_WIN_TAG,
+      A_Q_INFLIGHT,
+      A_MBX_VERSION
+  };
+
+  // ACCESS HELPERS
+  task automatic write_ok(input logic [15:0] addr, input logic [31:0] data, input string what);
+    logic [1:0] resp;
+    m_write(addr, data, 4'hF, resp);
+    if (resp != AXI_RESP_OKAY) fail($sformatf("%s: write of %h answered %0d", what, addr, resp));
+  endtask
+
+  task automatic read_expect(input logic [15:0] addr, input logic [31:0] expected,
+                             input string what);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    m_read(addr, data, resp);
+    if (resp != AXI_RESP_OKAY) fail($sformatf("%s: read of %h answered %0d", what, addr, resp));
+    if (data !== expected) begin
+      fail($sformatf("%s: read of %h gave %h, expected %h", what, addr, data, expected));
+    end
+  endtask
+
+  task automatic read_value(input logic [15:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    m_read(addr, data, resp);
+    if (resp != AXI_RESP_OKAY) fail($sformatf("read of %h answered %0d", addr, resp));
+  endtask
+
+  task automatic check_settings(input string what);
+    foreach (SETTINGS[i]) read_expect(SETTINGS[i], model_setting_read(SETTINGS[i]), what);
+    check_setting_outputs(what);
+  endtask
+
+  task automatic check_setting_outputs(input string what);
+    if (mbx_arb_cfg != {model_arb_cfg[7:0], model_arb_cfg[15:8], model_arb_cfg[23:16], model_arb_cfg[26:24]})
+    begin
+      fail($sformatf("%s: mbx_arb_cfg %p", what, mbx_arb_cfg));
+    end
+    if (mbx_intr_tick != model_tick) fail($sformatf("%s: mbx_intr_tick %0d", what, mbx_intr_tick));
+    if ((mbx_buf_wr_limit != model_slot_limits[5:0]) || (mbx_buf_ftl_limit != model_slot_limits[13:8])) begin
+      fail($sformatf("%s: slot limits %0d %0d", what, mbx_buf_wr_limit, mbx_buf_ftl_limit));
+    end
+    if (mbx_arb_stat_qid != model_q_qid[7:0]) fail($sformatf("%s: mbx_arb_stat_qid", what));
+    for (int n = 0; n < NUM_NAMESPACES; n++) begin
+      if ((mbx_parse_ns[n].size_lba != {model_ns_size_hi[n][15:0], model_ns_size_lo[n]})
+          || (mbx_parse_ns[n].active != model_ns_attr[n][0])
+          || (mbx_parse_ns[n].lba_4k != model_ns_attr[n][1])) begin
+        fail($sformatf("%s: namespace %0d is %p", what, n, mbx_parse_ns[n]));
+      end
+    end
+  endtask
+
+  // TEST PARTS
+  task automatic check_reset_values(input string what);
+    check_settings(what);
+    read_expect(A_IRQ_STATUS, 32'd0, what);
+    read_expect(A_FWD_POP, 32'd0, what);
+    read_expect(A_FWD_COUNT, 32'd0, what);
+    read_expect(A_FW_HELD, 32'd0, what);
+    read_expect(A_EVT_POP, 32'd0, what);
+    read_expect(A_EVT_COUNT, 32'd0, what);
+    read_expect(A_CPL_POST, 32'd0, what);
+    read_expect(A_CTRL_ACK, 32'd0, what);
+    read_expect(A_Q_CMD, 32'd0, what);
+    read_expect(A_GRP_T_PEAK, 32'd0, what);
+    read_expect(A_VEC_COAL, 32'd0, what);
+    read_expect(16'h01FC, 32'd0, what);
+    read_expect(16'h0200, 32'd0, what);
+    if (mbx_fw_irq || mbx_ctrl_qcfg_valid || mbx_cpl_fw_valid || mbx_reg_cfg_valid
+        || mbx_intr_vec_cfg_valid || mbx_ctrl_reset_ack || mbx_ctrl_shutdown_ack) begin
+      fail($sformatf("%s: an output pulse or valid is high", what));
+    end
+  endtask
+
+  function automatic logic [15:0] random_setting_addr();
+    return SETTINGS[$urandom_range(0, 16)];
+  endfunction
+
+  task automatic random_settings(input int unsigned count);
+    for (int i = 0; i < count; i++) begin
+      logic [15:0] addr;
+      logic [31:0] data;
+      addr = random_setting_addr();
+      data = $urandom;
+      if (addr == A_NS_SEL && $urandom_range(0, 1) == 0) data = $urandom_range(0, 15);
+      if (addr == A_SLOT_LIMITS && $urandom_range(0, 2) == 0) data[5:0] = 6'($urandom_range(0, 2));
+      write_ok(addr, data, "random settings");
+      model_setting_write(addr, data);
+      if ($urandom_range(0, 2) == 0) begin
+        logic [15:0] read_addr;
+        read_addr = SETTINGS[$urandom_range(0, 18)];
+        read_expect(read_addr, model_setting_read(read_addr), "random settings");
+      end
+    end
+    check_settings("after random settings");
+  endtask
+
+  // undefined offsets and read-only registers ignore writes
+  task automatic check_ignored_writes();
+    logic [15:0] addrs[$];
+    addrs = '{
+        16'h00C,
+        16'h01C,
+        16'h038,
+        16'h044,
+        16'h06C,
+        16'h074,
+        16'h09C,
+        16'h0BC,
+        16'h0C4,
+        16'h104,
+        16'h13C,
+        16'h180,
+        16'h1FC,
+        16'h200,
+        16'h4000,
+        16'hFFFC,
+        A_MBX_VERSION,
+        A_IRQ_STATUS,
+        A_FWD_COUNT,
+        A_FW_HELD,
+        A_EVT_COUNT,
+        A_Q_INFLIGHT,
+        A_WIN_DATA + 16'd8
+    };
+    foreach (addrs[i]) begin
+      int unsigned reg_before;
+      int unsigned vec_before;
+      int unsigned qcfg_before;
+      int unsigned cpl_before;
+      reg_before  = reg_cfg_seen.size();
+      vec_before  = vec_cfg_seen.size();
+      qcfg_before = qcfg_taken.size();
+      cpl_before  = cpl_taken.size();
+      write_ok(addrs[i], $urandom, "ignored write");
+      if (addrs[i] >= 16'h100)
+        read_expect(addrs[i] < 16'h140 ? addrs[i] : 16'h01FC, 32'd0, "ignored");
+      if (reg_cfg_seen.size() != reg_before || vec_cfg_seen.size() != vec_before
+          || qcfg_taken.size() != qcfg_before || cpl_taken.size() != cpl_before) begin
+        fail($sformatf("write of %h had an effect", addrs[i]));
+      end
+    end
+    check_settings("after ignored writes");
+  endtask
+
+  // firmware pops every waiting tag, in order, until FWD_POP reads invalid
+  task automatic pop_forwarded(input int unsigned expect_count, input string what);
+    int unsigned popped;
+    logic [31:0] data;
+    popped = 0;
+    forever begin
+      read_value(A_FWD_POP, data);
+      if (!data[31]) begin
+        if (data != 32'd0) fail($sformatf("%s: empty FWD_POP read %h", what, data));
+        if (model_fwd.size() == 0) break;
+        repeat (4) @(negedge clk);
+        continue;
+      end
+      if (model_fwd.size() == 0) begin
+        fail($sformatf("%s: popped tag %0d that was never forwarded", what, data[9:0]));
+        break;
+      end
+      if (data != {1'b1, 21'd0, model_fwd[0]}) begin
+        fail($sformatf("%s: FWD_POP %h, expected tag %0d", what, data, model_fwd[0]));
+      end
+      void'(model_fwd.pop_front());
+      model_held++;
+      popped++;
+      if ($urandom_range(0, 3) == 0) read_expect(A_FW_HELD, model_held, what);
+    end
+    if (popped != expect_count)
+      fail($sformatf("%s: popped %0d of %0d tags", what, popped, expect_count));
+    read_expect(A_FW_HELD, model_held, what);
+    read_expect(A_FWD_COUNT, 32'd0, what);
+    if (32'(mbx_ctrl_fw_held) != model_held)
+      fail($sformatf("%s: mbx_ctrl_fw_held %0d", what, mbx_ctrl_fw_held));
+  endtask
+
+  task automatic forward_tags(input int unsigned count, input string what);
+    for (int i = 0; i < count; i++) begin
+      cmd_tag_t tag;
+      tag = cmd_tag_t'($urandom);
+      fwd_to_send.push_back(tag);
+      model_fwd.push_back(tag);
+    end
+    while (fwd_to_send.size() != 0 || parse_mbx_fwd_valid) begin
+      @(negedge clk);
+      if ($urandom_range(0, 7) == 0) pop_forwarded_some();
+    end
+    pop_forwarded(model_fwd.size(), what);
+  endtask
+
+  task automatic pop_forwarded_some();
+    logic [31:0] data;
+    read_value(A_FWD_POP, data);
+    if (data[31]) begin
+      if (data[9:0] != model_fwd[0])
+        fail($sformatf("FWD_POP %h, expected tag %0d", data, model_fwd[0]));
+      void'(model_fwd.pop_front());
+      model_held++;
+    end
+  endtask
+
+  // FWD_COUNT, IRQ_STATUS and the interrupt with tags waiting
+  task automatic check_fwd_status();
+    cmd_tag_t tag;
+    tag = cmd_tag_t'($urandom);
+    write_ok(A_IRQ_ENABLE, 32'h1, "fwd irq");
+    model_setting_write(A_IRQ_ENABLE, 32'h1);
+    fwd_to_send.push_back(tag);
+    model_fwd.push_back(tag);
+    repeat (10) @(negedge clk);
+    read_expect(A_FWD_COUNT, 32'd1, "fwd status");
+    read_expect(A_IRQ_STATUS, 32'd1, "fwd status");
+    if (!mbx_fw_irq) fail("interrupt low with a tag waiting and enabled");
+    write_ok(A_IRQ_ENABLE, 32'h2, "fwd irq");
+    model_setting_write(A_IRQ_ENABLE, 32'h2);
+    repeat (2) @(negedge clk);
+    if (mbx_fw_irq) fail("interrupt high with its enable off");
+    pop_forwarded(1, "fwd status");
+    read_expect(A_IRQ_STATUS, 32'd0, "fwd status");
+  endtask
+
+  // completion posts, accepted and refused
+  task automatic post_completions(input int unsigned count, input int unsigned refuse_percent);
+    for (int i = 0; i < count; i++) begin
+      logic [31:0] dw0;
+      cmd_tag_t tag;
+      logic [14:0] status;
+      logic refuse;
+      logic [1:0] resp;
+      int unsigned taken_before;
+      fw_cpl_t expected;
+      dw0 = $urandom;
+      tag = cmd_tag_t'($urandom);
+      status = 15'($urandom);
+      refuse = ($urandom_range(0, 99) < refuse_percent);
+      write_ok(A_CPL_DW0, dw0, "cpl dw0");
+      model_setting_write(A_CPL_DW0, dw0);
+      taken_before = cpl_taken.size();
+      cpl_refuse_next = refuse;
+      m_write(A_CPL_POST, {1'b0, status, 6'd0, tag}, 4'hF, resp);
+      expected.tag = tag;
+      expected.status = status;
+      expected.dw0 = dw0;
+      if (cpl_taken.size() != taken_before + 1) begin
+        fail("completion post not taken exactly once");
+      end else if (cpl_taken[$] != expected) begin
+        fail($sformatf("completion post carried %p", cpl_taken[$]));
+      end
+      if (resp != (refuse ? AXI_RESP_SLVERR : AXI_RESP_OKAY)) begin
+        fail($sformatf("completion post answered %0d, refused %0d", resp, refuse));
+      end
+      if (!refuse && model_held != 0) model_held--;
+      read_expect(A_FW_HELD, model_held, "after completion");
+    end
+  endtask
+
+  // queue commands reach the controller before their B
+  task automatic queue_commands(input int unsigned count);
+    for (int i = 0; i < count; i++) begin
+      logic [31:0] values[5];
+      logic [15:0] addrs[5];
+      logic [31:0] cmd;
+      logic [1:0] resp;
+      int unsigned taken_before;
+      queue_cfg_t expected;
+      addrs = '{A_Q_QID, A_Q_BASE_LO, A_Q_BASE_HI, A_Q_SIZE, A_Q_ATTR};
+      foreach (addrs[k]) begin
+        if ($urandom_range(0, 3) != 0) begin
+          values[k] = $urandom;
+          write_ok(addrs[k], values[k], "queue registers");
+          model_setting_write(addrs[k], values[k]);
+        end
+      end
+      cmd = $urandom & 32'h0000_0103;
+      taken_before = qcfg_taken.size();
+      m_write(A_Q_CMD, cmd, 4'hF, resp);
+      expected.op = queue_op_e'(cmd[1:0]);
+      expected.is_cq = cmd[8];
+      expected.qid = model_q_qid[7:0];
+      expected.base_page = {model_q_base_hi, model_q_base_lo[31:12]};
+      expected.size = model_q_size[11:0];
+      expected.prio = sq_prio_e'(model_q_attr[1:0]);
+      expected.cqid = model_q_attr[15:8];
+      expected.group = model_q_attr[21:16];
+      expected.vector = model_q_attr[31:24];
+      expected.ien = model_q_attr[2];
+      if (resp != AXI_RESP_OKAY) fail("Q_CMD answered an error");
+      if (qcfg_taken.size() != taken_before + 1) begin
+        fail("Q_CMD not forwarded exactly once");
+      end else begin
+        if (qcfg_taken[$].cfg != expected) begin
+          fail($sformatf("Q_CMD sent %p, expected %p", qcfg_taken[$].cfg, expected));
+        end
+        if (qcfg_taken[$].cycle >= m_b_done_cycle) fail("Q_CMD answered before the handshake");
+      end
+      read_expect(A_Q_INFLIGHT, 32'(inflight_of(model_q_qid[7:0])), "Q_INFLIGHT after Q_QID");
+    end
+  endtask
+
+  // group parameters and vector coalescing come out as single pulses
+  task automatic config_pulses(input int unsigned count);
+    for (int i = 0; i < count; i++) begin
+      int unsigned reg_before;
+      int unsigned vec_before;
+      logic [31:0] value;
+      int unsigned param;
+      if ($urandom_range(0, 1) == 0) begin
+        value = $urandom;
+        write_ok(A_GRP_SEL, value, "grp sel");
+        model_setting_write(A_GRP_SEL, value);
+      end
+      if ($urandom_range(0, 1) == 0) begin
+        value = $urandom;
+        write_ok(A_VEC_SEL, value, "vec sel");
+        model_setting_write(A_VEC_SEL, value);
+      end
+      reg_before = reg_cfg_seen.size();
+      vec_before = vec_cfg_seen.size();
+      value = $urandom;
+      param = $urandom_range(0, 5);
+      write_ok(A_GRP_T_PEAK + 16'(param * 4), value, "grp param");
+      if (reg_cfg_seen.size() != reg_before + 1) begin
+        fail("group write did not pulse once");
+      end else if ((reg_cfg_seen[$].group != model_grp_sel[5:0])
+                   || (reg_cfg_seen[$].param != group_param_e'(param))
+                   || (reg_cfg_seen[$].value != value)) begin
+        fail($sformatf("group write sent %p", reg_cfg_seen[$]));
+      end
+      read_expect(A_GRP_T_PEAK + 16'(param * 4), 32'd0, "group parameter reads zero");
+      value = $urandom;
+      write_ok(A_VEC_COAL, value, "vec coal");
+      if (vec_cfg_seen.size() != vec_before + 1) begin
+        fail("VEC_COAL write did not pulse once");
+      end else if ((vec_cfg_seen[$].vector != model_vec_sel[7:0])
+                   || (vec_cfg_seen[$].threshold != value[7:0])
+                   || (vec_cfg_seen[$].time_ticks != value[15:8])) begin
+        fail($sformatf("VEC_COAL sent %p", vec_cfg_seen[$]));
+      end
+    end
+  endtask
+
+  task automatic ctrl_acks();
+    for (int value = 0; value < 4; value++) begin
+      int unsigned reset_before;
+      int unsigned shutdown_before;
+      reset_before = reset_acks;
+      shutdown_before = shutdown_acks;
+      write_ok(A_CTRL_ACK, 32'(value), "ctrl ack");
+      repeat (2) @(negedge clk);
+      if (reset_acks != reset_before + value[0] || shutdown_acks != shutdown_before + value[1]) begin
+        fail($sformatf(
+             "CTRL_ACK %0d gave %0d reset and %0d shutdown pulses",
+             value,
+             reset_acks - reset_before,
+             shutdown_acks - shutdown_before
+             ));
+      end
+    end
+  endtask
+
+  task automatic window_reads(input int unsigned count);
+    for (int i = 0; i < count; i++) begin
+      logic [31:0] tag_value;
+      int unsigned dword;
+      int unsigned requests_before;
+      if ($urandom_range(0, 1) == 0) begin
+        tag_value = $urandom;
+        write_ok(A_WIN_TAG, tag_value, "win tag");
+        model_setting_write(A_WIN_TAG, tag_value);
+      end
+      dword = $urandom_range(0, 15);
+      requests_before = win_requests;
+      read_expect(A_WIN_DATA + 16'(dword * 4), win_pattern(model_win_tag[9:0], 4'(dword)),
+                  "window");
+      if (win_requests != requests_before + 1) fail("window read did not request exactly once");
+    end
+  endtask
+
+  // Events from three sources: per-source order is kept and nothing is lost or added.
+  task automatic pop_events(output fw_event_t popped[$]);
+    logic [31:0] data;
+    int unsigned empty_reads;
+    empty_reads = 0;
+    popped.delete();
+    while (empty_reads < 3) begin
+      read_value(A_EVT_POP, data);
+      if (data[31]) begin
+        popped.push_back(fw_event_t'(data[27:0]));
+        if (data[30:28] != 3'd0) fail($sformatf("EVT_POP reserved bits set: %h", data));
+        empty_reads = 0;
+      end else begin
+        if (data != 32'd0) fail($sformatf("empty EVT_POP read %h", data));
+        empty_reads++;
+        repeat (8) @(negedge clk);
+      end
+    end
+  endtask
+
+  function automatic fw_event_t make_event(input int unsigned source, input int unsigned index);
+    fw_event_t value;
+    value.kind = event_kind_e'(4'(source + 1));
+    value.data = 24'((source << 16) | index);
+    return value;
+  endfunction
+
+  task automatic events_random(input int unsigned per_source, input logic pop_while_sending);
+    fw_event_t popped[$];
+    fw_event_t all_popped[$];
+    int unsigned next_index[3];
+    int unsigned stored_before;
+    int unsigned stall_cycles;
+    int unsigned last_stored;
+    logic full_checked;
+    stored_before = events_stored.size();
+    for (int s = 0; s < 3; s++) begin
+      for (int i = 0; i < per_source; i++) events_to_send[s].push_back(make_event(s, i));
+      next_index[s] = 0;
+    end
+    // Without pops the queue fills and the sources must wait, so pops start once nothing moves.
+    stall_cycles = 0;
+    full_checked = 1'b0;
+    last_stored  = events_stored.size();
+    while (events_to_send[0].size() + events_to_send[1].size() + events_to_send[2].size() != 0
+           || src_valid != '0) begin
+      @(negedge clk);
+      stall_cycles = (events_stored.size() == last_stored) ? stall_cycles + 1 : 0;
+      last_stored  = events_stored.size();
+      if (stall_cycles > 40 && !full_checked && !pop_while_sending) begin
+        read_expect(A_EVT_COUNT, 32'd32, "full event queue");
+        full_checked = 1'b1;
+      end
+      if ((pop_while_sending && $urandom_range(0, 3) == 0) || stall_cycles > 40) begin
+        logic [31:0] data;
+        read_value(A_EVT_POP, data);
+        if (data[31]) all_popped.push_back(fw_event_t'(data[27:0]));
+      end
+    end
+    pop_events(popped);
+    foreach (popped[i]) all_popped.push_back(popped[i]);
+    if (all_popped.size() != 3 * per_source) begin
+      fail($sformatf("%0d events popped of %0d", all_popped.size(), 3 * per_source));
+    end
+    foreach (all_popped[i]) begin
+      int unsigned source;
+      source = int'(all_popped[i].kind) - 1;
+      if (source > 2 || all_popped[i] != make_event(source, next_index[source])) begin
+        fail($sformatf("event %0d popped as %p", i, all_popped[i]));
+      end else begin
+        next_index[source]++;
+      end
+      // the FIFO keeps the order in which sources were served
+      if (all_popped[i] != events_stored[stored_before+i]) begin
+        fail($sformatf("event %0d popped out of FIFO order", i));
+      end
+    end
+  endtask
+
+  // spaced arrivals keep their global order, and the count and interrupt follow the queue
+  task automatic events_spaced(input int unsigned count);
+    fw_event_t expected[$];
+    fw_event_t popped  [$];
+    write_ok(A_IRQ_ENABLE, 32'h2, "evt irq");
+    model_setting_write(A_IRQ_ENABLE, 32'h2);
+    for (int i = 0; i < count; i++) begin
+      int unsigned source;
+      source = $urandom_range(0, 2);
+      expected.push_back(make_event(source, 1000 + i));
+      events_to_send[source].push_back(expected[$]);
+      while (events_to_send[source].size() != 0 || src_valid[source]) @(negedge clk);
+    end
+    repeat (6) @(negedge clk);
+    read_expect(A_EVT_COUNT, 32'(count), "event count");
+    read_expect(A_IRQ_STATUS, 32'h2, "event irq status");
+    if (!mbx_fw_irq) fail("interrupt low with events waiting and enabled");
+    pop_events(popped);
+    if (popped.size() != count)
+      fail($sformatf("%0d spaced events popped of %0d", popped.size(), count));
+    foreach (popped[i]) begin
+      if (i < expected.size() && popped[i] != expected[i]) begin
+        fail($sformatf("spaced event %0d is %p, expected %p", i, popped[i], expected[i]));
+      end
+    end
+    read_expect(A_EVT_COUNT, 32'd0, "event count after pops");
+    if (mbx_fw_irq) fail("interrupt high with nothing waiting");
+  endtask
+
+  // a controller reset clears tags, held count and events and keeps every setting
+  task automatic controller_clear();
+    cmd_tag_t tag;
+    for (int i = 0; i < 5; i++) begin
+      tag = cmd_tag_t'($urandom);
+      fwd_to_send.push_back(tag);
+      model_fwd.push_back(tag);
+    end
+    for (int i = 0; i < 3; i++) events_to_send[i].push_back(make_event(i, 77));
+    while (fwd_to_send.size() != 0 || parse_mbx_fwd_valid || src_valid != '0
+           || events_to_send[0].size() + events_to_send[1].size() + events_to_send[2].size() != 0) begin
+      @(negedge clk);
+    end
+    pop_forwarded_some();
+    model_fwd.delete();
+    repeat (4) @(negedge clk);
+    if (mbx_ctrl_fw_held == '0) fail("held count zero before the clear");
+    @(negedge clk);
+    ctrl_all_clear = 1'b1;
+    @(negedge clk);
+    ctrl_all_clear = 1'b0;
+    model_held = 0;
+    repeat (3) @(negedge clk);
+    read_expect(A_FWD_COUNT, 32'd0, "after clear");
+    read_expect(A_FWD_POP, 32'd0, "after clear");
+    read_expect(A_FW_HELD, 32'd0, "after clear");
+    read_expect(A_EVT_COUNT, 32'd0, "after clear");
+    read_expect(A_EVT_POP, 32'd0, "after clear");
+    if (mbx_ctrl_fw_held != '0) fail("mbx_ctrl_fw_held not cleared");
+    check_settings("after clear");
+  endtask
+
+  // MAIN
+  initial begin
+    errors = 0;
+    rst_n  = 1'b0;
+    m_init();
+    ctrl_all_clear = 1'b0;
+    parse_mbx_fwd_valid = 1'b0;
+    parse_mbx_fwd = '0;
+    fwd_valid_percent = 50;
+    parse_mbx_win_valid = 1'b0;
+    parse_mbx_win_data = '0;
+    for (int i = 0; i < WIN_LATENCY; i++) win_pipe_valid[i] = 1'b0;
+    win_requests = 0;
+    cpl_mbx_fw_ready = 1'b0;
+    cpl_mbx_fw_result_valid = 1'b0;
+    cpl_mbx_fw_refused = 1'b0;
+    cpl_ready_percent = 50;
+    cpl_refuse_next = 1'b0;
+    cpl_result_pending = 1'b0;
+    ctrl_mbx_qcfg_ready = 1'b0;
+    qcfg_ready_percent = 40;
+    arb_mbx_stat_inflight = '0;
+    src_valid = '0;
+    src_event = '0;
+    event_valid_percent = 50;
+    reset_acks = 0;
+    shutdown_acks = 0;
+    m_b_done_cycle = 0;
+    model_reset();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    check_reset_values("after rst_n");
+    random_settings(300);
+    check_ignored_writes();
+    forward_tags(40, "forward");
+    check_fwd_status();
+    post_completions(30, 30);
+    forward_tags(12, "forward again");
+    post_completions(20, 0);
+    queue_commands(20);
+    config_pulses(20);
+    ctrl_acks();
+    window_reads(40);
+    events_random(20, 1'b0);
+    events_random(30, 1'b1);
+    event_valid_percent = 100;
+    events_random(25, 1'b0);
+    event_valid_percent = 50;
+    events_spaced(20);
+    controller_clear();
+    random_settings(50);
+
+    // reset alone restores every reset value
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    model_reset();
+    model_fwd.delete();
+    @(negedge clk);
+    check_reset_values("after a second rst_n");
+
+    repeat (10) @(negedge clk);
+    if (m_b_seen != m_writes_sent) fail("B responses missing");
+    if (errors == 0) begin
+      $display("TEST PASS fw_mailbox");
+    end else begin
+      $display("TEST FAIL fw_mailbox: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

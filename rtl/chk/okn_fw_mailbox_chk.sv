@@ -1,0 +1,223 @@
+// Assertions bound into okn_fw_mailbox.
+module okn_fw_mailbox_chk
+  import okn_pkg::*;
+#(
+    parameter int unsigned NUM_CMD_TAGS = 1024
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     fw_mbx_awvalid,
+    input logic                     mbx_fw_awready,
+    input axil_ax_t                 fw_mbx_aw,
+    input logic                     fw_mbx_wvalid,
+    input logic                     mbx_fw_wready,
+    input axil_w_t                  fw_mbx_w,
+    input logic                     mbx_fw_bvalid,
+    input logic                     fw_mbx_bready,
+    input logic       [        1:0] mbx_fw_bresp,
+    input logic                     fw_mbx_arvalid,
+    input logic                     mbx_fw_arready,
+    input axil_ax_t                 fw_mbx_ar,
+    input logic                     mbx_fw_rvalid,
+    input logic                     fw_mbx_rready,
+    input axil_r_t                  mbx_fw_r,
+    input logic                     mbx_fw_irq,
+    input logic                     mbx_ctrl_qcfg_valid,
+    input logic                     ctrl_mbx_qcfg_ready,
+    input queue_cfg_t               mbx_ctrl_qcfg,
+    input logic                     mbx_reg_cfg_valid,
+    input logic                     mbx_intr_vec_cfg_valid,
+    input logic       [   SLOT_W:0] mbx_buf_wr_limit,
+    input logic                     parse_mbx_fwd_valid,
+    input logic                     mbx_parse_fwd_ready,
+    input cmd_tag_t                 parse_mbx_fwd,
+    input logic                     mbx_parse_win_valid,
+    input logic                     parse_mbx_win_valid,
+    input logic                     mbx_cpl_fw_valid,
+    input logic                     cpl_mbx_fw_ready,
+    input fw_cpl_t                  mbx_cpl_fw,
+    input logic                     cpl_mbx_fw_result_valid,
+    input logic                     arb_mbx_event_valid,
+    input logic                     mbx_arb_event_ready,
+    input fw_event_t                arb_mbx_event,
+    input logic                     ctrl_mbx_event_valid,
+    input logic                     mbx_ctrl_event_ready,
+    input fw_event_t                ctrl_mbx_event,
+    input logic                     cpl_mbx_event_valid,
+    input logic                     mbx_cpl_event_ready,
+    input fw_event_t                cpl_mbx_event,
+    input logic                     mbx_ctrl_reset_ack,
+    input logic                     mbx_ctrl_shutdown_ack,
+    input logic       [CMD_TAG_W:0] mbx_ctrl_fw_held
+);
+
+  localparam logic [SLOT_W:0] WR_LIMIT_MIN = 2;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Assertions are disabled through a flop so that rst_n keeps only its asynchronous use.
+  logic checks_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_on_q <= 1'b0;
+    end else begin
+      checks_on_q <= 1'b1;
+    end
+  end
+
+  // FIRMWARE SIDE HOLDS ITS REQUESTS
+  a_aw_held :
+  assert property (disable iff (!checks_on_q)
+    fw_mbx_awvalid && !mbx_fw_awready |=> fw_mbx_awvalid && $stable(
+      fw_mbx_aw
+  ));
+
+  a_w_held :
+  assert property (disable iff (!checks_on_q)
+    fw_mbx_wvalid && !mbx_fw_wready |=> fw_mbx_wvalid && $stable(
+      fw_mbx_w
+  ));
+
+  a_ar_held :
+  assert property (disable iff (!checks_on_q)
+    fw_mbx_arvalid && !mbx_fw_arready |=> fw_mbx_arvalid && $stable(
+      fw_mbx_ar
+  ));
+
+  // RESPONSES HOLD
+  a_b_held :
+  assert property (disable iff (!checks_on_q)
+    mbx_fw_bvalid && !fw_mbx_bready |=> mbx_fw_bvalid && $stable(
+      mbx_fw_bresp
+  ));
+
+  a_r_held :
+  assert property (disable iff (!checks_on_q)
+    mbx_fw_rvalid && !fw_mbx_rready |=> mbx_fw_rvalid && $stable(
+      mbx_fw_r
+  ));
+
+  // OUTGOING CHANNELS HOLD
+  a_qcfg_held :
+  assert property (disable iff (!checks_on_q)
+    mbx_ctrl_qcfg_valid && !ctrl_mbx_qcfg_ready |=> mbx_ctrl_qcfg_valid && $stable(
+      mbx_ctrl_qcfg
+  ));
+
+  a_cpl_held :
+  assert property (disable iff (!checks_on_q)
+    mbx_cpl_fw_valid && !cpl_mbx_fw_ready |=> mbx_cpl_fw_valid && $stable(
+      mbx_cpl_fw
+  ));
+
+  // INCOMING CHANNELS HOLD
+  a_fwd_held :
+  assert property (disable iff (!checks_on_q)
+    parse_mbx_fwd_valid && !mbx_parse_fwd_ready |=> parse_mbx_fwd_valid && $stable(
+      parse_mbx_fwd
+  ));
+
+  a_arb_event_held :
+  assert property (disable iff (!checks_on_q)
+    arb_mbx_event_valid && !mbx_arb_event_ready |=> arb_mbx_event_valid && $stable(
+      arb_mbx_event
+  ));
+
+  a_ctrl_event_held :
+  assert property (disable iff (!checks_on_q)
+    ctrl_mbx_event_valid && !mbx_ctrl_event_ready |=> ctrl_mbx_event_valid
+        && $stable(
+      ctrl_mbx_event
+  ));
+
+  a_cpl_event_held :
+  assert property (disable iff (!checks_on_q)
+    cpl_mbx_event_valid && !mbx_cpl_event_ready |=> cpl_mbx_event_valid && $stable(
+      cpl_mbx_event
+  ));
+
+  a_one_event_taken :
+  assert property (disable iff (!checks_on_q) $onehot0(
+      {mbx_arb_event_ready, mbx_ctrl_event_ready, mbx_cpl_event_ready}
+  ));
+
+  // PULSES
+  a_reg_cfg_pulse :
+  assert property (disable iff (!checks_on_q) mbx_reg_cfg_valid |=> !mbx_reg_cfg_valid);
+
+  a_vec_cfg_pulse :
+  assert property (disable iff (!checks_on_q) mbx_intr_vec_cfg_valid |=> !mbx_intr_vec_cfg_valid);
+
+  a_ack_pulses :
+  assert property (disable iff (!checks_on_q)
+    mbx_ctrl_reset_ack || mbx_ctrl_shutdown_ack |=> !mbx_ctrl_reset_ack && !mbx_ctrl_shutdown_ack);
+
+  // OWED ANSWERS
+  // Window dwords and completion results arrive only for a request made, one at a time.
+  logic win_owed_q;
+  logic result_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_owed_q    <= 1'b0;
+      result_owed_q <= 1'b0;
+    end else begin
+      if (mbx_parse_win_valid) begin
+        win_owed_q <= 1'b1;
+      end else if (parse_mbx_win_valid) begin
+        win_owed_q <= 1'b0;
+      end
+      if (mbx_cpl_fw_valid && cpl_mbx_fw_ready && !cpl_mbx_fw_result_valid) begin
+        result_owed_q <= 1'b1;
+      end else if (cpl_mbx_fw_result_valid) begin
+        result_owed_q <= 1'b0;
+      end
+    end
+  end
+
+  a_win_request_alone :
+  assert property (disable iff (!checks_on_q) mbx_parse_win_valid |-> !win_owed_q);
+
+  a_win_answer_owed :
+  assert property (disable iff (!checks_on_q) parse_mbx_win_valid |-> win_owed_q);
+
+  a_result_owed :
+  assert property (disable iff (!checks_on_q)
+    cpl_mbx_fw_result_valid |-> result_owed_q || (mbx_cpl_fw_valid && cpl_mbx_fw_ready));
+
+  // LIMITS
+  a_held_bounded :
+  assert property (disable iff (!checks_on_q) mbx_ctrl_fw_held <= (CMD_TAG_W + 1)'(NUM_CMD_TAGS));
+
+  a_write_limit_floor :
+  assert property (disable iff (!checks_on_q) mbx_buf_wr_limit >= WR_LIMIT_MIN);
+
+  a_known :
+  assert property (disable iff (!checks_on_q) !$isunknown(
+      {
+        mbx_fw_awready,
+        mbx_fw_wready,
+        mbx_fw_bvalid,
+        mbx_fw_arready,
+        mbx_fw_rvalid,
+        mbx_fw_irq,
+        mbx_ctrl_qcfg_valid,
+        mbx_reg_cfg_valid,
+        mbx_intr_vec_cfg_valid,
+        mbx_parse_fwd_ready,
+        mbx_parse_win_valid,
+        mbx_cpl_fw_valid,
+        mbx_arb_event_ready,
+        mbx_ctrl_event_ready,
+        mbx_cpl_event_ready,
+        mbx_ctrl_reset_ack,
+        mbx_ctrl_shutdown_ack,
+        mbx_ctrl_fw_held
+      }
+  ));
+
+endmodule
+
+bind okn_fw_mailbox okn_fw_mailbox_chk #(.NUM_CMD_TAGS(NUM_CMD_TAGS)) u_fw_mailbox_chk (.*);
