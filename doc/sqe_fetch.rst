@@ -1,0 +1,163 @@
+SQE fetch
+=========
+
+``okn_sqe_fetch`` turns admissions into host reads of submission queue
+entries, pairs the returned beats into whole SQEs and hands each one to
+parse with a command tag. It keeps its own copy of what it needs from the
+queue configuration broadcast: every SQ's base page, size, fetch pointer and
+whether it is an admin or urgent queue.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Use
+   * - ``ctrl_all_quiesce``, ``ctrl_all_clear``
+     - in
+     - logic
+     - controller reset drain and its closing pulse
+   * - ``ctrl_all_qcfg_valid``, ``ctrl_all_qcfg``
+     - in
+     - ``queue_cfg_t``
+     - SQ CREATE and DELETE, CQ entries are ignored
+   * - ``arb_fetch_admit_valid``, ``arb_fetch_admit``
+     - in
+     - ``admit_t``
+     - admitted entries of one queue, no ready
+   * - ``fetch_arb_fetched_valid``, ``fetch_arb_fetched``
+     - out
+     - ``fetched_t``
+     - queue and entry count of a read, in the cycle the read mux accepts it
+   * - ``fetch_rd_req_*``
+     - out
+     - ``rd_req_t``
+     - fetch reads, valid/ready
+   * - ``rd_fetch_rsp_*``
+     - in
+     - ``rd_rsp_t``
+     - read beats, ``fetch_rd_rsp_ready`` is constant 1
+   * - ``fetch_parse_sqe_valid``, ``fetch_parse_sqe``
+     - out
+     - ``fetched_sqe_t``
+     - one SQE per cycle at most, no ready
+   * - ``parse_fetch_done_valid``, ``parse_fetch_done``
+     - in
+     - ``fetch_tag_t``
+     - parse has finished the last SQE of a read
+   * - ``cpl_all_release_valid``, ``cpl_all_release``
+     - in
+     - ``tag_release_t``
+     - a command tag returns to the free list
+   * - ``fetch_ctrl_fatal``
+     - out
+     - logic
+     - one-cycle pulse per fetch beat with SLVERR or DECERR
+
+Ready lists and issue
+---------------------
+
+An admission adds its count to the queue's pending entries. When the queue
+is neither waiting in a list nor fetching, its number joins one of three
+ready lists: admin, urgent or normal, the last two in admission order. The
+admin list is one bit. The urgent and normal lists are linked lists in flops
+with one next pointer per queue, so a queue is in at most one list and
+nothing has to be searched. Each list takes two pushes a cycle because an
+admission and the requeue of a finished fetch can arrive together.
+
+Every cycle the issue stage takes the admin queue, else the head of the
+urgent list, else the head of the normal list, and reads
+
+``n = min(pending, 8, entries to the ring end, entries to the 4 KB page end)``
+
+entries in one burst of 2n beats (AXI length 2n - 1). The last three terms
+only change when the fetch pointer moves, so their minimum is kept per queue
+(the fetch limit) and recomputed two cycles after the issue. The issue cycle
+then compares a 5-bit pending count with a 4-bit limit. The rest of the
+queue's entries are fetched after parse reports the read done, which also
+keeps the SQEs of one queue in ring order.
+
+Fetch tags are taken lowest first from a 64-bit free vector. Every enabled
+admin or urgent SQ keeps one tag back, so a normal queue issues only while
+the normal reads outstanding plus the reserved tags stay below
+``NUM_FETCH_TAGS``. An admin or urgent queue therefore never waits for a
+tag.
+
+The read address is the base page plus the page index (entry index bits
+11:6), followed by the entry offset. The base RAM holds the 52-bit page
+number next to its upper 46 bits plus one, so the address stage needs a
+6-bit add and a select on the RAM output. We compute the increment over two
+cycles at CREATE and write the RAM two cycles after the broadcast, which is
+long before the first doorbell of a new queue can be admitted.
+
+Trackers and pairing
+--------------------
+
+Each fetch tag has a tracker in flops with the queue, start index, last
+entry number, class and a count of beats received. Beats of different tags
+interleave at beat granularity and arrive in order within a tag, so beat 2j
+is the low 32 bytes of entry j and beat 2j + 1 its high 32 bytes. A low half
+is written into a 64 x 256-bit RAM at its fetch tag. On the high half the
+RAM is read, and one cycle later the whole SQE leaves on a register with its
+queue, ring index, fetch tag and ``last`` for the final entry of the read.
+High halves of two tags in consecutive cycles give SQEs in consecutive
+cycles.
+
+The fetch stays outstanding until ``parse_fetch_done``. Then the tag is
+freed, the queue is no longer busy and, if admissions arrived meanwhile, it
+rejoins its list.
+
+Command tags
+------------
+
+The free list hands out never-used tags from a counter first and released
+tags after, from a FIFO in a 1R1W RAM. Nothing has to be initialised after
+``rst_n`` or the clear. The FIFO has a three-entry output buffer and starts
+a RAM read whenever the buffered and in-flight words, less the current pop,
+leave room, so it supports a pop every cycle. Admission reserves a tag for
+every entry it admits, so the list cannot run dry. A released tag appears at
+the output three cycles after ``cpl_all_release``, which is shorter than any
+path from admission to a returned SQE.
+
+Entries that parse will drop (``error`` or ``discard`` set) take no command
+tag, and their ``tag`` field is zero.
+
+Errors and reset
+----------------
+
+A beat with SLVERR or DECERR marks its entry and every later entry of the
+same read with ``error``, and pulses ``fetch_ctrl_fatal``. Earlier entries of
+that read have already left with good data. The read then retires normally.
+
+While ``ctrl_all_quiesce`` is high no read is issued. A request already
+presented keeps its valid, because the read mux stops accepting on its own.
+Beats that arrive with ``discard`` set mark their entries the same way, and
+the trackers retire through ``parse_fetch_done``. ``ctrl_all_clear`` returns
+every list, tracker, counter, pointer and valid to its reset value.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/fetch_parse`` drives this unit together
+with ``okn_parse`` from a behavioural admission model and a host memory
+model with random per-tag latency, beat interleaving and injected errors.
+The model predicts the size and address of every read, the content, index
+and flags of every SQE, and the command tag accounting. The checker module
+``okn_sqe_fetch_chk`` asserts the request handshake, a constant
+``fetch_rd_rsp_ready``, that beats and done reports only name busy tags,
+that no queue is both listed and fetching, and, with a shadow vector, that
+the free list never underflows and never holds a tag twice.
+
+.. list-table:: Measured at the unit boundary
+   :header-rows: 1
+
+   * - Path
+     - Limit
+     - Measured
+   * - admission to ``fetch_rd_req_valid``, idle
+     - 2 cycles
+     - 2 cycles
