@@ -1,0 +1,292 @@
+Queue state and arbitration
+===========================
+
+``okn_queue_arb`` decides which submission queue is fetched next and how
+many of its entries. It keeps every queue's pointers and counts in flops,
+checks the doorbells, reserves CQ room and command tags for each admission,
+and applies the regulator verdicts. The unit has three pieces:
+``okn_queue_state`` holds the per-queue state and the doorbell checks,
+``okn_arb_pick`` is the rotating find-first, and ``okn_queue_arb`` forms the
+eligibility, picks, counts and owns the shared tag pool.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Use
+   * - ``ctrl_all_run``
+     - in
+     - logic
+     - admission allowed
+   * - ``ctrl_all_clear``
+     - in
+     - logic
+     - controller reset pulse, clears every flop of the unit
+   * - ``ctrl_arb_wrr``
+     - in
+     - logic
+     - 0 round robin, 1 weighted round robin with urgent class
+   * - ``ctrl_all_qcfg_valid``, ``ctrl_all_qcfg``
+     - in
+     - ``queue_cfg_t``
+     - CREATE, DELETE, STOP and START of SQs and CQs
+   * - ``mbx_arb_cfg``
+     - in
+     - ``arb_cfg_t``
+     - class weights and arbitration burst
+   * - ``bar_arb_db_valid``, ``bar_arb_db``
+     - in
+     - ``doorbell_t``
+     - one doorbell per cycle at most
+   * - ``arb_mbx_event_*``
+     - out
+     - ``fw_event_t``
+     - invalid doorbell events, valid/ready
+   * - ``cpl_arb_cq_tail``
+     - in
+     - ``qptr_t`` per queue
+     - CQ tails, for the head doorbell check
+   * - ``arb_cpl_cq_head``
+     - out
+     - ``qptr_t`` per queue
+     - CQ heads from accepted doorbells
+   * - ``arb_fetch_admit_valid``, ``arb_fetch_admit``
+     - out
+     - ``admit_t``
+     - one admission, no ready
+   * - ``fetch_arb_fetched_valid``, ``fetch_arb_fetched``
+     - in
+     - ``fetched_t``
+     - entries that left the admitted-unfetched count
+   * - ``cpl_all_release_valid``, ``cpl_all_release``
+     - in
+     - ``tag_release_t``
+     - one command of the SQ has finished
+   * - ``arb_reg_admit_valid``, ``arb_reg_admit``
+     - out
+     - ``group_admit_t``
+     - the same admission for an I/O queue, to its group
+   * - ``reg_arb_open``, ``reg_arb_allow``
+     - in
+     - per group
+     - regulator verdicts
+   * - ``parse_arb_charge_valid``, ``parse_arb_charge``
+     - in
+     - ``charge_t``
+     - byte charge by queue
+   * - ``arb_reg_charge_valid``, ``arb_reg_charge``
+     - out
+     - ``group_charge_t``
+     - the same charge by group, one cycle later
+   * - ``mbx_arb_stat_qid``, ``arb_mbx_stat_inflight``
+     - in, out
+     - qid, count
+     - commands in flight on one SQ, one cycle after the qid
+   * - ``arb_ctrl_inflight``
+     - out
+     - count
+     - commands in flight on all SQs
+
+Queue state
+-----------
+
+Every pointer has one writer. The SQ tail is written by tail doorbells and
+the SQ admitted pointer by admissions. The CQ head is written by head
+doorbells, and a CQ reservation pointer is advanced by every admission to an
+SQ of that CQ. Entries between the CQ head and the reservation pointer are
+posted or owed, so the room of a CQ is its size minus that distance. All
+pointers are 12 bits and wrap at size + 1.
+
+Per SQ we also keep enable, stop, priority, group, CQ number, the count of
+admitted but unfetched entries (at most 8), the count of own reserved tags
+in use and the in-flight count. The in-flight count rises at admission and
+falls on ``cpl_all_release`` for that SQ, so it includes entries that were
+admitted and never fetched.
+
+A CREATE of an SQ with priority urgent is kept as high priority once eight
+I/O SQs are urgent. The admin SQ is always of the admin class, in group 0
+and on CQ 0.
+
+Doorbells
+---------
+
+A doorbell is checked and applied in the cycle it is presented.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Outcome
+   * - qid beyond the last queue, or queue not enabled
+     - ignored, event 2 (invalid doorbell register)
+   * - SQ tail or CQ head value larger than the queue size field
+     - ignored, event 1 (invalid doorbell value)
+   * - CQ head outside the posted region (current head up to the tail from
+       ``cpl_arb_cq_tail``, tail included)
+     - ignored, event 1
+   * - otherwise
+     - the pointer is written, a tail equal to the current tail changes nothing
+
+Event data carries the qid in bits 7:0 and is_cq in bit 8. Events wait in a
+four-entry FIFO while the mailbox is not ready. The doorbell path cannot
+stall, so an event that finds the FIFO full is dropped and counted, and the
+bound checker fails on any drop.
+
+Eligibility and count
+---------------------
+
+An SQ is eligible when all of the following hold:
+
+- it is enabled, not stopped and ``ctrl_all_run`` is high
+- the tail is ahead of the admitted pointer
+- fewer than 8 entries are admitted and unfetched
+- its CQ has room (an I/O SQ only, the admin SQ ignores CQ room)
+- the shared pool has a tag, or the SQ is reserved and has one of its own
+- its group is open with a nonzero allowance and no admission of the group
+  is waiting for the regulator (I/O SQs only)
+
+One admission covers n entries, the smallest of 2^burst (8 for burst 3 and
+above), 8, the entries available, 8 minus the unfetched count, the CQ room,
+the tags the SQ can use, the group allowance and, in weighted mode, the
+commands left in the class turn.
+
+Pick pipeline
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 0
+     - doorbell checked, SQ tail written
+   * - 1
+     - eligibility and per-SQ capacity registered (``eligible_s1``)
+   * - 2
+     - verdicts sampled, first request in each group of 17 queues per ring
+   * - 3
+     - first group, class choice, n, tag pool update
+   * - 4
+     - ``arb_fetch_admit_valid`` and ``arb_reg_admit_valid``
+
+An idle doorbell therefore reaches ``arb_fetch_admit_valid`` four cycles
+after it is presented. The verdict flops are sampled in cycle 2, exactly
+``REG_VERDICT_LEAD`` cycles before the admission they allow.
+
+There are four rings. In round robin mode every SQ, admin included, is on
+ring 0. In weighted mode the admin SQ is taken first, ring 0 holds the
+urgent SQs and is taken next, and rings 1 to 3 hold high, medium and low.
+A weighted class keeps the turn for weight + 1 commands and then passes it
+to the next class with a request. A ring pointer moves only when its pick is
+admitted.
+
+The queue state lags the picks by a few cycles. We handle this in two ways:
+
+- the eligibility stage masks the SQ of the last admission and I/O SQs on
+  the CQ of the last two admissions
+- the count stage cancels a pick whose SQ or CQ was admitted in the three
+  cycles before, or whose group was admitted in the cycle before
+
+Stop, enable, run and the tag pools are read current in the count stage, so
+a cancelled pick only costs a cycle. With every SQ busy a ring admits about
+every second cycle, which at up to eight entries per admission is well above
+the fetch rate of the read channel.
+
+Tag pools
+---------
+
+Every enabled admin or urgent SQ holds back 8 command tags. The shared pool
+starts at ``NUM_CMD_TAGS`` and loses 8 at each such CREATE. An admission to
+a reserved SQ takes its own tags first and the rest from the shared pool. A
+release for a reserved SQ with own tags in use returns one of them, and any
+other release returns a shared tag. A DELETE returns the unused own tags.
+
+The shared pool can go below zero when a reserved SQ is created while the
+pool is in use. It is then closed to every SQ without own tags until
+releases bring it back above zero, so the total never exceeds
+``NUM_CMD_TAGS``.
+
+Regulator handshake
+-------------------
+
+The regulator closes a group from the cycle after ``arb_reg_admit_valid``
+until the admission has been written back and the verdict recomputed. We
+keep a state per group: it is set by the admission, waits for the verdict to
+read closed, then waits for it to read open again. The group is masked from
+the pick until then. This relies on the regulator closing the group for at
+least one cycle after every admission, which ``okn_regulator`` does.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Outcome
+   * - SQ tail doorbell and an admission of that SQ
+     - the admission uses the old tail, the new tail is seen next cycle
+   * - CQ head doorbell and an admission reserving room on that CQ
+     - both apply
+   * - CQ head doorbell and a new tail from completion
+     - the check uses the tail presented in that cycle
+   * - STOP of an SQ and an admission decided on it
+     - the admission goes ahead and is counted in flight
+   * - release and admission on one reserved SQ
+     - both apply, the release is returned according to the own tags in use
+       before the admission is counted
+   * - CREATE of a reserved SQ and an admission from the shared pool
+     - both apply to the pool
+
+Verification
+------------
+
+The unit testbench (``dv/unit/queue_arb``) drives ``okn_queue_arb`` alone
+with 129 queues and 1024 tags. A regulator stub is open with allowance 8 and
+closes a group for 1 to 4 cycles after each admission. Fetch reports come
+after a random delay, completions post to the CQ and release their tag
+after a further delay, and the host rings CQ heads as it consumes. Every
+admission is checked against a model of the rung entries, unfetched count,
+CQ room, tag pools, burst, allowance two cycles earlier, stop and run. It
+runs with ``make -f dv/unit/queue_arb/run.mk test-queue-arb`` and takes about
+15 seconds after the build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Result (seed 1)
+   * - idle doorbell to admission, admin and I/O SQ
+     - 4 cycles
+   * - round robin, 129 busy SQs, burst 1
+     - 23 to 24 commands each in 6000 cycles
+   * - weighted 6:3:1 (weights 5, 2, 0)
+     - shares 0.600, 0.300, 0.100 of 8000 commands
+   * - admin and urgent ahead of the weighted classes
+     - no weighted admission while one waited
+   * - urgent SQ rung with 128 SQs busy and the shared pool empty
+     - admitted 4 cycles after its doorbell
+   * - burst 1, and allowance 3 with no burst limit
+     - largest admission 2, and 3
+   * - CQ of 8 entries shared by 4 SQs, host consumes one entry at a time
+     - never full, 1600 admissions
+   * - SQs and CQs of two entries wrapping
+     - 900 commands, none lost
+   * - bad doorbells (value, head, disabled and missing queues)
+     - ignored with the expected events in order
+   * - a tail doorbell every cycle on an SQ being admitted
+     - 600 of 600 entries admitted
+   * - STOP, in-flight count to zero, START, DELETE
+     - no admission after stop, Q_INFLIGHT reads zero
+   * - run low, controller reset clear and ``rst_n`` in mid-traffic
+     - no admission while low, all counts zero after, first-cycle doorbell
+       ignored with an event
+
+In round robin mode an urgent SQ has no precedence, so the 64-cycle urgent
+target applies to weighted round robin. A ninth urgent CREATE is only
+flagged by an assertion and is not exercised by the testbench.

@@ -1,0 +1,187 @@
+// Assertions for queue state and admission, bound into okn_queue_arb.
+// disable iff reads rst_n as data, which is harmless in a checker
+/* verilator lint_off SYNCASYNCNET */
+module okn_queue_arb_chk
+  import okn_pkg::*;
+#(
+    parameter int unsigned NUM_QUEUES   = 129,
+    parameter int unsigned NUM_CMD_TAGS = 1024,
+    parameter int unsigned NUM_GROUPS   = 64
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          ctrl_all_clear,
+    input logic                          arb_mbx_event_valid,
+    input logic                          mbx_arb_event_ready,
+    input fw_event_t                     arb_mbx_event,
+    input logic                          arb_fetch_admit_valid,
+    input admit_t                        arb_fetch_admit,
+    input logic                          arb_reg_admit_valid,
+    input group_admit_t                  arb_reg_admit,
+    input logic         [NUM_GROUPS-1:0] reg_arb_open,
+    input admit_cnt_t   [NUM_GROUPS-1:0] reg_arb_allow,
+    input logic                          fetch_arb_fetched_valid,
+    input fetched_t                      fetch_arb_fetched,
+    input admit_cnt_t   [NUM_QUEUES-1:0] sq_unfetched,
+    input logic         [NUM_QUEUES-1:0] sq_enable,
+    input logic                          cpl_all_release_valid,
+    input logic         [   CMD_TAG_W:0] arb_ctrl_inflight,
+    input logic         [          15:0] state_event_drops,
+    input logic                          state_urgent_refused
+);
+
+  localparam int unsigned GIDX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
+
+  // VERDICT HISTORY
+  logic       [NUM_GROUPS-1:0] open_d1;
+  logic       [NUM_GROUPS-1:0] open_d2;
+  admit_cnt_t [NUM_GROUPS-1:0] allow_d1;
+  admit_cnt_t [NUM_GROUPS-1:0] allow_d2;
+  logic       [NUM_GROUPS-1:0] unclosed_q;  // admitted, regulator not yet seen closed
+  logic       [NUM_GROUPS-1:0] unclosed_d1;
+  logic       [NUM_GROUPS-1:0] unclosed_d2;
+  logic       [NUM_GROUPS-1:0] admitted_now;
+  logic       [NUM_QUEUES-1:0] enable_d1;
+
+  always_comb begin
+    admitted_now = '0;
+    if (arb_reg_admit_valid) begin
+      admitted_now[GIDX_W'(arb_reg_admit.group)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_d1     <= '0;
+      enable_d1   <= '0;
+      open_d2     <= '0;
+      allow_d1    <= '0;
+      allow_d2    <= '0;
+      unclosed_q  <= '0;
+      unclosed_d1 <= '0;
+      unclosed_d2 <= '0;
+    end else begin
+      open_d1     <= reg_arb_open;
+      enable_d1   <= sq_enable;
+      open_d2     <= open_d1;
+      allow_d1    <= reg_arb_allow;
+      allow_d2    <= allow_d1;
+      unclosed_d1 <= unclosed_q;
+      unclosed_d2 <= unclosed_d1;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (ctrl_all_clear) begin
+          unclosed_q[g] <= 1'b0;
+        end else if (admitted_now[g]) begin
+          unclosed_q[g] <= 1'b1;
+        end else if (!reg_arb_open[g] || (reg_arb_allow[g] == '0)) begin
+          unclosed_q[g] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // EVENT HANDSHAKE
+  a_event_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    arb_mbx_event_valid && !mbx_arb_event_ready |=> arb_mbx_event_valid && $stable(
+      arb_mbx_event
+  ))
+  else $error("event changed before it was taken");
+
+  a_event_no_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) state_event_drops == '0)
+  else $error("doorbell event dropped");
+
+  // ADMISSION
+  a_admit_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arb_fetch_admit_valid |-> (arb_fetch_admit.count != '0) &&
+        (arb_fetch_admit.count <= admit_cnt_t'(MAX_FETCH_ENTRIES)))
+  else $error("admission count out of range");
+
+  a_admit_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arb_fetch_admit_valid |-> (arb_fetch_admit.qid < QID_W'(NUM_QUEUES)) &&
+        (arb_fetch_admit.admin == (arb_fetch_admit.qid == '0)) &&
+        !(arb_fetch_admit.admin && arb_fetch_admit.urgent))
+  else $error("admission names a bad queue");
+
+  a_regulated_only_io :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arb_reg_admit_valid |-> arb_fetch_admit_valid && !arb_fetch_admit.admin &&
+        (arb_reg_admit.count == arb_fetch_admit.count))
+  else $error("regulator admission without a matching I/O admission");
+
+  a_admin_not_regulated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arb_fetch_admit_valid && !arb_fetch_admit.admin |-> arb_reg_admit_valid)
+  else $error("I/O admission not reported to the regulator");
+
+  // VERDICT LEAD AND ONE ADMISSION PER VERDICT
+  a_verdict_lead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arb_reg_admit_valid |-> open_d2[GIDX_W'(arb_reg_admit.group)] &&
+        (allow_d2[GIDX_W'(arb_reg_admit.group)] >= arb_reg_admit.count))
+  else $error("admission exceeds the verdict sampled REG_VERDICT_LEAD cycles earlier");
+
+  a_no_double_admission :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    arb_reg_admit_valid |-> !unclosed_q[GIDX_W'(arb_reg_admit.group)] &&
+        !unclosed_d1[GIDX_W'(arb_reg_admit.group)] &&
+        !unclosed_d2[GIDX_W'(arb_reg_admit.group)])
+  else $error("group admitted again before its verdict was recomputed");
+
+  // COUNTS
+  a_fetched_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    fetch_arb_fetched_valid |-> (fetch_arb_fetched.qid < QID_W'(NUM_QUEUES)) &&
+        (fetch_arb_fetched.count <= sq_unfetched[fetch_arb_fetched.qid]))
+  else $error("fetched more entries than were admitted");
+
+  a_tags_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arb_ctrl_inflight <= (CMD_TAG_W + 1)'(NUM_CMD_TAGS))
+  else $error("more commands in flight than command tags");
+
+  a_release_owed :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    cpl_all_release_valid |-> arb_ctrl_inflight != '0)
+  else $error("release with nothing in flight");
+
+  a_urgent_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) !state_urgent_refused)
+  else $error("ninth urgent SQ created, kept as high priority");
+
+  a_admin_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    arb_fetch_admit_valid |-> enable_d1[arb_fetch_admit.qid])
+  else $error("admission of a queue that was not enabled");
+
+endmodule
+
+bind okn_queue_arb okn_queue_arb_chk #(
+    .NUM_QUEUES  (NUM_QUEUES),
+    .NUM_CMD_TAGS(NUM_CMD_TAGS),
+    .NUM_GROUPS  (NUM_GROUPS)
+) u_queue_arb_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .ctrl_all_clear         (ctrl_all_clear),
+    .arb_mbx_event_valid    (arb_mbx_event_valid),
+    .mbx_arb_event_ready    (mbx_arb_event_ready),
+    .arb_mbx_event          (arb_mbx_event),
+    .arb_fetch_admit_valid  (arb_fetch_admit_valid),
+    .arb_fetch_admit        (arb_fetch_admit),
+    .arb_reg_admit_valid    (arb_reg_admit_valid),
+    .arb_reg_admit          (arb_reg_admit),
+    .reg_arb_open           (reg_arb_open),
+    .reg_arb_allow          (reg_arb_allow),
+    .fetch_arb_fetched_valid(fetch_arb_fetched_valid),
+    .fetch_arb_fetched      (fetch_arb_fetched),
+    .sq_unfetched           (sq_unfetched),
+    .sq_enable              (sq_enable),
+    .cpl_all_release_valid  (cpl_all_release_valid),
+    .arb_ctrl_inflight      (arb_ctrl_inflight),
+    .state_event_drops      (state_event_drops),
+    .state_urgent_refused   (state_urgent_refused)
+);

@@ -1,0 +1,563 @@
+// Submission queue admission: eligibility, round robin and weighted pick, tag pools.
+module okn_queue_arb
+  import okn_pkg::*;
+#(
+    parameter int unsigned NUM_QUEUES   = 129,
+    parameter int unsigned NUM_CMD_TAGS = 1024,
+    parameter int unsigned NUM_GROUPS   = 64
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // CONTROL AND CONFIGURATION
+    input logic       ctrl_all_run,
+    input logic       ctrl_all_clear,
+    input logic       ctrl_arb_wrr,
+    input logic       ctrl_all_qcfg_valid,
+    input queue_cfg_t ctrl_all_qcfg,
+    input arb_cfg_t   mbx_arb_cfg,
+
+    // DOORBELLS AND EVENTS
+    input  logic                       bar_arb_db_valid,
+    input  doorbell_t                  bar_arb_db,
+    output logic                       arb_mbx_event_valid,
+    input  logic                       mbx_arb_event_ready,
+    output fw_event_t                  arb_mbx_event,
+    input  qptr_t     [NUM_QUEUES-1:0] cpl_arb_cq_tail,
+    output qptr_t     [NUM_QUEUES-1:0] arb_cpl_cq_head,
+
+    // ADMISSION, FETCH AND RELEASE
+    output logic         arb_fetch_admit_valid,
+    output admit_t       arb_fetch_admit,
+    input  logic         fetch_arb_fetched_valid,
+    input  fetched_t     fetch_arb_fetched,
+    input  logic         cpl_all_release_valid,
+    input  tag_release_t cpl_all_release,
+
+    // REGULATORS
+    input  logic                           parse_arb_charge_valid,
+    input  charge_t                        parse_arb_charge,
+    output logic                           arb_reg_admit_valid,
+    output group_admit_t                   arb_reg_admit,
+    output logic                           arb_reg_charge_valid,
+    output group_charge_t                  arb_reg_charge,
+    input  logic          [NUM_GROUPS-1:0] reg_arb_open,
+    input  admit_cnt_t    [NUM_GROUPS-1:0] reg_arb_allow,
+
+    // IN-FLIGHT COUNTS
+    input  qid_t               mbx_arb_stat_qid,
+    output logic [CMD_TAG_W:0] arb_mbx_stat_inflight,
+    output logic [CMD_TAG_W:0] arb_ctrl_inflight
+);
+
+  localparam int unsigned QIDX_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
+  localparam int unsigned GIDX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
+  localparam int unsigned RINGS = 4;  // urgent (or every queue in round robin), high, medium, low
+  localparam int unsigned RING_URGENT = 0;
+  localparam int unsigned SHARED_W = CMD_TAG_W + 3;
+  localparam int unsigned CREDIT_W = 9;
+  localparam admit_cnt_t ADMIT_MAX = admit_cnt_t'(MAX_FETCH_ENTRIES);
+  localparam admit_cnt_t OWN_TAGS = admit_cnt_t'(8);
+  localparam int unsigned HISTORY = 3;
+
+  typedef enum logic [1:0] {
+    GRP_IDLE       = 2'd0,
+    GRP_SENT       = 2'd1,  // admission on its way to the regulator
+    GRP_WAIT_CLOSE = 2'd2,
+    GRP_WAIT_OPEN  = 2'd3
+  } group_state_e;
+
+  typedef struct packed {
+    logic   valid;
+    logic   io;
+    qid_t   qid;
+    qid_t   cqid;
+    group_t group;
+  } decision_t;
+
+  // QUEUE STATE
+  logic       [NUM_QUEUES-1:0] sq_enable;
+  logic       [NUM_QUEUES-1:0] sq_stop;
+  logic       [NUM_QUEUES-1:0] sq_reserved;
+  sq_prio_e   [NUM_QUEUES-1:0] sq_prio;
+  group_t     [NUM_QUEUES-1:0] sq_group;
+  qid_t       [NUM_QUEUES-1:0] sq_cqid;
+  admit_cnt_t [NUM_QUEUES-1:0] sq_avail;
+  admit_cnt_t [NUM_QUEUES-1:0] sq_unfetched;
+  admit_cnt_t [NUM_QUEUES-1:0] sq_own_used;
+  admit_cnt_t [NUM_QUEUES-1:0] cq_room;
+  logic       [NUM_QUEUES-1:0] cq_room_ok;
+
+  logic                        state_pool_release;
+  logic                        state_pool_hold;
+  logic                        state_pool_unhold;
+  admit_cnt_t                  state_pool_unhold_count;
+  // read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [          15:0] state_event_drops;
+  logic                        state_urgent_refused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // DECISION AND HISTORY
+  logic                        admit_valid_s3;
+  admit_t                      admit_s3;
+  logic                        reg_admit_valid_s3;
+  admit_cnt_t                  take_own_s3;
+  decision_t                   decision_s3;
+  decision_t                   decision_s4;
+  decision_t                   decision_s5;
+  decision_t                   history                 [HISTORY];
+
+  assign history[0] = decision_s3;
+  assign history[1] = decision_s4;
+  assign history[2] = decision_s5;
+
+  okn_queue_state #(
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_state (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ctrl_all_clear         (ctrl_all_clear),
+      .ctrl_all_qcfg_valid    (ctrl_all_qcfg_valid),
+      .ctrl_all_qcfg          (ctrl_all_qcfg),
+      .bar_arb_db_valid       (bar_arb_db_valid),
+      .bar_arb_db             (bar_arb_db),
+      .arb_mbx_event_valid    (arb_mbx_event_valid),
+      .mbx_arb_event_ready    (mbx_arb_event_ready),
+      .arb_mbx_event          (arb_mbx_event),
+      .cpl_arb_cq_tail        (cpl_arb_cq_tail),
+      .arb_cpl_cq_head        (arb_cpl_cq_head),
+      .state_event_drops      (state_event_drops),
+      .arb_state_commit_valid (admit_valid_s3),
+      .arb_state_commit_qid   (admit_s3.qid),
+      .arb_state_commit_cqid  (decision_s3.cqid),
+      .arb_state_commit_io    (decision_s3.io),
+      .arb_state_commit_count (admit_s3.count),
+      .arb_state_commit_own   (take_own_s3),
+      .fetch_arb_fetched_valid(fetch_arb_fetched_valid),
+      .fetch_arb_fetched      (fetch_arb_fetched),
+      .cpl_all_release_valid  (cpl_all_release_valid),
+      .cpl_all_release        (cpl_all_release),
+      .mbx_arb_stat_qid       (mbx_arb_stat_qid),
+      .arb_mbx_stat_inflight  (arb_mbx_stat_inflight),
+      .arb_ctrl_inflight      (arb_ctrl_inflight),
+      .state_sq_enable        (sq_enable),
+      .state_sq_stop          (sq_stop),
+      .state_sq_reserved      (sq_reserved),
+      .state_sq_prio          (sq_prio),
+      .state_sq_group         (sq_group),
+      .state_sq_cqid          (sq_cqid),
+      .state_sq_avail         (sq_avail),
+      .state_sq_unfetched     (sq_unfetched),
+      .state_sq_own_used      (sq_own_used),
+      .state_cq_room          (cq_room),
+      .state_cq_room_ok       (cq_room_ok),
+      .state_pool_release     (state_pool_release),
+      .state_pool_hold        (state_pool_hold),
+      .state_pool_unhold      (state_pool_unhold),
+      .state_pool_unhold_count(state_pool_unhold_count),
+      .state_urgent_refused   (state_urgent_refused)
+  );
+
+  // SHARED TAG POOL
+  logic signed [SHARED_W-1:0] shared_free_q;  // below zero while a new reservation is owed
+  admit_cnt_t                 shared_cap;
+
+  always_comb begin
+    if (shared_free_q <= 0) begin
+      shared_cap = '0;
+    end else if (shared_free_q >= SHARED_W'(ADMIT_MAX)) begin
+      shared_cap = ADMIT_MAX;
+    end else begin
+      shared_cap = admit_cnt_t'(shared_free_q);
+    end
+  end
+
+  // BURST LIMIT
+  admit_cnt_t burst_cap;
+
+  assign burst_cap = (mbx_arb_cfg.burst < 3'd3) ? admit_cnt_t'(1 << mbx_arb_cfg.burst) : ADMIT_MAX;
+
+  // ELIGIBILITY
+  // Queues of the latest decisions are masked here because their state flops
+  // have not caught up yet. The pick stage cancels anything that slips through.
+  logic       [NUM_QUEUES-1:0] eligible;
+  admit_cnt_t [NUM_QUEUES-1:0] capacity;
+  logic       [NUM_QUEUES-1:0] eligible_s1;
+  admit_cnt_t [NUM_QUEUES-1:0] capacity_s1;
+
+  always_comb begin
+    for (int i = 0; i < NUM_QUEUES; i++) begin
+      logic       room_ok;
+      logic       tags_ok;
+      logic       recent;
+      admit_cnt_t fetch_room;
+
+      room_ok = (i == 0) || cq_room_ok[QIDX_W'(sq_cqid[i])];
+      tags_ok = (shared_cap != '0) || (sq_reserved[i] && (sq_own_used[i] < OWN_TAGS));
+      recent  = decision_s3.valid && (decision_s3.qid == QID_W'(i));
+      if (i != 0) begin
+        recent = recent || (decision_s3.valid && decision_s3.io && (decision_s3.cqid == sq_cqid[i]));
+        recent = recent || (decision_s4.valid && decision_s4.io && (decision_s4.cqid == sq_cqid[i]));
+      end
+      fetch_room = ADMIT_MAX - sq_unfetched[i];
+
+      eligible[i] = sq_enable[i] && !sq_stop[i] && ctrl_all_run && (sq_avail[i] != '0) &&
+          (fetch_room != '0) && room_ok && tags_ok && !recent;
+
+      capacity[i] = sq_avail[i];
+      if (fetch_room < capacity[i]) begin
+        capacity[i] = fetch_room;
+      end
+      if (burst_cap < capacity[i]) begin
+        capacity[i] = burst_cap;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eligible_s1 <= '0;
+      capacity_s1 <= '0;
+    end else if (ctrl_all_clear) begin
+      eligible_s1 <= '0;
+      capacity_s1 <= '0;
+    end else begin
+      eligible_s1 <= eligible;
+      capacity_s1 <= capacity;
+    end
+  end
+
+  // REGULATOR VERDICTS
+  // A group is masked from its admission until the regulator has closed and
+  // reopened it, so no pick uses a verdict computed before that admission.
+  group_state_e [NUM_GROUPS-1:0] group_state_q;
+  logic         [NUM_GROUPS-1:0] group_verdict;
+  logic         [NUM_GROUPS-1:0] group_ok;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      group_verdict[g] = reg_arb_open[g] && (reg_arb_allow[g] != '0);
+      group_ok[g] = group_verdict[g] &&
+          ((group_state_q[g] == GRP_IDLE) || (group_state_q[g] == GRP_WAIT_OPEN));
+    end
+  end
+
+  // PICK STAGE 1
+  logic       [NUM_QUEUES-1:0] pick_request;
+  logic       [NUM_QUEUES-1:0] ring_request  [RINGS];
+  logic                        admin_request;
+  logic                        admin_s2;
+  logic                        wrr_s2;
+  admit_cnt_t [NUM_GROUPS-1:0] allow_s2;
+
+  always_comb begin
+    for (int i = 0; i < NUM_QUEUES; i++) begin
+      pick_request[i] = eligible_s1[i] && ((i == 0) || group_ok[GIDX_W'(sq_group[i])]);
+    end
+
+    for (int r = 0; r < RINGS; r++) begin
+      ring_request[r] = '0;
+    end
+    admin_request = 1'b0;
+    if (!ctrl_arb_wrr) begin
+      ring_request[RING_URGENT] = pick_request;
+    end else begin
+      admin_request = pick_request[0];
+      for (int i = 1; i < NUM_QUEUES; i++) begin
+        ring_request[int'(sq_prio[i])][i] = pick_request[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admin_s2 <= 1'b0;
+      wrr_s2   <= 1'b0;
+      allow_s2 <= '0;
+    end else if (ctrl_all_clear) begin
+      admin_s2 <= 1'b0;
+      wrr_s2   <= 1'b0;
+      allow_s2 <= '0;
+    end else begin
+      admin_s2 <= admin_request;
+      wrr_s2   <= ctrl_arb_wrr;
+      allow_s2 <= reg_arb_allow;
+    end
+  end
+
+  // RINGS
+  logic [ RINGS-1:0] ring_found;
+  logic [QIDX_W-1:0] ring_index   [RINGS];
+  logic [ RINGS-1:0] ring_advance;
+  logic [QIDX_W-1:0] chosen_index;
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_ring
+    okn_arb_pick #(
+        .WIDTH     (NUM_QUEUES),
+        .GROUP_SIZE(17)
+    ) u_pick (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .clear        (ctrl_all_clear),
+        .req          (ring_request[r]),
+        .advance_valid(ring_advance[r]),
+        .advance_index(chosen_index),
+        .found        (ring_found[r]),
+        .index        (ring_index[r])
+    );
+  end
+
+  // PICK STAGE 2 CLASS
+  logic        [         1:0] wrr_class_q;  // 0 high, 1 medium, 2 low
+  logic        [CREDIT_W-1:0] wrr_credit_q;  // commands left in the class turn
+  logic        [         1:0] class_pick;
+  logic                       class_found;
+  logic        [CREDIT_W-1:0] class_credit;
+  logic        [CREDIT_W-1:0] class_weight                                     [3];
+  logic                       chosen_found;
+  logic                       chosen_wrr;
+  int unsigned                chosen_ring;
+
+  function automatic int unsigned next_class(logic [1:0] current, int unsigned step);
+    int unsigned sum;
+    sum = int'(current) + step;
+    return (sum >= 3) ? sum - 3 : sum;
+  endfunction
+
+  assign class_weight[0] = CREDIT_W'(mbx_arb_cfg.hpw) + 1'b1;
+  assign class_weight[1] = CREDIT_W'(mbx_arb_cfg.mpw) + 1'b1;
+  assign class_weight[2] = CREDIT_W'(mbx_arb_cfg.lpw) + 1'b1;
+
+  always_comb begin
+    class_pick   = wrr_class_q;
+    class_found  = 1'b0;
+    class_credit = wrr_credit_q;
+    if (ring_found[int'(wrr_class_q)+1] && (wrr_credit_q != '0)) begin
+      class_found = 1'b1;
+    end else begin
+      for (int step = 3; step >= 1; step--) begin
+        if (ring_found[next_class(wrr_class_q, step)+1]) begin
+          class_pick  = 2'(next_class(wrr_class_q, step));
+          class_found = 1'b1;
+        end
+      end
+      class_credit = class_weight[class_pick];
+    end
+  end
+
+  always_comb begin
+    chosen_found = 1'b0;
+    chosen_index = '0;
+    chosen_wrr   = 1'b0;
+    chosen_ring  = RINGS;
+    if (!wrr_s2) begin
+      chosen_found = ring_found[RING_URGENT];
+      chosen_index = ring_index[RING_URGENT];
+      chosen_ring  = RING_URGENT;
+    end else if (admin_s2) begin
+      chosen_found = 1'b1;
+    end else if (ring_found[RING_URGENT]) begin
+      chosen_found = 1'b1;
+      chosen_index = ring_index[RING_URGENT];
+      chosen_ring  = RING_URGENT;
+    end else if (class_found) begin
+      chosen_found = 1'b1;
+      chosen_index = ring_index[int'(class_pick)+1];
+      chosen_ring  = int'(class_pick) + 1;
+      chosen_wrr   = 1'b1;
+    end
+  end
+
+  // PICK STAGE 2 COUNT
+  logic       chosen_io;
+  qid_t       chosen_cqid;
+  group_t     chosen_group;
+  admit_cnt_t own_left;
+  admit_cnt_t tag_cap;
+  admit_cnt_t credit_cap;
+  admit_cnt_t room_cap;
+  admit_cnt_t allow_cap;
+  admit_cnt_t admit_count;
+  admit_cnt_t take_own;
+  admit_cnt_t take_shared;
+  logic       chosen_recent;
+  logic       admit_go;
+
+  assign chosen_io = (chosen_index != '0);
+  assign chosen_cqid = sq_cqid[chosen_index];
+  assign chosen_group = sq_group[chosen_index];
+  assign own_left = sq_reserved[chosen_index] ? OWN_TAGS - sq_own_used[chosen_index] : '0;
+  assign room_cap = chosen_io ? cq_room[QIDX_W'(chosen_cqid)] : ADMIT_MAX;
+  assign allow_cap = chosen_io ? allow_s2[GIDX_W'(chosen_group)] : ADMIT_MAX;
+
+  always_comb begin
+    logic [ADMIT_W:0] tag_sum;
+    tag_sum = (ADMIT_W + 1)'(shared_cap) + (ADMIT_W + 1)'(own_left);
+    tag_cap = (tag_sum >= (ADMIT_W + 1)'(ADMIT_MAX)) ? ADMIT_MAX : admit_cnt_t'(tag_sum);
+    credit_cap = ADMIT_MAX;
+    if (chosen_wrr && (class_credit < CREDIT_W'(ADMIT_MAX))) begin
+      credit_cap = admit_cnt_t'(class_credit);
+    end
+
+    admit_count = capacity_s1[chosen_index];
+    if (room_cap < admit_count) begin
+      admit_count = room_cap;
+    end
+    if (allow_cap < admit_count) begin
+      admit_count = allow_cap;
+    end
+    if (tag_cap < admit_count) begin
+      admit_count = tag_cap;
+    end
+    if (credit_cap < admit_count) begin
+      admit_count = credit_cap;
+    end
+
+    take_own = (own_left < admit_count) ? own_left : admit_count;
+    take_shared = admit_count - take_own;
+  end
+
+  always_comb begin
+    chosen_recent = 1'b0;
+    for (int h = 0; h < HISTORY; h++) begin
+      if (history[h].valid && (history[h].qid == QID_W'(chosen_index))) begin
+        chosen_recent = 1'b1;
+      end
+      if (history[h].valid && history[h].io && chosen_io && (history[h].cqid == chosen_cqid)) begin
+        chosen_recent = 1'b1;
+      end
+    end
+    if (decision_s3.valid && decision_s3.io && chosen_io && (decision_s3.group == chosen_group)) begin
+      chosen_recent = 1'b1;
+    end
+  end
+
+  assign admit_go = chosen_found && !chosen_recent && ctrl_all_run && sq_enable[chosen_index] &&
+      !sq_stop[chosen_index] && (admit_count != '0);
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_advance
+    assign ring_advance[r] = admit_go && (chosen_ring == r);
+  end
+
+  // CLASS TURN
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wrr_class_q  <= '0;
+      wrr_credit_q <= '0;
+    end else if (ctrl_all_clear) begin
+      wrr_class_q  <= '0;
+      wrr_credit_q <= '0;
+    end else if (admit_go && chosen_wrr) begin
+      wrr_class_q  <= class_pick;
+      wrr_credit_q <= class_credit - CREDIT_W'(admit_count);
+    end
+  end
+
+  // ADMISSION OUTPUT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admit_valid_s3     <= 1'b0;
+      reg_admit_valid_s3 <= 1'b0;
+      admit_s3           <= '0;
+      take_own_s3        <= '0;
+      decision_s3        <= '0;
+      decision_s4        <= '0;
+      decision_s5        <= '0;
+    end else if (ctrl_all_clear) begin
+      admit_valid_s3     <= 1'b0;
+      reg_admit_valid_s3 <= 1'b0;
+      decision_s3        <= '0;
+      decision_s4        <= '0;
+      decision_s5        <= '0;
+    end else begin
+      admit_valid_s3     <= admit_go;
+      reg_admit_valid_s3 <= admit_go && chosen_io;
+      decision_s3.valid  <= admit_go;
+      decision_s4        <= decision_s3;
+      decision_s5        <= decision_s4;
+      if (admit_go) begin
+        admit_s3.qid      <= QID_W'(chosen_index);
+        admit_s3.count    <= admit_count;
+        admit_s3.admin    <= !chosen_io;
+        admit_s3.urgent   <= chosen_io && sq_reserved[chosen_index];
+        take_own_s3       <= take_own;
+        decision_s3.io    <= chosen_io;
+        decision_s3.qid   <= QID_W'(chosen_index);
+        decision_s3.cqid  <= chosen_cqid;
+        decision_s3.group <= chosen_group;
+      end
+    end
+  end
+
+  assign arb_fetch_admit_valid = admit_valid_s3;
+  assign arb_fetch_admit = admit_s3;
+  assign arb_reg_admit_valid = reg_admit_valid_s3;
+  assign arb_reg_admit.group = decision_s3.group;
+  assign arb_reg_admit.count = admit_s3.count;
+
+  // SHARED POOL UPDATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shared_free_q <= SHARED_W'(NUM_CMD_TAGS);
+    end else if (ctrl_all_clear) begin
+      shared_free_q <= SHARED_W'(NUM_CMD_TAGS);
+    end else if (admit_go || state_pool_release || state_pool_hold || state_pool_unhold) begin
+      shared_free_q <= shared_free_q
+          - (admit_go ? SHARED_W'(take_shared) : '0)
+          + SHARED_W'(state_pool_release)
+          - (state_pool_hold ? SHARED_W'(OWN_TAGS) : '0)
+          + (state_pool_unhold ? SHARED_W'(state_pool_unhold_count) : '0);
+    end
+  end
+
+  // GROUP ADMISSION IN FLIGHT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        group_state_q[g] <= GRP_IDLE;
+      end
+    end else if (ctrl_all_clear) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        group_state_q[g] <= GRP_IDLE;
+      end
+    end else begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (admit_go && chosen_io && (GIDX_W'(chosen_group) == GIDX_W'(g))) begin
+          group_state_q[g] <= GRP_SENT;
+        end else begin
+          unique case (group_state_q[g])
+            GRP_SENT:       group_state_q[g] <= GRP_WAIT_CLOSE;
+            GRP_WAIT_CLOSE: if (!group_verdict[g]) group_state_q[g] <= GRP_WAIT_OPEN;
+            GRP_WAIT_OPEN:  if (group_verdict[g]) group_state_q[g] <= GRP_IDLE;
+            default:        group_state_q[g] <= GRP_IDLE;
+          endcase
+        end
+      end
+    end
+  end
+
+  // BYTE CHARGES
+  logic          charge_valid_s1;
+  group_charge_t charge_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charge_valid_s1 <= 1'b0;
+      charge_s1       <= '0;
+    end else if (ctrl_all_clear) begin
+      charge_valid_s1 <= 1'b0;
+    end else begin
+      charge_valid_s1 <= parse_arb_charge_valid;
+      if (parse_arb_charge_valid) begin
+        charge_s1.group <= (parse_arb_charge.qid < QID_W'(NUM_QUEUES)) ?
+            sq_group[QIDX_W'(parse_arb_charge.qid)] : '0;
+        charge_s1.length_units <= parse_arb_charge.length_units;
+      end
+    end
+  end
+
+  assign arb_reg_charge_valid = charge_valid_s1;
+  assign arb_reg_charge = charge_s1;
+
+endmodule
