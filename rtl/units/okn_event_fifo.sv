@@ -25,12 +25,18 @@ module okn_event_fifo
   localparam int unsigned SRC_W = (NUM_SOURCES > 1) ? $clog2(NUM_SOURCES) : 1;
 
   // ROUND ROBIN PICK
+  // Sources left waiting in the last cycle go ahead of new arrivals, so events keep their order
+  // of arrival whenever the FIFO has room.
   logic      [NUM_SOURCES-1:0] grant;
+  logic      [NUM_SOURCES-1:0] waiting_q;
+  logic      [NUM_SOURCES-1:0] candidates;
   logic      [      SRC_W-1:0] last_q;
   logic      [      SRC_W-1:0] grant_index;
   logic                        push_valid;
   logic                        push_ready;
   fw_event_t                   push_data;
+
+  assign candidates = ((src_valid & waiting_q) != '0) ? (src_valid & waiting_q) : src_valid;
 
   always_comb begin
     grant = '0;
@@ -39,7 +45,7 @@ module okn_event_fifo
       int source;
       source = int'(last_q) + step;
       if (source >= NUM_SOURCES) source = source - NUM_SOURCES;
-      if (src_valid[source]) begin
+      if (candidates[source]) begin
         grant = '0;
         grant[source] = 1'b1;
         grant_index = SRC_W'(source);
@@ -56,6 +62,14 @@ module okn_event_fifo
       last_q <= '0;
     end else begin
       if (push_valid && push_ready) last_q <= grant_index;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+    end else begin
+      waiting_q <= src_valid & ~src_ready;
     end
   end
 

@@ -940,6 +940,44 @@ module tb_fw_mailbox;
     if (mbx_fw_irq) fail("interrupt high with nothing waiting");
   endtask
 
+  // a source left waiting goes ahead of a newer arrival from a source the round robin favours
+  task automatic events_age_order();
+    fw_event_t popped[$];
+    int unsigned stored_before;
+    event_valid_percent = 100;
+    @(negedge clk);
+    #2;
+    events_to_send[2].push_back(make_event(2, 500));
+    repeat (4) @(negedge clk);
+    #2;
+    stored_before = events_stored.size();
+    events_to_send[0].push_back(make_event(0, 501));
+    events_to_send[2].push_back(make_event(2, 502));
+    @(negedge clk);
+    #2;
+    events_to_send[1].push_back(make_event(1, 503));
+    repeat (8) @(negedge clk);
+    if (events_stored.size() != stored_before + 3) begin
+      fail("age order events not all taken");
+    end else if ((events_stored[stored_before] != make_event(
+            0, 501
+        )) || (events_stored[stored_before+1] != make_event(
+            2, 502
+        )) || (events_stored[stored_before+2] != make_event(
+            1, 503
+        ))) begin
+      fail($sformatf(
+           "age order broken: %p %p %p",
+           events_stored[stored_before],
+           events_stored[stored_before+1],
+           events_stored[stored_before+2]
+           ));
+    end
+    pop_events(popped);
+    if (popped.size() != 4) fail($sformatf("age order: %0d events popped", popped.size()));
+    event_valid_percent = 50;
+  endtask
+
   // a controller reset clears tags, held count and events and keeps every setting
   task automatic controller_clear();
     cmd_tag_t tag;
@@ -1023,6 +1061,7 @@ module tb_fw_mailbox;
     events_random(25, 1'b0);
     event_valid_percent = 50;
     events_spaced(20);
+    events_age_order();
     controller_clear();
     random_settings(50);
 

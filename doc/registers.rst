@@ -1,0 +1,225 @@
+Registers, controller sequences and mailbox
+===========================================
+
+Three units face software. ``okn_bar_regs`` is the BAR0 slave with the NVMe
+controller registers and the doorbell array. ``okn_ctrl_fsm`` runs the enable,
+shutdown and controller reset sequences, owns CSTS and sends the queue
+configuration broadcast. ``okn_fw_mailbox`` is the firmware slave with the
+forwarded tags, completion posts, events and every setting that admin
+commands change. The register maps themselves are in the interface
+specification (BAR0 registers, Mailbox registers) and are not repeated here.
+The offsets, fields and event kinds are also in the C header
+``sw/okn_regs.h``.
+
+BAR0 slave
+----------
+
+We take one write per cycle. An AW that arrives alone is held in one
+register, and a W is accepted only in a cycle where its AW is held or
+arrives with it. The write is then decoded in the cycle its W is accepted,
+which gives the doorbell path its fixed latency:
+
+- W accepted in cycle 0, ``bar_arb_db_valid`` with ``{is_cq, qid, value}``
+  in cycle 1.
+- ``bar_ctrl_cc_write`` pulses in cycle 1 of a CC write, with the new value
+  already on ``bar_ctrl_cc``.
+
+Every BAR0 write answers OKAY, so the slave keeps only a count of the B
+responses owed (up to three) instead of a response queue. Writes stop while
+three are owed.
+
+Byte strobes are honoured on INTMS, INTMC, CC, AQA, ASQ and ACQ. Reserved
+CC and AQA bits and the low twelve bits of ASQ and ACQ are never stored, so
+they read as zero. Doorbells take ``wdata[15:0]`` whatever the strobes. The
+doorbell index is address bits 11:3, which reaches 511, while ``qid_t`` is
+eight bits. Indices above 255 are sent as qid 255, which is never a queue,
+so ``okn_queue_arb`` answers them with an invalid doorbell register event
+rather than ringing an aliased queue. Elaboration fails if ``NUM_QUEUES``
+would make qid 255 real.
+
+Reads are served one at a time. Register reads answer in the cycle after AR.
+Reads of 0x2000 to 0x3FFF go to ``okn_intr`` and wait for
+``intr_bar_rdata_valid``.
+
+MSI-X table and PBA accesses share one request register towards
+``okn_intr``, with writes ahead of a waiting read. A table write is answered
+once it sits in that register, before ``okn_intr`` takes it. A later read of
+the table follows it through the same register, so the host still reads
+what it wrote.
+
+Controller sequences
+--------------------
+
+``okn_ctrl_fsm`` follows CC through ``bar_ctrl_cc_write`` and keeps its own
+copy of CC.EN to see edges.
+
+.. list-table:: States
+   :header-rows: 1
+
+   * - State
+     - CSTS.RDY
+     - Outputs
+     - Left when
+   * - DISABLED
+     - 0
+     - none
+     - CC.EN rises
+   * - LOAD_CQ
+     - 0
+     - broadcast CREATE of CQ0
+     - next cycle
+   * - LOAD_SQ
+     - 0
+     - broadcast CREATE of SQ0
+     - next cycle
+   * - READY
+     - 1
+     - ``ctrl_all_run`` unless CFS or a shutdown
+     - CC.EN falls
+   * - FAILED
+     - 0
+     - CFS set
+     - CC.EN falls
+   * - DRAIN
+     - 0
+     - ``ctrl_all_quiesce``, ``nvme_ftl_abort_req``
+     - both ports idle and both acknowledges seen
+   * - CLEAR
+     - 0
+     - ``ctrl_all_clear`` for one cycle
+     - next cycle, to LOAD_CQ, FAILED or DISABLED
+
+Enable checks CC in the cycle of the write (CSS 0, MPS 0, AMS 0 or 1,
+IOSQES 6, IOCQES 4). A good CC sends the admin CQ and then the admin SQ on
+two back-to-back broadcasts and sets CSTS.RDY in the cycle of the second.
+The CQ takes its base from ACQ and its size from AQA.ACQS, with vector 0 and
+interrupts enabled. The SQ takes ASQ and AQA.ASQS, with CQ 0, group 0 and
+priority field 0. A bad CC goes to FAILED, sets CFS and sends a fatal event
+with cause 3. ``ctrl_arb_wrr`` is latched from CC.AMS when an enable starts.
+
+Clearing CC.EN moves any enabled state to DRAIN and sends the reset event.
+The drain ends in the cycle after all of these hold together:
+
+- ``rd_ctrl_idle`` and ``wr_ctrl_idle``.
+- ``ftl_nvme_abort_ack``, which only counts once it has been seen low after
+  the previous drain. The FTL lowers it some time after the request falls,
+  so an acknowledge left over from a quick earlier reset cannot end a new
+  drain.
+- A ``mbx_ctrl_reset_ack`` pulse seen during this drain. It is kept in a
+  flop, and pulses outside DRAIN are ignored.
+
+CLEAR then pulses ``ctrl_all_clear`` and clears RDY, CFS and SHST. If CC.EN
+is set by then, the enable check runs on the CC value of that cycle and the
+admin pair is loaded right after the clear, never in the same cycle.
+
+Fatal pulses (fetch read, CQE write, MSI-X write) set CFS and drop
+``ctrl_all_run`` in any state. Shutdown is tracked beside the states,
+because CC.SHN can be written at any time. A CC write with SHN not zero
+while no shutdown is running sets SHST to 01b, drops run and sends the
+shutdown event. SHST becomes 10b once a shutdown acknowledge has been seen,
+``wr_ctrl_idle`` holds and ``arb_ctrl_inflight`` equals
+``mbx_ctrl_fw_held``. A shutdown stays in force until the next CLEAR or an
+enable from DISABLED.
+
+Queue commands from the mailbox go out on the same broadcast register. They
+wait while the admin pair is loaded, are forwarded in READY and are taken
+and dropped in every other state, so firmware is never stuck on a disabled
+controller.
+
+Events wait in one pending bit per kind and enter a 4-entry FIFO one per
+cycle. Kinds raised in the same cycle go in the order fatal (by cause),
+reset, shutdown, enabled. A kind raised again while still pending is sent
+once.
+
+Firmware mailbox
+----------------
+
+The mailbox serves one write and one read at a time. Firmware accesses are
+rare next to the host's, and this keeps the slow answers simple.
+
+.. list-table:: Accesses that wait
+   :header-rows: 1
+
+   * - Access
+     - Answer
+   * - CPL_POST write
+     - ``mbx_cpl_fw`` is held until ``okn_cpl`` takes it, and B waits for
+       ``cpl_mbx_fw_result_valid``. SLVERR when refused.
+   * - Q_CMD write
+     - ``mbx_ctrl_qcfg`` is held until ``okn_ctrl_fsm`` takes it, and B
+       follows the handshake.
+   * - Q_INFLIGHT read
+     - one wait cycle for ``okn_queue_arb`` to answer for Q_QID
+   * - WIN_DATA read
+     - ``mbx_parse_win_valid`` in the cycle after AR, data two cycles later
+
+Forwarded tags are pulled from parse into an 8-entry FIFO. Parse keeps its
+own queue for every tag, so a full FIFO never blocks the read channel, and
+FWD_COUNT reports only the tags held here. Firmware must pop FWD_POP until
+its valid bit is clear rather than trust FWD_COUNT for the total. A pop
+increments FW_HELD. An accepted completion post decrements it, and a refused
+one leaves it, because firmware still owns the tag.
+
+Events from ``okn_queue_arb``, ``okn_ctrl_fsm`` and ``okn_cpl`` enter a
+32-entry FIFO in a two-port RAM, one per cycle. A source that was left
+waiting in the previous cycle goes ahead of new arrivals, and round robin
+settles ties. Events that arrive in different cycles while the FIFO has room
+therefore keep their order of arrival, and events of one cycle take the round
+robin order. Every source holds its valid until taken, so a full FIFO stalls
+the sources and loses nothing, but the order between sources that waited on
+a full FIFO is then the round robin order.
+
+``mbx_fw_irq`` is registered from IRQ_STATUS and IRQ_ENABLE. Status bit 0
+follows a tag at the FIFO head and bit 1 an event at the FIFO head.
+
+GRP_* writes, VEC_COAL writes and CTRL_ACK bits become one-cycle pulses.
+The namespace table and every other setting sit in flops. A write slot
+limit below 2 is stored as 2.
+
+``ctrl_all_clear`` empties the forwarded tag FIFO and the event FIFO and
+zeroes FW_HELD. Every register that firmware writes keeps its value. A
+completion post still waiting for its result when the clear comes is
+answered OKAY, because ``okn_cpl`` drops it.
+
+Verification
+------------
+
+The testbenches in ``dv/unit/front`` drive each unit alone through
+AXI4-Lite master tasks with random valid and ready timing, AW and W in
+either order, and random BREADY and RREADY. Expected values come from
+register models written from the interface specification. Bound checkers
+(``okn_bar_regs_chk``, ``okn_ctrl_fsm_chk``, ``okn_fw_mailbox_chk``) hold
+every valid/ready port stable, keep the doorbell one cycle behind its W,
+keep clear a single pulse after a drain and keep run, quiesce and RDY
+consistent.
+
+.. list-table:: Unit tests
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``bar_regs``
+     - reset values, CAP and VS, 3000 random accesses against the model
+       (registers, strobes, undefined offsets, doorbells, MSI-X table and
+       PBA with a random-latency stub), doorbell qid 255 saturation, 64
+       back-to-back doorbell writes one per cycle, each valid one cycle after
+       its W, and ``rst_n`` alone
+   * - ``ctrl_fsm``
+     - good and bad CC (each field), admin load contents and order, all 24
+       orders of the drain conditions with idle glitches, re-enable during
+       the drain, a stale FTL acknowledge, stale firmware acknowledge, each
+       fatal cause alone and together, normal and abrupt shutdown in all
+       orders of its conditions, queue commands while disabled, enabled and
+       during the admin load, events under backpressure, ``rst_n`` inside a
+       drain
+   * - ``fw_mailbox``
+     - reset values, 350 random setting writes with read-back and output
+       checks, ignored writes, forwarded tag order and FW_HELD, completion
+       posts with OKAY and SLVERR, queue commands and Q_INFLIGHT, group and
+       vector pulses, CTRL_ACK, window reads, events from three sources with
+       a full FIFO, spaced events in arrival order, a waiting source ahead
+       of a newer one, IRQ_STATUS and the interrupt, controller clear,
+       ``rst_n`` alone
+
+Run them with ``make -f dv/unit/front/run.mk run``. Each prints
+``TEST PASS <name>`` or ``TEST FAIL <name>``.
