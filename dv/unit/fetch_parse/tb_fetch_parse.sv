@@ -237,7 +237,7 @@ module tb_fetch_parse;
     bit              normal;
   } read_rec_t;
 
-  read_rec_t                    rd                       [64];
+  read_rec_t                    rd                        [64];
 
   // test knobs set by the phases
   int                           admit_percent = 0;
@@ -267,6 +267,10 @@ module tb_fetch_parse;
   int                           errored = 0;
   int                           issued_ftl = 0;
   int                           reserved_fetch_tags = 0;
+  int                           shared_tags_exhausted = 0;
+  int                           admit_script              [ $];
+  bit                           record_order = 1'b0;
+  int                           request_order             [ $];
   bit                           measure_latency = 1'b0;
   bit        [NUM_CMD_TAGS-1:0] tag_ever_used;
 
@@ -711,6 +715,9 @@ module tb_fetch_parse;
     end
     if (rd[tag].normal) begin
       normal_reads_active++;
+      if (normal_reads_active == int'(NUM_FETCH_TAGS) - reserved_fetch_tags) begin
+        shared_tags_exhausted++;
+      end
       if (normal_reads_active > int'(NUM_FETCH_TAGS) - reserved_fetch_tags) begin
         fail($sformatf(
              "%0d normal fetches outstanding, only %0d tags are shared",
@@ -724,6 +731,9 @@ module tb_fetch_parse;
       begin
         max_fetch_latency = int'(req_first_cycle - admit_cycle_hist[u][admit_cycle_hist[u].size()-1]);
       end
+    end
+    if (record_order) begin
+      request_order.push_back(u);
     end
     issued_cnt[u] += n;
     fetch_ptr[u] = (fetch_ptr[u] + n) % ring_entries(u);
@@ -987,10 +997,24 @@ module tb_fetch_parse;
     int unsigned n;
     int unsigned limit;
     arb_fetch_admit_valid <= 1'b0;
-    if (ctrl_all_quiesce || $urandom_range(0, 99) >= admit_percent) begin
+    if (ctrl_all_quiesce) begin
       return;
     end
-    u = $urandom_range(0, NUM_USED - 1);
+    if (admit_script.size() != 0) begin
+      // scripted admissions of one entry each, in list order
+      u = admit_script[0];
+      if (written_cnt[u] == admitted_cnt[u] || pool_free() <= 0) begin
+        return;
+      end
+      void'(admit_script.pop_front());
+      limit = 1;
+    end else begin
+      if ($urandom_range(0, 99) >= admit_percent) begin
+        return;
+      end
+      u = $urandom_range(0, NUM_USED - 1);
+      limit = 8;
+    end
     if (!sqm[u].enabled) begin
       return;
     end
@@ -999,7 +1023,6 @@ module tb_fetch_parse;
     if (avail == 0 || unfetched >= 8 || pool_free() <= 0) begin
       return;
     end
-    limit = 8;
     if (avail < limit) limit = avail;
     if (pool_free() < int'(limit)) limit = pool_free();
     n = $urandom_range(1, limit);
@@ -1467,6 +1490,33 @@ module tb_fetch_parse;
     drain(commands * 200);
   endtask
 
+  // LIST PRIORITY AND ORDER
+  // The first admission fills the held request slot, and the others queue behind it.
+  task automatic run_priority();
+    int expect_order[$];
+    admit_percent     = 0;
+    req_ready_percent = 0;
+    latency_min       = 2;
+    latency_max       = 10;
+    expect_order      = '{1, 0, 5, 8, 2, 3, 6};
+    foreach (expect_order[i]) begin
+      if (expect_order[i] < int'(NUM_USED)) begin
+        queue_sqe(expect_order[i], make_rw(OPC_READ, 1, 0, 0, 64'h0000_0050_0000_0000, 0));
+      end
+    end
+    repeat (10) @(posedge clk);
+    request_order.delete();
+    record_order = 1'b1;
+    admit_script = '{1, 2, 3, 5, 6, 0, 8};
+    repeat (40) @(posedge clk);
+    req_ready_percent = 100;
+    drain(5000);
+    record_order = 1'b0;
+    if (request_order != expect_order) begin
+      fail($sformatf("reads issued in order %p, expected %p", request_order, expect_order));
+    end
+  endtask
+
   // LATENCY
   task automatic run_latency();
     nvme_sqe_t s;
@@ -1621,6 +1671,9 @@ module tb_fetch_parse;
            interleaved_beats
            ));
     end
+    if (NUM_FETCH_TAGS < NUM_USED && shared_tags_exhausted == 0) begin
+      fail("normal queues never used every shared fetch tag");
+    end
     if (wrap_fetches == 0 || page_limited_fetches == 0 || recycled_tags == 0) begin
       fail($sformatf(
            "coverage short: %0d ring-end and %0d page-end limited fetches, %0d reused tags",
@@ -1659,6 +1712,10 @@ module tb_fetch_parse;
 
     start_phase("reset_drain");
     run_reset_drain();
+    end_phase();
+
+    start_phase("priority");
+    run_priority();
     end_phase();
 
     start_phase("latency");
