@@ -127,9 +127,9 @@ and dropped in every other state, so firmware is never stuck on a disabled
 controller.
 
 Events wait in one pending bit per kind and enter a 4-entry FIFO one per
-cycle. Kinds raised in the same cycle go in the order fatal (by cause),
-reset, shutdown, enabled. A kind raised again while still pending is sent
-once.
+cycle. Pending kinds go in the fixed order fatal (by cause), reset,
+shutdown, enabled, which only matters when several are raised in one cycle
+or the FIFO is full. A kind raised again while still pending is sent once.
 
 Firmware mailbox
 ----------------

@@ -333,7 +333,7 @@ module okn_ctrl_fsm
   assign ctrl_all_qcfg = qcfg_q;
 
   // EVENTS
-  // Each kind waits in its own pending bit until the FIFO takes it, oldest kinds first.
+  // Each kind waits in its own pending bit until the FIFO takes it, in fixed priority.
   logic      [          NUM_FATAL_CAUSES-1:0] fatal_pend_q;
   logic      [          NUM_FATAL_CAUSES-1:0] fatal_set;
   logic                                       reset_pend_q;
