@@ -15,6 +15,7 @@ module okn_prp_chk
     input logic                       dm_prp_rsp_ready,
     input prp_rsp_t                   prp_dm_rsp,
     input logic                       prp_rd_req_valid,
+    input logic                       rd_prp_req_ready,
     input rd_req_t                    prp_rd_req,
     input logic                       rd_prp_rsp_valid,
     input logic                       prp_rd_rsp_ready,
@@ -92,6 +93,13 @@ module okn_prp_chk
   // LIST READS
   a_no_read_in_drain :
   assert property (disable iff (in_reset || !checks_on_q) prp_rd_req_valid |-> !ctrl_all_quiesce);
+
+  a_read_held :
+  assert property (disable iff (in_reset || !checks_on_q)
+    prp_rd_req_valid && !rd_prp_req_ready && !ctrl_all_clear |=>
+      ctrl_all_quiesce || (prp_rd_req_valid && $stable(
+      prp_rd_req
+  )));
 
   a_read_is_window :
   assert property (disable iff (in_reset || !checks_on_q)

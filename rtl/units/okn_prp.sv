@@ -133,7 +133,8 @@ module okn_prp
   prp_rsp_t                                   c_rsp;
   logic        [     $clog2(RSP_DEPTH+1)-1:0] rsp_count;
 
-  // The room check ahead of stage C already keeps these FIFOs from refusing a push.
+  // The room check ahead of stage C keeps the response FIFO from refusing a push, and the
+  // prefetch FIFO's count is not needed.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                       rsp_push_ready;
   logic        [$clog2(PREFETCH_DEPTH+1)-1:0] prefetch_count;
@@ -165,7 +166,7 @@ module okn_prp
   assign dispatch_list = parse_all_xfer_valid && (dispatch_cursor.npages > page_idx_t'(2));
 
   // CURSOR RAM
-  // Dispatch owns the write port when both write; a list page hop then waits a cycle.
+  // Dispatch owns the write port when both write, and a list page hop waits a cycle.
   assign cursor_wr_en = parse_all_xfer_valid || b_hop_done;
   assign cursor_wr_addr = parse_all_xfer_valid ? TAG_AW'(parse_all_xfer.tag) : TAG_AW'(b_req_q.tag);
   assign cursor_wr_data = parse_all_xfer_valid ? dispatch_cursor : b_hop_cursor;

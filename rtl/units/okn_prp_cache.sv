@@ -93,6 +93,8 @@ module okn_prp_cache
   logic     [    WADDR_W-1:0] alloc_addr;
 
   logic                       ar_found;
+  logic                       ar_shown_q;
+  logic     [      WIN_W-1:0] ar_shown_window_q;
   logic     [      WIN_W-1:0] ar_window;
   logic                       ar_fire;
 
@@ -208,6 +210,7 @@ module okn_prp_cache
                       (demand_wanted || prefetch_wanted || follow_wanted);
 
   // AR ISSUE
+  // A read shown but not yet taken stays the one shown, and the drain withdraws it.
   always_comb begin
     ar_found  = 1'b0;
     ar_window = '0;
@@ -217,6 +220,9 @@ module okn_prp_cache
         ar_window = WIN_W'(w);
       end
     end
+    if (ar_shown_q) begin
+      ar_window = ar_shown_window_q;
+    end
   end
 
   assign prp_rd_req_valid = ar_found && !ctrl_all_quiesce;
@@ -224,6 +230,22 @@ module okn_prp_cache
   assign prp_rd_req.len = AXI_LEN_W'(1);
   assign prp_rd_req.tag = rd_tag_t'(ar_window);
   assign ar_fire = prp_rd_req_valid && rd_prp_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_shown_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      ar_shown_q <= 1'b0;
+    end else begin
+      ar_shown_q <= prp_rd_req_valid && !rd_prp_req_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prp_rd_req_valid) begin
+      ar_shown_window_q <= ar_window;
+    end
+  end
 
   // R BEATS
   assign prp_rd_rsp_ready = live_q;

@@ -388,8 +388,8 @@ module okn_regulator
   end
 
   // OPEN BIT
-  // time ahead - release - frac >= 0 modulo 2^40, split at the middle: the low half gives a
-  // borrow and the high half is compared both ways, then the borrow picks one.
+  // The group is open when time ahead - release - frac >= 0 modulo 2^40. The low half gives
+  // a borrow, and the high half is compared both ways so that the borrow only picks one.
   logic [NUM_GROUPS-1:0] cmp_borrow_s1;
   logic [NUM_GROUPS-1:0] cmp_late0_s1;
   logic [NUM_GROUPS-1:0] cmp_late1_s1;
