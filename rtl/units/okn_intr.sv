@@ -1,0 +1,561 @@
+// MSI-X table, pending bits, per-vector aggregation and message writes.
+module okn_intr
+  import okn_pkg::*;
+#(
+    parameter int unsigned NUM_VECTORS = 129
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ctrl_all_clear,
+    input logic pcie_intr_msix_enable,
+    input logic pcie_intr_function_mask,
+
+    // BAR0 TABLE AND PBA ACCESS
+    input  logic                bar_intr_req_valid,
+    output logic                intr_bar_req_ready,
+    input  msix_access_t        bar_intr_req,
+    output logic                intr_bar_rdata_valid,
+    output logic         [31:0] intr_bar_rdata,
+
+    // CQE EVENTS AND AGGREGATION SETTINGS
+    input logic            cpl_intr_cqe_valid,
+    input vec_t            cpl_intr_cqe_vector,
+    input logic            mbx_intr_vec_cfg_valid,
+    input vec_cfg_t        mbx_intr_vec_cfg,
+    input logic     [31:0] mbx_intr_tick,
+
+    // MESSAGE WRITE
+    output logic     intr_wr_req_valid,
+    input  logic     wr_intr_req_ready,
+    output wr_req_t  intr_wr_req,
+    output logic     intr_wr_beat_valid,
+    input  logic     wr_intr_beat_ready,
+    output wr_beat_t intr_wr_beat,
+    input  logic     wr_intr_rsp_valid,
+    // Only the response code of a message write matters here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wr_rsp_t  wr_intr_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic intr_ctrl_fatal
+);
+
+  localparam int unsigned VEC_IDX_W = (NUM_VECTORS > 1) ? $clog2(NUM_VECTORS) : 1;
+  localparam int unsigned PBA_DWORDS = (NUM_VECTORS + 31) / 32;
+  localparam int unsigned PBA_BITS = PBA_DWORDS * 32;
+  localparam int unsigned SEND_CNT_W = $clog2(NUM_VECTORS + 3);
+  localparam int unsigned DWORD_LANES = AXI_DATA_W / 32;
+  localparam int unsigned LANE_W = $clog2(DWORD_LANES);
+
+  typedef logic [VEC_IDX_W-1:0] vec_idx_t;
+
+  typedef enum logic [2:0] {
+    EV_CQE    = 3'd0,
+    EV_SEND   = 3'd1,
+    EV_BAR    = 3'd2,
+    EV_EXPIRE = 3'd3,
+    EV_SCAN   = 3'd4
+  } event_kind_e;
+
+  typedef struct packed {
+    logic [31:0] data;
+    logic [31:0] addr_high;
+    logic [31:0] addr_low;
+  } msix_entry_t;
+
+  typedef struct packed {
+    vec_t        vector;
+    logic [63:0] addr;
+    logic [31:0] data;
+  } message_t;
+
+  // TABLE, MASK AND PENDING STATE
+  logic         [NUM_VECTORS-1:0] mask_q;
+  logic         [   PBA_BITS-1:0] pba_q;
+  logic         [NUM_VECTORS-1:0] written_q;
+  logic         [NUM_VECTORS-1:0] queued_q;
+  msix_entry_t                    entry_read;
+  msix_entry_t                    entry_current;
+  msix_entry_t                    entry_write;
+  logic                           entry_write_en;
+  logic                           bypass_valid_q;
+  vec_idx_t                       bypass_vector_q;
+  msix_entry_t                    bypass_entry_q;
+
+  // AGGREGATION STATE
+  logic         [            7:0] threshold_q       [NUM_VECTORS];
+  logic         [            7:0] time_q            [NUM_VECTORS];
+  logic         [            7:0] count_q           [NUM_VECTORS];
+  logic         [            7:0] timer_q           [NUM_VECTORS];
+  logic         [NUM_VECTORS-1:0] armed_q;
+  logic         [NUM_VECTORS-1:0] expired;
+  logic                           expire_any;
+  vec_idx_t                       expire_vector;
+  logic         [           31:0] tick_count_q;
+  logic                           tick;
+  logic                           tick_q;
+
+  // GLOBAL UNMASK SCAN
+  logic                           open_q;
+  logic                           open_now;
+  logic                           scan_active_q;
+  vec_idx_t                       scan_vector_q;
+  logic                           scan_issue;
+
+  // EVENT SELECT
+  logic                           send_valid;
+  vec_t                           send_vector;
+  logic                           send_pop;
+  logic                           send_push;
+  vec_t                           send_push_vector;
+  // Fill levels are read by the checker only; a vector is queued at most once.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           send_push_ready;
+  logic         [ SEND_CNT_W-1:0] send_count;
+  logic         [            1:0] out_count;
+  logic         [            1:0] beat_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           event_valid;
+  event_kind_e                    event_kind;
+  vec_idx_t                       event_vector;
+  vec_idx_t                       bar_vector;
+
+  // DECISION STAGE
+  logic                           event_valid_s1;
+  event_kind_e                    event_kind_s1;
+  vec_idx_t                       event_vector_s1;
+  msix_access_t                   bar_s1;
+  logic                           bar_in_table;
+  logic                           bar_control_write;
+  logic                           new_mask;
+  logic                           mask_now;
+  logic                           blocked;
+  logic                           coalesced;
+  logic                           want_fire;
+  logic                           want_send;
+  logic                           to_pending;
+  logic                           to_output;
+  logic                           to_send_queue;
+  logic                           arm_timer;
+  logic                           count_up;
+  logic                           disarm;
+  logic                           clear_queued;
+  message_t                       message;
+  logic         [           31:0] read_data;
+  logic         [           31:0] dword_merged;
+  logic         [           31:0] dword_old;
+
+  // OUTPUT
+  logic                           out_valid;
+  message_t                       out_head;
+  logic                           out_push_ready;
+  logic                           aw_fire;
+  wr_beat_t                       beat_push;
+  logic                           beat_push_ready;
+  logic         [     LANE_W-1:0] lane;
+
+  function automatic logic [31:0] merge_bytes(input logic [31:0] old_value,
+                                              input logic [31:0] new_value,
+                                              input logic [AXIL_STRB_W-1:0] strb);
+    logic [31:0] merged;
+    for (int b = 0; b < AXIL_STRB_W; b++) begin
+      merged[b*8+:8] = strb[b] ? new_value[b*8+:8] : old_value[b*8+:8];
+    end
+    return merged;
+  endfunction
+
+  // AGGREGATION SETTINGS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int v = 0; v < NUM_VECTORS; v++) begin
+        threshold_q[v] <= '0;
+        time_q[v]      <= '0;
+      end
+    end else if (mbx_intr_vec_cfg_valid && (int'(mbx_intr_vec_cfg.vector) < NUM_VECTORS)) begin
+      threshold_q[vec_idx_t'(mbx_intr_vec_cfg.vector)] <= mbx_intr_vec_cfg.threshold;
+      time_q[vec_idx_t'(mbx_intr_vec_cfg.vector)]      <= mbx_intr_vec_cfg.time_ticks;
+    end
+  end
+
+  // AGGREGATION TICK
+  // A tick of 0 or 1 cycles counts every cycle.
+  assign tick = (tick_count_q >= mbx_intr_tick);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_count_q <= 32'd1;
+      tick_q       <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      tick_count_q <= 32'd1;
+      tick_q       <= 1'b0;
+    end else begin
+      tick_count_q <= tick ? 32'd1 : tick_count_q + 1'b1;
+      tick_q       <= tick;
+    end
+  end
+
+  for (genvar v = 0; v < NUM_VECTORS; v++) begin : g_expired
+    assign expired[v] = armed_q[v] && (time_q[v] != '0) && (timer_q[v] >= time_q[v]);
+  end
+
+  always_comb begin
+    expire_any    = 1'b0;
+    expire_vector = '0;
+    for (int v = NUM_VECTORS - 1; v >= 0; v--) begin
+      if (expired[v]) begin
+        expire_any    = 1'b1;
+        expire_vector = vec_idx_t'(v);
+      end
+    end
+  end
+
+  // GLOBAL UNMASK SCAN
+  // Clearing the function mask or setting MSI-X enable walks every vector once for pending bits.
+  assign open_now = pcie_intr_msix_enable && !pcie_intr_function_mask;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q        <= 1'b0;
+      scan_active_q <= 1'b0;
+      scan_vector_q <= '0;
+    end else if (ctrl_all_clear) begin
+      open_q        <= open_now;
+      scan_active_q <= 1'b0;
+      scan_vector_q <= '0;
+    end else begin
+      open_q <= open_now;
+      if (open_now && !open_q) begin
+        scan_active_q <= 1'b1;
+        scan_vector_q <= '0;
+      end else if (scan_issue) begin
+        scan_active_q <= (scan_vector_q != vec_idx_t'(NUM_VECTORS - 1));
+        scan_vector_q <= scan_vector_q + 1'b1;
+      end
+    end
+  end
+
+  // EVENT SELECT
+  assign bar_vector = vec_idx_t'(bar_intr_req.offset[11:4]);
+  assign intr_bar_req_ready = !cpl_intr_cqe_valid && !send_valid;
+  assign send_pop = send_valid && !cpl_intr_cqe_valid;
+  assign scan_issue = scan_active_q && !cpl_intr_cqe_valid && !send_valid && !bar_intr_req_valid
+      && !expire_any;
+
+  always_comb begin
+    event_valid  = 1'b1;
+    event_kind   = EV_SCAN;
+    event_vector = scan_vector_q;
+    if (cpl_intr_cqe_valid) begin
+      event_kind   = EV_CQE;
+      event_vector = vec_idx_t'(cpl_intr_cqe_vector);
+    end else if (send_valid) begin
+      event_kind   = EV_SEND;
+      event_vector = vec_idx_t'(send_vector);
+    end else if (bar_intr_req_valid) begin
+      event_kind   = EV_BAR;
+      event_vector = bar_vector;
+    end else if (expire_any) begin
+      event_kind   = EV_EXPIRE;
+      event_vector = expire_vector;
+    end else if (!scan_active_q) begin
+      event_valid = 1'b0;
+    end
+  end
+
+  okn_ram_1r1w #(
+      .WIDTH($bits(msix_entry_t)),
+      .DEPTH(NUM_VECTORS)
+  ) u_table_ram (
+      .clk    (clk),
+      .wr_en  (entry_write_en),
+      .wr_addr(event_vector_s1),
+      .wr_data(entry_write),
+      .rd_en  (event_valid),
+      .rd_addr(event_vector),
+      .rd_data(entry_read)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_valid_s1 <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      event_valid_s1 <= 1'b0;
+    end else begin
+      event_valid_s1 <= event_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (event_valid) begin
+      event_kind_s1   <= event_kind;
+      event_vector_s1 <= event_vector;
+      bar_s1          <= bar_intr_req;
+    end
+  end
+
+  // DECISION STAGE
+  // Mask, pending bit, aggregation and message for a vector are decided here and nowhere else.
+  assign entry_current = (bypass_valid_q && (bypass_vector_q == event_vector_s1)) ? bypass_entry_q
+      : (written_q[event_vector_s1] ? entry_read : '0);
+
+  assign bar_in_table = !bar_s1.pba && (int'(bar_s1.offset[11:4]) < NUM_VECTORS);
+  assign bar_control_write = event_valid_s1 && (event_kind_s1 == EV_BAR) && bar_s1.write
+      && bar_in_table && (bar_s1.offset[3:2] == 2'd3) && bar_s1.strb[0];
+  assign new_mask = bar_s1.wdata[0];
+  assign mask_now = bar_control_write ? new_mask : mask_q[event_vector_s1];
+  assign blocked = mask_now || pcie_intr_function_mask || !pcie_intr_msix_enable;
+  assign coalesced = (event_vector_s1 != '0)
+      && ((threshold_q[event_vector_s1] != '0) || (time_q[event_vector_s1] != '0));
+
+  always_comb begin
+    want_fire = 1'b0;
+    want_send = 1'b0;
+    arm_timer = 1'b0;
+    count_up  = 1'b0;
+    disarm    = 1'b0;
+    if (event_valid_s1) begin
+      case (event_kind_s1)
+        EV_CQE: begin
+          if (!coalesced || (count_q[event_vector_s1] >= threshold_q[event_vector_s1])) begin
+            want_fire = 1'b1;
+            disarm    = 1'b1;
+          end else begin
+            count_up  = 1'b1;
+            arm_timer = !armed_q[event_vector_s1];
+          end
+        end
+        EV_SEND: want_send = 1'b1;
+        EV_EXPIRE: begin
+          want_fire = expired[event_vector_s1];
+          disarm    = expired[event_vector_s1];
+        end
+        EV_SCAN: want_fire = pba_q[event_vector_s1];
+        default: want_fire = bar_control_write && !new_mask && pba_q[event_vector_s1];
+      endcase
+    end
+  end
+
+  // A fire on a vector whose message still waits is covered by that message, which leaves
+  // after this CQE because its AW has not been accepted yet. It sets no pending bit either,
+  // or the vector would signal twice.
+  assign to_pending = ((want_fire && !queued_q[event_vector_s1]) || want_send) && blocked;
+  assign to_output = !blocked && out_push_ready
+      && (want_send || (want_fire && !queued_q[event_vector_s1]));
+  assign to_send_queue = !blocked && !out_push_ready
+      && (want_send || (want_fire && !queued_q[event_vector_s1]));
+  assign clear_queued = want_send && blocked;
+
+  assign message.vector = vec_t'(event_vector_s1);
+  assign message.addr = {entry_current.addr_high, entry_current.addr_low};
+  assign message.data = entry_current.data;
+
+  assign send_push = to_send_queue;
+  assign send_push_vector = vec_t'(event_vector_s1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_q <= '1;
+      pba_q  <= '0;
+    end else if (event_valid_s1) begin
+      if (bar_control_write) begin
+        mask_q[event_vector_s1] <= new_mask;
+      end
+      if (to_pending) begin
+        pba_q[event_vector_s1] <= 1'b1;
+      end else if (to_output || to_send_queue) begin
+        pba_q[event_vector_s1] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_q <= '0;
+    end else if (ctrl_all_clear) begin
+      queued_q <= '0;
+    end else begin
+      if (aw_fire) begin
+        queued_q[vec_idx_t'(out_head.vector)] <= 1'b0;
+      end
+      if ((to_output || to_send_queue) && !want_send) begin
+        queued_q[event_vector_s1] <= 1'b1;
+      end
+      if (clear_queued) begin
+        queued_q[event_vector_s1] <= 1'b0;
+      end
+    end
+  end
+
+  // AGGREGATION COUNTS AND TIMERS
+  for (genvar v = 0; v < NUM_VECTORS; v++) begin : g_timer
+    logic here;
+
+    assign here = event_valid_s1 && (event_vector_s1 == vec_idx_t'(v));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q[v] <= '0;
+        timer_q[v] <= '0;
+        armed_q[v] <= 1'b0;
+      end else if (ctrl_all_clear) begin
+        count_q[v] <= '0;
+        timer_q[v] <= '0;
+        armed_q[v] <= 1'b0;
+      end else if (here && (disarm || count_up)) begin
+        count_q[v] <= disarm ? '0 : count_q[v] + 1'b1;
+        if (disarm || arm_timer) begin
+          timer_q[v] <= '0;
+          armed_q[v] <= !disarm;
+        end
+      end else if (tick_q && armed_q[v] && (timer_q[v] != '1)) begin
+        timer_q[v] <= timer_q[v] + 1'b1;
+      end
+    end
+  end
+
+  // TABLE WRITES
+  always_comb begin
+    case (bar_s1.offset[3:2])
+      2'd0: dword_old = entry_current.addr_low;
+      2'd1: dword_old = entry_current.addr_high;
+      default: dword_old = entry_current.data;
+    endcase
+    dword_merged = merge_bytes(dword_old, bar_s1.wdata, bar_s1.strb);
+    entry_write  = entry_current;
+    case (bar_s1.offset[3:2])
+      2'd0: entry_write.addr_low = dword_merged;
+      2'd1: entry_write.addr_high = dword_merged;
+      default: entry_write.data = dword_merged;
+    endcase
+  end
+
+  assign entry_write_en = event_valid_s1 && (event_kind_s1 == EV_BAR) && bar_s1.write
+      && bar_in_table && (bar_s1.offset[3:2] != 2'd3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q      <= '0;
+      bypass_valid_q <= 1'b0;
+    end else begin
+      if (entry_write_en) begin
+        written_q[event_vector_s1] <= 1'b1;
+      end
+      bypass_valid_q <= entry_write_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (entry_write_en) begin
+      bypass_vector_q <= event_vector_s1;
+      bypass_entry_q  <= entry_write;
+    end
+  end
+
+  // TABLE AND PBA READS
+  always_comb begin
+    read_data = '0;
+    if (bar_s1.pba) begin
+      if (int'(bar_s1.offset[11:2]) < PBA_DWORDS) begin
+        read_data = pba_q[bar_s1.offset[11:2]*32+:32];
+      end
+    end else if (bar_in_table) begin
+      case (bar_s1.offset[3:2])
+        2'd0: read_data = entry_current.addr_low;
+        2'd1: read_data = entry_current.addr_high;
+        2'd2: read_data = entry_current.data;
+        default: read_data = {31'd0, mask_q[event_vector_s1]};
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intr_bar_rdata_valid <= 1'b0;
+    end else begin
+      intr_bar_rdata_valid <= event_valid_s1 && (event_kind_s1 == EV_BAR) && !bar_s1.write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (event_valid_s1 && (event_kind_s1 == EV_BAR) && !bar_s1.write) begin
+      intr_bar_rdata <= read_data;
+    end
+  end
+
+  // MESSAGES WAITING FOR THE OUTPUT
+  okn_fifo_ram #(
+      .WIDTH(VEC_W),
+      .DEPTH(NUM_VECTORS)
+  ) u_send_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (ctrl_all_clear),
+      .push_valid(send_push),
+      .push_ready(send_push_ready),
+      .push_data (send_push_vector),
+      .pop_valid (send_valid),
+      .pop_ready (send_pop),
+      .pop_data  (send_vector),
+      .count     (send_count)
+  );
+
+  // OUTPUT
+  okn_fifo #(
+      .WIDTH($bits(message_t)),
+      .DEPTH(2)
+  ) u_out_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (ctrl_all_clear),
+      .push_valid(to_output),
+      .push_ready(out_push_ready),
+      .push_data (message),
+      .pop_valid (out_valid),
+      .pop_ready (aw_fire),
+      .pop_data  (out_head),
+      .count     (out_count)
+  );
+
+  assign intr_wr_req_valid = out_valid && beat_push_ready;
+  assign aw_fire = intr_wr_req_valid && wr_intr_req_ready;
+  assign intr_wr_req.addr = out_head.addr;
+  assign intr_wr_req.len = '0;
+  assign intr_wr_req.awid = out_head.vector[AWID_W-1:0];
+  assign intr_wr_req.tag = cmd_tag_t'(out_head.vector);
+
+  assign lane = out_head.addr[2+:LANE_W];
+
+  always_comb begin
+    beat_push.data = '0;
+    beat_push.strb = '0;
+    beat_push.last = 1'b1;
+    beat_push.data[lane*32+:32] = out_head.data;
+    beat_push.strb[lane*4+:4] = 4'hF;
+  end
+
+  okn_fifo #(
+      .WIDTH($bits(wr_beat_t)),
+      .DEPTH(2)
+  ) u_beat_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (ctrl_all_clear),
+      .push_valid(aw_fire),
+      .push_ready(beat_push_ready),
+      .push_data (beat_push),
+      .pop_valid (intr_wr_beat_valid),
+      .pop_ready (wr_intr_beat_ready),
+      .pop_data  (intr_wr_beat),
+      .count     (beat_count)
+  );
+
+  // WRITE ERRORS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intr_ctrl_fatal <= 1'b0;
+    end else begin
+      intr_ctrl_fatal <= wr_intr_rsp_valid && wr_intr_rsp.resp[1] && !wr_intr_rsp.discard;
+    end
+  end
+
+endmodule
