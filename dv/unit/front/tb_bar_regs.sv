@@ -411,7 +411,7 @@ module tb_bar_regs;
     m_wvalid  = 1'b0;
     repeat (4) @(negedge clk);
     while (m_b_seen < m_writes_sent) @(negedge clk);
-    if (w_cycles[$] - start_cycle != longint'(BURST_WRITES - 1)) begin
+    if (w_cycles[$] - start_cycle != longint'(BURST_WRITES) - 1) begin
       fail($sformatf(
            "%0d doorbell writes took %0d cycles", BURST_WRITES, w_cycles[$] - start_cycle + 1));
     end
@@ -434,6 +434,77 @@ module tb_bar_regs;
       end
     end
     m_bready_percent = 75;
+  endtask
+
+  // Reads and writes overlap. Reads target table entries and constants that the writes never touch.
+  task automatic concurrent_traffic();
+    logic [31:0] expected_table[logic [12:0]];
+    int unsigned doorbells;
+    int unsigned db_before;
+    for (int v = 64; v < 80; v++) check_write(16'h2000 + 16'(v * 16 + 8), 32'hA500_0000 | v, 4'hF);
+    doorbells = 0;
+    db_before = db_seen.size();
+    fork
+      begin
+        for (int i = 0; i < 400; i++) begin
+          logic [15:0] addr;
+          logic [31:0] data;
+          logic [1:0] resp;
+          int unsigned pick;
+          pick = $urandom_range(0, 2);
+          data = $urandom;
+          if (pick == 0) begin
+            addr = 16'h1000 + 16'($urandom_range(0, 255) * 4);
+            doorbells++;
+          end else if (pick == 1) begin
+            addr = 16'h2000 + 16'($urandom_range(0, 255) * 4);
+            expected_table[{1'b0, addr[11:0]}] = data;
+          end else begin
+            addr = 16'h0024;
+          end
+          m_write(addr, data, 4'hF, resp);
+          if (pick == 2) model_write(addr, data, 4'hF);
+          if (resp != AXI_RESP_OKAY) fail("overlapped write answered an error");
+        end
+      end
+      begin
+        for (int i = 0; i < 400; i++) begin
+          logic [15:0] addr;
+          logic [31:0] data;
+          logic [1:0] resp;
+          logic [31:0] expected;
+          int unsigned v;
+          if ($urandom_range(0, 1) == 0) begin
+            v = $urandom_range(64, 79);
+            addr = 16'h2000 + 16'(v * 16 + 8);
+            expected = 32'hA500_0000 | v;
+          end else begin
+            addr = 16'h0000;
+            expected = EXP_CAP_LO;
+          end
+          m_read(addr, data, resp);
+          if (data != expected) fail($sformatf("overlapped read of %h gave %h", addr, data));
+        end
+      end
+    join
+    repeat (20) @(negedge clk);
+    if (db_seen.size() != db_before + doorbells) begin
+      fail($sformatf(
+           "%0d doorbells seen for %0d overlapped writes", db_seen.size() - db_before, doorbells));
+    end
+    foreach (expected_table[key]) begin
+      if (!msix_mem.exists(key) || msix_mem[key] != expected_table[key]) begin
+        fail($sformatf(
+             "table dword %h holds %h, last written %h",
+             key,
+             msix_mem.exists(
+                 key
+             ) ? msix_mem[key] : 32'd0,
+             expected_table[key]
+             ));
+      end
+    end
+    check_read(16'h0024);
   endtask
 
   task automatic apply_reset();
@@ -489,6 +560,8 @@ module tb_bar_regs;
         check_read(addr);
       end
     end
+
+    concurrent_traffic();
 
     // reset alone, then reset values again
     apply_reset();

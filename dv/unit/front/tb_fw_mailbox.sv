@@ -978,6 +978,47 @@ module tb_fw_mailbox;
     event_valid_percent = 50;
   endtask
 
+  // pops and accepted completion posts overlap, so FW_HELD sees increments and decrements together
+  task automatic overlapped_pops_and_posts(input int unsigned count);
+    int unsigned pops;
+    int unsigned posts;
+    pops = 0;
+    posts = 0;
+    cpl_refuse_next = 1'b0;
+    for (int i = 0; i < count; i++) begin
+      cmd_tag_t tag;
+      tag = cmd_tag_t'($urandom);
+      fwd_to_send.push_back(tag);
+      model_fwd.push_back(tag);
+    end
+    fork
+      begin
+        while (pops < count) begin
+          logic [31:0] data;
+          read_value(A_FWD_POP, data);
+          if (data[31]) begin
+            if (data[9:0] != model_fwd[0]) fail($sformatf("overlapped FWD_POP %h", data));
+            void'(model_fwd.pop_front());
+            pops++;
+          end
+        end
+      end
+      begin
+        while (posts < count) begin
+          logic [1:0] resp;
+          if (pops > posts) begin
+            m_write(A_CPL_POST, 32'(posts), 4'hF, resp);
+            if (resp != AXI_RESP_OKAY) fail("overlapped completion post refused");
+            posts++;
+          end else begin
+            @(negedge clk);
+          end
+        end
+      end
+    join
+    read_expect(A_FW_HELD, model_held, "after overlapped pops and posts");
+  endtask
+
   // a controller reset clears tags, held count and events and keeps every setting
   task automatic controller_clear();
     cmd_tag_t tag;
@@ -1062,6 +1103,7 @@ module tb_fw_mailbox;
     event_valid_percent = 50;
     events_spaced(20);
     events_age_order();
+    overlapped_pops_and_posts(40);
     controller_clear();
     random_settings(50);
 
