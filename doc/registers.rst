@@ -203,7 +203,8 @@ consistent.
        (registers, strobes, undefined offsets, doorbells, MSI-X table and
        PBA with a random-latency stub), doorbell qid 255 saturation, 64
        back-to-back doorbell writes one per cycle, each valid one cycle after
-       its W, and ``rst_n`` alone
+       its W, overlapped reads and writes through the shared MSI-X request
+       register, and ``rst_n`` alone
    * - ``ctrl_fsm``
      - good and bad CC (each field), admin load contents and order, all 24
        orders of the drain conditions with idle glitches, re-enable during
@@ -218,8 +219,9 @@ consistent.
        posts with OKAY and SLVERR, queue commands and Q_INFLIGHT, group and
        vector pulses, CTRL_ACK, window reads, events from three sources with
        a full FIFO, spaced events in arrival order, a waiting source ahead
-       of a newer one, IRQ_STATUS and the interrupt, controller clear,
-       ``rst_n`` alone
+       of a newer one, IRQ_STATUS and the interrupt, pops overlapped with
+       completion posts, controller clear, ``rst_n`` alone
 
 Run them with ``make -f dv/unit/front/run.mk run``. Each prints
-``TEST PASS <name>`` or ``TEST FAIL <name>``.
+``TEST PASS <name>`` or ``TEST FAIL <name>``. The suite runs on fixed seeds
+(21, 22 and 23), and all three tests also pass on seeds 1 to 40.

@@ -519,7 +519,10 @@ module tb_bar_regs;
   // MAIN
   initial begin
     errors = 0;
-    rst_n  = 1'b0;
+
+    // A falling edge at time 1 resets every flop before the first clock edge.
+    rst_n  = 1'b1;
+    #1 rst_n = 1'b0;
     m_init();
     msix_ready_percent = 70;
     msix_read_pending = 1'b0;

@@ -519,7 +519,10 @@ module tb_ctrl_fsm;
     logic [31:0] bad_cc[$];
 
     errors = 0;
-    rst_n = 1'b0;
+
+    // A falling edge at time 1 resets every flop before the first clock edge.
+    rst_n  = 1'b1;
+    #1 rst_n = 1'b0;
     bar_ctrl_cc = '0;
     bar_ctrl_cc_write = 1'b0;
     bar_ctrl_aqa = 32'h001F_003F;
@@ -656,6 +659,8 @@ module tb_ctrl_fsm;
     check_mbx_during_load("command during load");
 
     // events under steady backpressure keep their order
+    idle_cycles(10);
+    while (ctrl_mbx_event_valid) @(negedge clk);
     event_ready_percent = 5;
     event_start = event_seen.size();
     fatal_and_check(1, "fatal under backpressure");

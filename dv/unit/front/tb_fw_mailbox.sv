@@ -1054,7 +1054,10 @@ module tb_fw_mailbox;
   // MAIN
   initial begin
     errors = 0;
-    rst_n  = 1'b0;
+
+    // A falling edge at time 1 resets every flop before the first clock edge.
+    rst_n  = 1'b1;
+    #1 rst_n = 1'b0;
     m_init();
     ctrl_all_clear = 1'b0;
     parse_mbx_fwd_valid = 1'b0;
