@@ -66,11 +66,11 @@ copy of CC.EN to see edges.
      - CC.EN rises
    * - LOAD_CQ
      - 0
-     - broadcast CREATE of CQ0
+     - CREATE of CQ0 into the broadcast register
      - next cycle
    * - LOAD_SQ
      - 0
-     - broadcast CREATE of SQ0
+     - CREATE of SQ0 into the broadcast register
      - next cycle
    * - READY
      - 1
