@@ -172,10 +172,11 @@ module okn_prp_cache
 
   // VICTIM CHOICE
   // Free windows go first, then windows not used since the last sweep of the use bits,
-  // searched from a rotating start so that replacement runs round the cache.
+  // searched from a rotating start so that replacement runs round the cache. The window the
+  // demand lookup hits is kept, as its request may be waiting for response room.
   always_comb begin
     victim_free = ~valid_q & ~pending_q;
-    victim_old = valid_q & ~pending_q & ~used_q;
+    victim_old = valid_q & ~pending_q & ~used_q & ~(lookup_valid ? lookup_match : '0);
     victim_rotated = (victim_free != '0) ? victim_free : victim_old;
     victim_found = (victim_rotated != '0);
     victim_window = '0;

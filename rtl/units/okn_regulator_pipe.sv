@@ -148,10 +148,11 @@ module okn_regulator_pipe
   end
 
   // Parameters never written since rst_n read as zero, and a group whose state was cleared
-  // starts with every TAT at the operation time.
+  // starts with every TAT at the time of its operation.
   group_param_t              param_s1;
   group_state_t              state_s1;
   tat_t                      now_s1;
+  tat_t                      command_time_s1;
   logic         [UNCH_W+1:0] uncharged_sum_s1;
   logic         [UNCH_W-1:0] uncharged_next_s1;
 
@@ -169,12 +170,13 @@ module okn_regulator_pipe
   end
 
   assign now_s1 = {time_s1, RATE_FRAC_W'(0)};
+  assign command_time_s1 = (admit_count_s1 != '0) ? {admit_time_s1, RATE_FRAC_W'(0)} : now_s1;
 
   always_comb begin
     state_s1 = state_rd_data;
     if (!state_valid_s1) begin
-      state_s1.tat_p     = now_s1;
-      state_s1.tat_s     = now_s1;
+      state_s1.tat_p     = command_time_s1;
+      state_s1.tat_s     = command_time_s1;
       state_s1.tat_b     = now_s1;
       state_s1.uncharged = '0;
     end
@@ -214,7 +216,7 @@ module okn_regulator_pipe
       tat_s_s2           <= state_s1.tat_s;
       tat_b_s2           <= state_s1.tat_b;
       now_s2             <= now_s1;
-      command_time_s2    <= (admit_count_s1 != '0) ? {admit_time_s1, RATE_FRAC_W'(0)} : now_s1;
+      command_time_s2    <= command_time_s1;
       admit_count_s2     <= admit_count_s1;
       charge_units_s2    <= charge_units_s1;
       side_s2.group      <= group_s1;

@@ -42,6 +42,12 @@ module tb_gcra;
   );
 
   // CLOCK AND WATCHDOG
+  // the run's seed also seeds $urandom
+  initial begin
+    int unsigned seed;
+    if ($value$plusargs("verilator+seed+%d", seed)) void'($urandom(seed));
+  end
+
   // reset falls before the first clock edge so that every flop sees it
   initial begin
     clk = 1'b0;

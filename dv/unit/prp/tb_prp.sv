@@ -3,7 +3,7 @@ module tb_prp;
   import okn_pkg::*;
 
   localparam int unsigned NUM_CMD_TAGS = 1024;
-  localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
+  localparam longint unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam int unsigned MAX_PAGES = 257;
   localparam longint unsigned LIST_REGION = 64'h0000_0040_0000_0000;
   localparam longint unsigned DATA_REGION = 64'h0000_0800_0000_0000;
@@ -53,6 +53,12 @@ module tb_prp;
   // CLOCK AND WATCHDOG
   longint unsigned cycle;
   int unsigned     errors;
+
+  // the run's seed also seeds $urandom
+  initial begin
+    int unsigned seed;
+    if ($value$plusargs("verilator+seed+%d", seed)) void'($urandom(seed));
+  end
 
   // reset falls before the first clock edge so that every flop sees it
   initial begin
@@ -420,17 +426,17 @@ module tb_prp;
     run_requests(8);
   endtask
 
-  task automatic random_commands(input int unsigned rounds);
+  task automatic random_commands(input int unsigned rounds, input int unsigned most);
     command_t c;
     for (int r = 0; r < rounds; r++) begin
       int unsigned n;
-      n = $urandom_range(1, 6);
+      n = $urandom_range(1, most);
       for (int k = 0; k < n; k++) begin
         int unsigned length;
         int bad;
         int fail;
         cmd_tag_t tag;
-        tag = cmd_tag_t'(100 + r * 8 + k);
+        tag = cmd_tag_t'(100 + (r * 16 + k) % 800);
         length = $urandom_range(1, 1 << 20);
         if ($urandom_range(0, 3) == 0) length = $urandom_range(1, 3) * 4096;
         build_command(c, tag, longint'($urandom_range(0, 1023)) * 4, length, $urandom_range(0, 511),
@@ -472,6 +478,28 @@ module tb_prp;
     $display("MEASURE prp_paced_max_wait cycles=%0d pages=%0d", max_wait, c.npages);
     // a cached entry answers in four cycles and a list page hop adds one
     check(max_wait <= 5, $sformatf("paced list stalled the data mover for %0d cycles", max_wait));
+  endtask
+
+  // Back-to-back requests for entries of the two windows prefetched at dispatch are answered
+  // one per cycle.
+  task automatic cached_burst();
+    command_t c;
+    longint unsigned first;
+    build_command(c, 10'd901, 0, 4096 * 20, 0, -1, -1);
+    by_tag[c.tag] = c;
+    dispatch(c);
+    repeat (1400) @(negedge clk);
+    first = cycle;
+    for (int i = 1; i <= 16; i++) begin
+      dm_prp_req_valid = 1'b1;
+      dm_prp_req.tag   = c.tag;
+      dm_prp_req.index = page_idx_t'(i);
+      wait_accept();
+    end
+    dm_prp_req_valid = 1'b0;
+    while (expected_req.size() > 0) @(negedge clk);
+    $display("MEASURE prp_cached_burst responses=16 cycles=%0d", cycle - first);
+    check(cycle - first <= 16 + 5, $sformatf("16 cached entries took %0d cycles", cycle - first));
   endtask
 
   // controller reset with list reads outstanding: reads are dropped, then a new command runs
@@ -518,13 +546,19 @@ module tb_prp;
     repeat (2) @(negedge clk);
 
     directed_commands();
-    random_commands(40);
+    random_commands(40, 6);
     rsp_ready_pct = 100;
     req_gap_max   = 0;
-    random_commands(10);
+    random_commands(10, 6);
+
+    // more lists in flight than the cache holds windows for
+    rsp_ready_pct = 30;
+    random_commands(6, 14);
+    rsp_ready_pct = 100;
     reset_drain();
     ar_ready_pct = 100;
     paced_command();
+    cached_burst();
 
     $display("MEASURE prp_list_reads count=%0d", list_reads);
     if (errors == 0) begin

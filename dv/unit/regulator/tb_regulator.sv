@@ -59,6 +59,12 @@ module tb_regulator;
   );
 
   // CLOCK, RESET AND WATCHDOG
+  // the run's seed also seeds $urandom
+  initial begin
+    int unsigned seed;
+    if ($value$plusargs("verilator+seed+%d", seed)) void'($urandom(seed));
+  end
+
   longint      cycle;
   int unsigned errors;
 
