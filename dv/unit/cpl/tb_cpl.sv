@@ -1,10 +1,13 @@
 // Unit testbench of the completion unit behind the host write port.
-module tb_cpl;
+module tb_cpl #(
+    parameter int unsigned NUM_QUEUES   = 9,
+    parameter int unsigned NUM_CMD_TAGS = 64,
+    parameter string       TEST_NAME    = "cpl"
+);
   import okn_pkg::*;
 
-  localparam int unsigned NUM_QUEUES = 9;
-  localparam int unsigned NUM_CMD_TAGS = 64;
   localparam int unsigned RANDOM_COMMANDS = 3000;
+  localparam int unsigned NUM_CREATED_CQS = 9;
   localparam int unsigned WATCHDOG_CYCLES = 300000;
   localparam int unsigned LATENCY_LIMIT = 10;
 
@@ -252,7 +255,6 @@ module tb_cpl;
     cq_head[q] = 0;
     cq_phase[q] = 1;
     cq_owed[q] = 0;
-    arb_cpl_cq_head[q] <= '0;
     ctrl_all_qcfg <= '0;
     ctrl_all_qcfg.op <= QOP_CREATE;
     ctrl_all_qcfg.is_cq <= 1'b1;
@@ -649,8 +651,12 @@ module tb_cpl;
   end
 
   // HOST CONSUMER
+  // The head follows the model's own head, which create_cq returns to zero.
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      arb_cpl_cq_head <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) arb_cpl_cq_head[q] <= qptr_t'(cq_head[q]);
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (!cq_hold[q] && cq_size[q] > 0 && ($urandom % 3 != 0)) begin
           automatic longint addr = longint'({cq_base[q], 12'h000}) + longint'(cq_head[q] * 16);
@@ -686,7 +692,6 @@ module tb_cpl;
             end
             cq_head[q] = (cq_head[q] == cq_size[q]) ? 0 : cq_head[q] + 1;
             if (cq_head[q] == 0) cq_phase[q] ^= 1;
-            arb_cpl_cq_head[q] <= qptr_t'(cq_head[q]);
           end
         end
       end
@@ -890,7 +895,7 @@ module tb_cpl;
       while ((free_tags.size() == 0) && failure == "") @(posedge clk);
       kind = (pick < 5) ? KIND_READ : (pick < 7) ? KIND_FLUSH : (pick < 8) ? KIND_ERROR
           : KIND_FIRMWARE;
-      sq = 1 + $urandom % (NUM_QUEUES - 1);
+      sq = 1 + $urandom % (NUM_CREATED_CQS - 1);
       if (kind == KIND_FIRMWARE && ($urandom % 2 == 0)) sq = 0;
       // admission keeps every I/O completion within its CQ's room
       if (sq != 0 && cq_owed[sq] >= cq_size[sq]) begin
@@ -958,7 +963,6 @@ module tb_cpl;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       cq_size[q] = 0;
       cq_hold[q] = 1'b0;
-      arb_cpl_cq_head[q] = '0;
     end
     for (int t = 0; t < NUM_CMD_TAGS; t++) begin
       free_tags.push_back(t);
@@ -992,13 +996,13 @@ module tb_cpl;
         || late_seen == 0 || cancel_seen == 0 || same_cycle_joins == 0))
       fail("a status source, late event or cancel was never exercised");
     if (failure == "") begin
-      $display("MEASURE cpl_ftl_to_cqe_aw_cycles max=%0d samples=%0d", latency_max,
+      $display("MEASURE %s_ftl_to_cqe_aw_cycles max=%0d samples=%0d", TEST_NAME, latency_max,
                latency_samples);
-      $display("MEASURE cpl commands=%0d refused=%0d fatal=%0d late=%0d cancel=%0d same_cycle=%0d",
-               completed, refused, fatal_seen, late_seen, cancel_seen, same_cycle_joins);
-      $display("TEST PASS cpl");
+      $display("MEASURE %s commands=%0d refused=%0d fatal=%0d late=%0d cancel=%0d same_cycle=%0d",
+               TEST_NAME, completed, refused, fatal_seen, late_seen, cancel_seen, same_cycle_joins);
+      $display("TEST PASS %s", TEST_NAME);
     end else begin
-      $display("TEST FAIL cpl: %s", failure);
+      $display("TEST FAIL %s: %s", TEST_NAME, failure);
     end
     $finish;
   end

@@ -1,0 +1,128 @@
+Host memory port
+================
+
+The host memory master is shared by two small units. ``okn_axi_rd_mux``
+puts three read sources on the AR channel and routes R beats back by ID.
+``okn_axi_wr_mux`` puts three write sources on AW and W, and it is the
+ordering point of every posted write the block makes. Both count what is
+outstanding so the controller reset can tell when the port has drained.
+
+Read port
+---------
+
+The sources are SQE fetch, PRP list reads and data reads, in that fixed
+priority. A granted request is held in one AR register, so a request is
+accepted in a cycle when the register is empty or is leaving, quiesce is
+low and no higher source is asking. The AR carries:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ARID
+     - {source, tag}: source 0 fetch, 1 PRP list, 2 data
+   * - ARLEN
+     - the source's ``len`` (beats minus one)
+   * - ARSIZE, ARBURST
+     - 32 bytes, INCR
+   * - ARCACHE, ARPROT
+     - 4'b0011, 0
+
+R beats go to the source named by ARID[7:6] without a register, with the
+low six ID bits as the tag and ``discard`` equal to ``ctrl_all_quiesce`` in
+the cycle of the beat. RREADY is the ready of the owning source. Fetch and
+PRP readies are constant 1, so only the data mover can hold the channel. A
+beat with source code 3 is accepted and dropped; the checker flags it.
+
+The outstanding count rises when an AR leaves on the port and falls on each
+R beat with RLAST. ``rd_ctrl_idle`` is high when the count is zero and the
+AR register is empty.
+
+Write port
+----------
+
+The sources are interrupts, completions and the data mover, in that fixed
+priority, so the small latency-critical writes go first. A request from a
+source whose AWID has no free write record is skipped and the next source
+may go. A request is accepted when quiesce is low, the two-entry AW queue
+has room and the W steering queue (16 entries) has room.
+
+At acceptance three things happen in the same cycle:
+
+- the AW enters the AW queue, which issues to the port in acceptance order
+- {source, len} enters the W steering queue
+- {source, tag} is written to the write record of its AWID
+
+The AW is formed as AWID = {4'b0, awid}, the source's address and length,
+AWSIZE 32 bytes, INCR and AWCACHE 4'b0011.
+
+The head of the steering queue names the source whose beats go next. Its
+beats are taken one per cycle into a two-entry W queue until len + 1 have
+passed, then the head is popped. WLAST comes from this count, not from the
+source, and the checker compares the two. W beats can reach the port ahead
+of their AW, which AXI4 allows; they never leave the order of the AWs.
+
+Write records
+~~~~~~~~~~~~~
+
+Every AWID has 64 records in one ``okn_ram_1r1w`` of 1024 entries,
+addressed {AWID, pointer}. The write and read pointers and the count of each
+ID sit in flops. B returns in order per ID, so a B reads the record at the
+read pointer of its BID and the pointer advances. BREADY is constant 1. The
+record comes out of the RAM one cycle later, and the response goes to its
+source as ``wr_rsp_t`` {tag, resp, discard}:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source of the write
+     - Response port
+   * - data mover
+     - ``wr_cpl_data_rsp``
+   * - completion
+     - ``wr_cpl_cqe_rsp``
+   * - interrupts
+     - ``wr_intr_rsp``
+
+``discard`` is ``ctrl_all_quiesce`` in the cycle the B arrived.
+
+Drain counts
+~~~~~~~~~~~~
+
+We count outstanding writes (accepted, B not yet received) and owed W beats
+(len + 1 added at acceptance, one removed per W beat on the port).
+``wr_ctrl_idle`` is high when both are zero and no B is in the output
+register. While quiesce is high no AW is accepted, but an AW already
+accepted still goes out and its beats are still taken from the source.
+
+Timing
+------
+
+Each mux adds one register on the request path. A request accepted in cycle
+t is valid on the port in cycle t + 1. The source readies depend on the
+other sources' valids and on registered queue state only, never on the
+port's ready inputs.
+
+Verification
+------------
+
+``dv/unit/axi_mux`` holds two testbenches, run with
+``make -f dv/unit/axi_mux/run.mk run``.
+
+- ``axi_rd_mux``: 400 reads per source with random tags and lengths, a host
+  model that answers from random outstanding IDs with beats interleaved and
+  random AR backpressure, a data mover that drops RREADY at random, and two
+  quiesce windows. Every beat is checked against an independent data
+  function of ID, address and beat, and the priority and quiesce rules are
+  checked at every handshake.
+- ``axi_wr_mux``: 600 writes per source, the data mover crowding four IDs,
+  a host model that checks AW and W order against the acceptance order,
+  returns B per ID in order with IDs interleaved, injects SLVERR, and holds
+  every B for 3000 cycles so the crowded IDs reach their 64 records. It
+  checks that no ID ever has more than 64 writes on the port, that every B
+  reaches the right source with its tag and response, and that discard
+  follows quiesce.
+
+Both end with the idle output checked high. They pass at the default seeds
+and at seeds 1 to 3.
