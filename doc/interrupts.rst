@@ -1,0 +1,176 @@
+Interrupts
+==========
+
+``okn_intr`` holds the MSI-X table and pending bits, counts CQEs against
+their vectors, and writes MSI-X messages through the host write port. All
+decisions about one vector (mask, pending bit, aggregation, message) are
+made in one pipeline stage, the decision stage, one event per cycle.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Use
+   * - ``bar_intr_req_*``
+     - in
+     - ``msix_access_t``
+     - BAR0 access to the table or PBA, valid/ready
+   * - ``intr_bar_rdata_valid``, ``intr_bar_rdata``
+     - out
+     - 32 bits
+     - read data, two cycles after the read is accepted
+   * - ``cpl_intr_cqe_valid``, ``cpl_intr_cqe_vector``
+     - in
+     - ``vec_t``
+     - a CQE AW was accepted on a CQ with interrupts enabled, no ready
+   * - ``mbx_intr_vec_cfg_valid``, ``mbx_intr_vec_cfg``
+     - in
+     - ``vec_cfg_t``
+     - aggregation threshold and time of one vector
+   * - ``mbx_intr_tick``
+     - in
+     - 32 bits
+     - aggregation tick in cycles
+   * - ``pcie_intr_msix_enable``, ``pcie_intr_function_mask``
+     - in
+     - logic
+     - MSI-X Enable and Function Mask
+   * - ``intr_wr_req_*``, ``intr_wr_beat_*``
+     - out
+     - ``wr_req_t``, ``wr_beat_t``
+     - message write, valid/ready
+   * - ``wr_intr_rsp_valid``, ``wr_intr_rsp``
+     - in
+     - ``wr_rsp_t``
+     - B of a message write
+   * - ``intr_ctrl_fatal``
+     - out
+     - logic
+     - one-cycle pulse per message B with SLVERR or DECERR
+
+Table and PBA
+-------------
+
+Each entry is 16 bytes at offset 16 × vector: message address low, address
+high, message data, and vector control with the mask in bit 0. Address and
+data sit in an ``okn_ram_1r1w`` of 96-bit words. The mask bits, PBA bits and
+one written bit per entry sit in flops. An entry that has never been written
+reads as zero, so nothing depends on the RAM after ``rst_n``. After
+``rst_n`` every vector is masked and every pending bit is clear.
+``ctrl_all_clear`` leaves the table, masks, PBA and aggregation settings
+alone.
+
+Writes honour the byte strobes. The decision stage merges the new bytes into
+the current entry and writes the whole word back. A write to the same entry
+in the next cycle takes the merged word from a bypass register, because the
+RAM read for it was made before the first write landed. Reads of a vector
+beyond ``NUM_VECTORS`` or a PBA dword beyond the last return 0, and writes
+to them or to the PBA are ignored.
+
+Events
+------
+
+One event per cycle is chosen and the entry it needs is read from the RAM:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Priority
+     - Event
+     - Source
+   * - 1
+     - CQE
+     - ``cpl_intr_cqe_valid``, never refused
+   * - 2
+     - send
+     - a message that found the output full, from the send queue
+   * - 3
+     - BAR access
+     - ``bar_intr_req``, ready only when 1 and 2 are idle
+   * - 4
+     - expiry
+     - lowest vector whose aggregation time has run out
+   * - 5
+     - scan
+     - next vector of a scan after the function mask clears or MSI-X is
+       enabled
+
+In the decision stage a vector is blocked when its mask is set, the
+function mask is set or MSI-X is disabled. An unmasking write sees its new
+mask value. A fire is handled this way:
+
+- blocked: the PBA bit is set
+- a message for the vector is still waiting: nothing, that message covers
+  this CQE because its AW has not yet been accepted
+- otherwise: the message goes to the output queue, or to the send queue if
+  the output is full, the vector is marked queued and its PBA bit cleared
+
+A CQE fires at once with aggregation off. A masking write after a message
+was queued does not stop that message. A send event is decided again, and a
+vector that is blocked by then gets its PBA bit instead. Every vector is in
+the send queue at most once, so its ``NUM_VECTORS`` entries never fill.
+
+Unmasking a vector with its PBA bit set fires it. Clearing the function
+mask or setting MSI-X Enable starts a scan that visits every vector once
+and fires those with the PBA bit set that are no longer blocked.
+
+Aggregation
+-----------
+
+A vector other than 0 aggregates when its threshold or time is not zero.
+Each vector has a CQE count, a timer in ticks and an armed bit, all cleared
+by ``ctrl_all_clear``. A CQE fires when the count of earlier unsignalled
+CQEs has reached the threshold, that is on the (threshold + 1)th. Otherwise
+the count goes up and the first unsignalled CQE arms the timer. A free
+running divider makes one tick every ``mbx_intr_tick`` cycles (a value of
+0 or 1 ticks every cycle), and every armed timer counts ticks. A vector
+expires when its timer reaches its time, and the expiry event fires it if
+it is still armed. A fire clears the count and the timer. The first tick
+can come anywhere in its period, so a message is written between
+(time - 1) × tick and time × tick cycles after the first CQE, plus the
+pipeline.
+
+Message write
+-------------
+
+The message is an AW to the entry's address with length 0, AWID = vector
+mod 16 and the vector as the write tag, then one beat with the message data
+in dword lane addr[4:2] and its four strobe bits. The beat goes through a
+two-entry queue and the AW is offered only when that queue has room. The
+vector's queued mark clears when the AW is accepted. A B with SLVERR or
+DECERR pulses ``intr_ctrl_fatal`` unless it is marked discard.
+
+With aggregation off the message AW is valid at the write port one cycle
+after the CQE event and on the host port one cycle later. The stated limit
+from the CQE AW handshake to the MSI-X AW on the host port is 4 cycles. We
+measure 3.
+
+Verification
+------------
+
+``dv/unit/intr`` runs the unit with 40 vectors behind ``okn_axi_wr_mux``,
+with ``make -f dv/unit/intr/run.mk run``. The host model pairs each AW with
+its beat and checks address, strobes and data against the table the
+testbench wrote. Directed parts:
+
+- reset state, then every entry written with split strobes and read back
+- latency on eight unmasked vectors with an always-ready port
+- a masked vector sets its PBA bit and sends on unmask, function mask and
+  MSI-X Enable likewise, and a PBA write is ignored
+- a CQE and an unmasking write meeting at every offset from -4 to +4
+  cycles: exactly one message and a clear PBA bit each time
+- threshold 3 sends on the fourth CQE only; vector 0 ignores its settings
+- aggregation time of 4 ticks of 10 cycles
+- clear keeps the table, the mask and a set PBA bit
+
+The random part runs 4000 events of CQEs, mask toggles and function mask
+changes over random aggregation settings with injected message write
+errors. A message with no CQE since the previous one fails on a vector
+without aggregation. At the end every vector is opened and, after the
+aggregation times have run out, every vector must have a message after its
+last CQE and a clear PBA bit.
