@@ -90,12 +90,16 @@ module tb_axi_rd_mux;
   int tag_beat[NUM_SOURCES][64];
   int issued[NUM_SOURCES];
   int completed[NUM_SOURCES];
+  int batch_target;
   int discarded_beats;
 
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source
     always @(posedge clk) begin
       if (!rst_n) begin
+        // reads in flight at a reset are abandoned with it
         src_req_valid[s] <= 1'b0;
+        tag_busy[s]  = '0;
+        completed[s] = issued[s];
       end else begin
         if (src_req_valid[s] && src_req_ready[s]) begin
           tag_busy[s][src_req[s].tag] = 1'b1;
@@ -105,7 +109,7 @@ module tb_axi_rd_mux;
           issued[s]++;
           src_req_valid[s] <= 1'b0;
         end
-        if ((!src_req_valid[s] || src_req_ready[s]) && issued[s] + int'(src_req_valid[s] && src_req_ready[s]) < REQUESTS_PER_SOURCE
+        if ((!src_req_valid[s] || src_req_ready[s]) && issued[s] + int'(src_req_valid[s] && src_req_ready[s]) < batch_target
             && ($urandom % 4 == 0)) begin
           automatic int tag = $urandom % 64;
           if (!tag_busy[s][tag] && !(src_req_valid[s] && src_req[s].tag == rd_tag_t'(tag))) begin
@@ -172,6 +176,8 @@ module tb_axi_rd_mux;
     if (!rst_n) begin
       host_dma_arready <= 1'b0;
       host_dma_rvalid  <= 1'b0;
+      for (int id = 0; id < NUM_IDS; id++) host_busy[id] = 1'b0;
+      host_active = 0;
     end else begin
       if (dma_host_arvalid && host_dma_arready) begin
         automatic int id = int'(dma_host_ar.id);
@@ -217,8 +223,15 @@ module tb_axi_rd_mux;
     end
   end
 
+  task automatic wait_batch();
+    wait (failure != "" || (completed[0] == batch_target && completed[1] == batch_target
+          && completed[2] == batch_target));
+    repeat (3) @(posedge clk);
+  endtask
+
   // STIMULUS
   initial begin
+    batch_target = REQUESTS_PER_SOURCE;
     failure = "";
     cycle = 0;
     rst_n = 1'b0;
@@ -237,11 +250,25 @@ module tb_axi_rd_mux;
     repeat (150) @(posedge clk);
     ctrl_all_quiesce <= 1'b0;
 
-    wait (failure != "" || (completed[0] == REQUESTS_PER_SOURCE && completed[1] == REQUESTS_PER_SOURCE
-          && completed[2] == REQUESTS_PER_SOURCE));
-    repeat (3) @(posedge clk);
+    wait_batch();
     if (failure == "" && !rd_ctrl_idle) fail("rd_ctrl_idle low after every read completed");
     if (failure == "" && discarded_beats == 0) fail("no beat was delivered during quiesce");
+
+    // Reset in mid-traffic: the port must come out idle and carry a fresh batch.
+    batch_target += REQUESTS_PER_SOURCE / 2;
+    repeat (300) @(posedge clk);
+    if (dut.outstanding_q == 0) fail("no read outstanding when reset was applied");
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (!rd_ctrl_idle || dma_host_arvalid) fail("port not idle in the first cycle after reset");
+    batch_target = REQUESTS_PER_SOURCE / 2 + ((issued[0] > issued[1]) ? issued[0] : issued[1]);
+    if (issued[2] + REQUESTS_PER_SOURCE / 2 > batch_target)
+      batch_target = issued[2] + REQUESTS_PER_SOURCE / 2;
+    wait_batch();
+    if (failure == "" && !rd_ctrl_idle) fail("rd_ctrl_idle low after the batch behind the reset");
+
     if (failure == "") begin
       $display("MEASURE axi_rd_mux reads=%0d discarded_beats=%0d cycles=%0d", ar_count,
                discarded_beats, cycle);

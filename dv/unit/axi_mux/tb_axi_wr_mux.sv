@@ -125,6 +125,7 @@ module tb_axi_wr_mux;
   write_t accepted_q         [          $];
   write_t owed_q             [NUM_SOURCES] [$];
   int     issued             [NUM_SOURCES];
+  int     batch_target;
   int     responded          [NUM_SOURCES];
   int     source_seq         [NUM_SOURCES];
   int     port_id_outstanding[    NUM_IDS];
@@ -137,7 +138,10 @@ module tb_axi_wr_mux;
 
     always @(posedge clk) begin
       if (!rst_n) begin
+        // writes in flight at a reset are abandoned with it
         src_req_valid[s] <= 1'b0;
+        owed_q[s].delete();
+        responded[s] = issued[s];
       end else begin
         if (src_req_valid[s] && src_req_ready[s]) begin
           automatic write_t w;
@@ -154,7 +158,7 @@ module tb_axi_wr_mux;
           src_req_valid[s] <= 1'b0;
         end
         if ((!src_req_valid[s] || src_req_ready[s])
-            && (issued[s] + int'(src_req_valid[s] && src_req_ready[s]) < WRITES_PER_SOURCE)
+            && (issued[s] + int'(src_req_valid[s] && src_req_ready[s]) < batch_target)
             && ($urandom % 3 == 0)) begin
           src_req[s].addr  <= {$urandom, $urandom} & 64'hFFFF_FFFF_FFFF_FFF0;
           src_req[s].len   <= (s == 0) ? 8'($urandom % 6) : 8'd0;
@@ -238,7 +242,18 @@ module tb_axi_wr_mux;
       host_dma_awready <= 1'b0;
       host_dma_wready  <= 1'b0;
       host_dma_bvalid  <= 1'b0;
-      w_beat = 0;
+      w_beat  = 0;
+      aw_done = 0;
+      w_done  = 0;
+      b_ready = 0;
+      accepted_q.delete();
+      w_order_q.delete();
+      all_q.delete();
+      b_expect_q.delete();
+      for (int id = 0; id < NUM_IDS; id++) begin
+        b_wait_q[id].delete();
+        port_id_outstanding[id] = 0;
+      end
     end else begin
       // AW in acceptance order
       if (dma_host_awvalid && host_dma_awready) begin
@@ -338,8 +353,15 @@ module tb_axi_wr_mux;
     end
   end
 
+  task automatic wait_batch();
+    wait (failure != "" || (responded[0] == batch_target && responded[1] == batch_target
+          && responded[2] == batch_target));
+    repeat (3) @(posedge clk);
+  endtask
+
   // STIMULUS
   initial begin
+    batch_target = WRITES_PER_SOURCE;
     failure = "";
     cycle = 0;
     rst_n = 1'b0;
@@ -359,13 +381,29 @@ module tb_axi_wr_mux;
     repeat (300) @(posedge clk);
     ctrl_all_quiesce <= 1'b0;
 
-    wait (failure != "" || (responded[0] == WRITES_PER_SOURCE && responded[1] == WRITES_PER_SOURCE
-          && responded[2] == WRITES_PER_SOURCE));
-    repeat (3) @(posedge clk);
+    wait_batch();
     if (failure == "" && !wr_ctrl_idle) fail("wr_ctrl_idle low after every write completed");
     if (failure == "" && max_id_outstanding < RECORDS_PER_ID)
       fail($sformatf("record limit never reached (max %0d)", max_id_outstanding));
     if (failure == "" && discarded == 0) fail("no B delivered during quiesce");
+
+    // Reset in mid-traffic: the port must come out idle and carry a fresh batch.
+    batch_target += WRITES_PER_SOURCE / 2;
+    repeat (300) @(posedge clk);
+    if (dut.outstanding_q == 0) fail("no write outstanding when reset was applied");
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (!wr_ctrl_idle || dma_host_awvalid || dma_host_wvalid)
+      fail("port not idle in the first cycle after reset");
+    batch_target = 0;
+    for (int s = 0; s < NUM_SOURCES; s++)
+    if (issued[s] + WRITES_PER_SOURCE / 2 > batch_target)
+      batch_target = issued[s] + WRITES_PER_SOURCE / 2;
+    wait_batch();
+    if (failure == "" && !wr_ctrl_idle) fail("wr_ctrl_idle low after the batch behind the reset");
+
     if (failure == "") begin
       $display("MEASURE axi_wr_mux writes=%0d max_per_id=%0d discarded=%0d cycles=%0d", b_sent,
                max_id_outstanding, discarded, cycle);
