@@ -304,6 +304,9 @@ module tb_intr;
       host_dma_awready <= 1'b0;
       host_dma_wready  <= 1'b0;
       host_dma_bvalid  <= 1'b0;
+      aw_q.delete();
+      w_q.delete();
+      for (int id = 0; id < 16; id++) b_q[id].delete();
     end else begin
       if (dma_host_awvalid) begin
         automatic int v = vector_of_address(dma_host_aw.addr);
@@ -549,6 +552,41 @@ module tb_intr;
     end
   endtask
 
+  // Reset while CQEs and messages are in flight: everything returns to its reset value, the
+  // table included, and no message from before the reset comes out after it.
+  task automatic reset_in_traffic();
+    for (int v = 0; v < 8; v++) if (vec_mask[v]) set_mask(v, 1'b0);
+    fork
+      for (int i = 0; i < 30; i++) cqe_event(i % 8);
+      begin
+        repeat (12) @(posedge clk);
+        rst_n <= 1'b0;
+        repeat (4) @(posedge clk);
+        rst_n <= 1'b1;
+      end
+    join
+    for (int v = 0; v < NUM_VECTORS; v++) begin
+      vec_mask[v] = 1'b1;
+      vec_coalesced[v] = 1'b0;
+      pending_cqes[v] = 0;
+      last_cqe_cycle[v] = -1;
+      last_msg_cycle[v] = -1;
+      cqe_count[v] = 0;
+    end
+    repeat (60) @(posedge clk);
+    check_reset_state();
+    for (int v = 0; v < NUM_VECTORS; v++) begin
+      automatic logic [31:0] d;
+      table_read(v, 1, d);
+      if (d != 0) fail("address high not zero after reset");
+    end
+    program_table();
+    set_mask(2, 1'b0);
+    cqe_event(2);
+    repeat (20) @(posedge clk);
+    if (last_msg_cycle[2] <= last_cqe_cycle[2]) fail("no message for a CQE after reset");
+  endtask
+
   task automatic check_clear_keeps_table();
     logic [31:0] d;
     set_mask(30, 1'b1);
@@ -599,6 +637,7 @@ module tb_intr;
     directed_time();
     random_traffic(4000);
     check_clear_keeps_table();
+    reset_in_traffic();
     repeat (50) @(posedge clk);
 
     if (failure == "" && fatal_seen != fatal_expected)
