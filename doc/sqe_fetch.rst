@@ -146,8 +146,36 @@ The unit testbench in ``dv/unit/fetch_parse`` drives this unit together
 with ``okn_parse`` from a behavioural admission model and a host memory
 model with random per-tag latency, beat interleaving and injected errors.
 The model predicts the size and address of every read, the content, index
-and flags of every SQE, and the command tag accounting. The checker module
-``okn_sqe_fetch_chk`` asserts the request handshake, a constant
+and flags of every SQE, and the command tag accounting. It runs at two
+sizes: small (8 I/O queues, 64 command tags, 8 fetch tags, so the shared
+fetch tags run out) and release (128 I/O queues, 1024 command tags, 64 fetch
+tags). Both use nine queues with ring sizes from 2 to 4096 entries and base
+pages chosen so that the page add carries across the split increment.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``errors``
+     - one directed case per row of the fast-path checks and the priority
+       between rows, forwards of admin, other, fused and PSDT commands
+   * - ``random``
+     - random SQEs on every queue with backpressure on every consumer,
+       ring-end and page-end limited reads, tag reuse, mailbox window reads
+   * - ``burst``
+     - no backpressure and short latency, SQEs in consecutive cycles
+   * - ``fetch_errors``
+     - SLVERR and DECERR beats, error flags and fatal pulses
+   * - ``reset_drain``
+     - quiesce with reads outstanding, discarded beats, clear, new queues
+   * - ``priority``
+     - admin before urgent before normal, normal in admission order
+   * - ``latency``
+     - idle admission to read, and last beat to FTL issue
+
+Every test passes at both sizes with the fixed seeds of the run file. The
+checker module ``okn_sqe_fetch_chk`` asserts the request handshake, a constant
 ``fetch_rd_rsp_ready``, that beats and done reports only name busy tags,
 that no queue is both listed and fetching, and, with a shadow vector, that
 the free list never underflows and never holds a tag twice.

@@ -27,6 +27,8 @@ module okn_sqe_fetch_chk
     input logic       [    NUM_QUEUES-1:0] queued_q,
     input logic       [    NUM_QUEUES-1:0] busy_q,
     input logic       [NUM_FETCH_TAGS-1:0] tag_busy_q,
+    input logic                            advance_valid_s1,
+    input fetch_tag_t                      advance_tag_s1,
     input logic                            pair_good,
     input cmd_tag_t                        tag_pop,
     input logic                            tag_available
@@ -74,6 +76,8 @@ module okn_sqe_fetch_chk
   // FETCH TAGS
   a_beat_busy_tag :
   assert property (rd_fetch_rsp_valid |-> tag_busy_q[rd_fetch_rsp_tag]);
+  a_beat_after_tracker_write :
+  assert property (rd_fetch_rsp_valid && advance_valid_s1 |-> advance_tag_s1 != rd_fetch_rsp_tag);
   a_done_busy_tag :
   assert property (parse_fetch_done_valid |-> tag_busy_q[parse_fetch_done]);
 
@@ -132,6 +136,8 @@ bind okn_sqe_fetch okn_sqe_fetch_chk #(
     .queued_q              (queued_q),
     .busy_q                (busy_q),
     .tag_busy_q            (tag_busy_q),
+    .advance_valid_s1      (advance_valid_s1),
+    .advance_tag_s1        (fetch_tag_t'(advance_tag_s1)),
     .pair_good             (pair_good),
     .tag_pop               (tag_pop),
     .tag_available         (tag_available)

@@ -153,11 +153,13 @@ module okn_sqe_fetch
   assign admit_push_normal = admit_push && !arb_fetch_admit.admin && !arb_fetch_admit.urgent;
 
   // FETCH DONE AND REQUEUE
+  // The tag is freed in the first stage, and the queue is released and requeued in the second.
   logic         done_valid_s1;
   fidx_t        done_tag_s1;
-  qid_t         done_qid;
+  logic         done_valid_s2;
+  qid_t         done_qid_s2;
+  fetch_class_e done_class_s2;
   qidx_t        done_idx;
-  fetch_class_e done_class;
   logic         done_admit_same;
   logic         requeue;
   logic         requeue_admin;
@@ -167,10 +169,13 @@ module okn_sqe_fetch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_valid_s1 <= 1'b0;
+      done_valid_s2 <= 1'b0;
     end else if (ctrl_all_clear) begin
       done_valid_s1 <= 1'b0;
+      done_valid_s2 <= 1'b0;
     end else begin
       done_valid_s1 <= parse_fetch_done_valid;
+      done_valid_s2 <= done_valid_s1;
     end
   end
 
@@ -178,17 +183,19 @@ module okn_sqe_fetch
     if (parse_fetch_done_valid) begin
       done_tag_s1 <= fidx_t'(parse_fetch_done);
     end
+    if (done_valid_s1) begin
+      done_qid_s2   <= tracker_qid_q[done_tag_s1];
+      done_class_s2 <= tracker_class_q[done_tag_s1];
+    end
   end
 
-  assign done_qid = tracker_qid_q[done_tag_s1];
-  assign done_idx = qidx_t'(done_qid);
-  assign done_class = tracker_class_q[done_tag_s1];
+  assign done_idx = qidx_t'(done_qid_s2);
   assign done_admit_same = arb_fetch_admit_valid && (admit_idx == done_idx)
       && (arb_fetch_admit.count != '0);
-  assign requeue = done_valid_s1 && ((pending_q[done_idx] != '0) || done_admit_same);
-  assign requeue_admin = requeue && (done_class == CLASS_ADMIN);
-  assign requeue_urgent = requeue && (done_class == CLASS_URGENT);
-  assign requeue_normal = requeue && (done_class == CLASS_NORMAL);
+  assign requeue = done_valid_s2 && ((pending_q[done_idx] != '0) || done_admit_same);
+  assign requeue_admin = requeue && (done_class_s2 == CLASS_ADMIN);
+  assign requeue_urgent = requeue && (done_class_s2 == CLASS_URGENT);
+  assign requeue_normal = requeue && (done_class_s2 == CLASS_NORMAL);
 
   // READY LISTS
   logic urgent_head_valid;
@@ -207,7 +214,7 @@ module okn_sqe_fetch
       .first_valid (admit_push_urgent),
       .first_qid   (arb_fetch_admit.qid),
       .second_valid(requeue_urgent),
-      .second_qid  (done_qid),
+      .second_qid  (done_qid_s2),
       .head_valid  (urgent_head_valid),
       .head_qid    (urgent_head_qid),
       .pop         (urgent_pop)
@@ -222,7 +229,7 @@ module okn_sqe_fetch
       .first_valid (admit_push_normal),
       .first_qid   (arb_fetch_admit.qid),
       .second_valid(requeue_normal),
-      .second_qid  (done_qid),
+      .second_qid  (done_qid_s2),
       .head_valid  (normal_head_valid),
       .head_qid    (normal_head_qid),
       .pop         (normal_pop)
@@ -289,22 +296,25 @@ module okn_sqe_fetch
   assign normal_pop = issue && (issue_class == CLASS_NORMAL);
 
   // POINTER ADVANCE
-  // The new pointer and its fetch limit are written one and two cycles after the issue. The queue
-  // cannot issue again before its fetch is done, which takes far longer.
-  logic                    advance_valid_s1;
-  qidx_t                   advance_idx_s1;
-  qptr_t                   advance_ptr_s1;
-  limit_t                  advance_count_s1;
-  logic                    advance_valid_s2;
-  qidx_t                   advance_idx_s2;
-  qptr_t                   advance_ptr_s2;
-  logic   [      QPTR_W:0] advance_sum;
-  qptr_t                   advance_next;
-  qptr_t                   advance_ring_left;
-  limit_t                  advance_ring_cap;
-  limit_t                  advance_page_cap;
-  limit_t                  advance_limit;
-  logic   [PAGE_ENTRY_W:0] advance_page_left;
+  // The pending count, the tracker fields and the new pointer are written one cycle after the
+  // issue, and the fetch limit two cycles after. The queue cannot issue again, and no beat of the
+  // read can return, that soon.
+  logic                          advance_valid_s1;
+  qidx_t                         advance_idx_s1;
+  fidx_t                         advance_tag_s1;
+  fetch_class_e                  advance_class_s1;
+  qptr_t                         advance_ptr_s1;
+  limit_t                        advance_count_s1;
+  logic                          advance_valid_s2;
+  qidx_t                         advance_idx_s2;
+  qptr_t                         advance_ptr_s2;
+  logic         [      QPTR_W:0] advance_sum;
+  qptr_t                         advance_next;
+  qptr_t                         advance_ring_left;
+  limit_t                        advance_ring_cap;
+  limit_t                        advance_page_cap;
+  limit_t                        advance_limit;
+  logic         [PAGE_ENTRY_W:0] advance_page_left;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -322,6 +332,8 @@ module okn_sqe_fetch
   always_ff @(posedge clk) begin
     if (issue) begin
       advance_idx_s1   <= issue_idx;
+      advance_tag_s1   <= tag_free_idx;
+      advance_class_s1 <= issue_class;
       advance_ptr_s1   <= fetch_ptr_q[issue_idx];
       advance_count_s1 <= issue_count;
     end
@@ -384,11 +396,12 @@ module okn_sqe_fetch
             fetch_limit_q[q] <= advance_limit;
           end
           if ((arb_fetch_admit_valid && (admit_idx == QIDX_W'(q)))
-              || (issue && (issue_idx == QIDX_W'(q)))) begin
+              || (advance_valid_s1 && (advance_idx_s1 == QIDX_W'(q)))) begin
             pending_q[q] <= pending_q[q]
                 + ((arb_fetch_admit_valid && (admit_idx == QIDX_W'(q))) ?
                    pending_t'(arb_fetch_admit.count) : '0)
-                - ((issue && (issue_idx == QIDX_W'(q))) ? pending_t'(issue_count) : '0);
+                - ((advance_valid_s1 && (advance_idx_s1 == QIDX_W'(q))) ?
+                   pending_t'(advance_count_s1) : '0);
           end
           if (cfg_delete && (cfg_idx == QIDX_W'(q))) begin
             reserved_q[q] <= 1'b0;
@@ -401,7 +414,7 @@ module okn_sqe_fetch
         end
         if (issue && (issue_idx == QIDX_W'(q))) begin
           busy_q[q] <= 1'b1;
-        end else if (done_valid_s1 && (done_idx == QIDX_W'(q))) begin
+        end else if (done_valid_s2 && (done_idx == QIDX_W'(q))) begin
           busy_q[q] <= 1'b0;
         end
       end
@@ -537,7 +550,7 @@ module okn_sqe_fetch
       end
 
       if ((issue && (issue_class == CLASS_NORMAL))
-          != (done_valid_s1 && (done_class == CLASS_NORMAL))) begin
+          != (done_valid_s2 && (done_class_s2 == CLASS_NORMAL))) begin
         normal_busy_q <= (issue && (issue_class == CLASS_NORMAL)) ?
             normal_busy_q + 1'b1 : normal_busy_q - 1'b1;
       end
@@ -545,11 +558,11 @@ module okn_sqe_fetch
   end
 
   always_ff @(posedge clk) begin
-    if (issue) begin
-      tracker_qid_q[tag_free_idx]   <= issue_qid;
-      tracker_start_q[tag_free_idx] <= fetch_ptr_q[issue_idx];
-      tracker_last_q[tag_free_idx]  <= entry_t'(issue_count - 1'b1);
-      tracker_class_q[tag_free_idx] <= issue_class;
+    if (advance_valid_s1) begin
+      tracker_qid_q[advance_tag_s1]   <= qid_t'(advance_idx_s1);
+      tracker_start_q[advance_tag_s1] <= advance_ptr_s1;
+      tracker_last_q[advance_tag_s1]  <= entry_t'(advance_count_s1 - 1'b1);
+      tracker_class_q[advance_tag_s1] <= advance_class_s1;
     end
   end
 
