@@ -236,6 +236,8 @@ Directed parts:
   its room are refused and retried
 - quiesce holding new CQEs back, then clear, a recreated CQ and one more
   completion in slot 0
+- ``rst_n`` with six completions in the pipeline and their CQE responses
+  held back, then eight completions filling the recreated CQ from slot 0
 
 The random part runs Reads with the two halves in either order or one
 cycle, Flushes, direct errors and firmware completions on nine CQs of sizes
@@ -257,13 +259,15 @@ released only after its CQE's B.
      - Same-cycle joins
    * - cpl
      - 7 cycles
-     - 2223
+     - 2231
      - 161
      - 93
      - 239
    * - cpl_full
      - 7 cycles
-     - 2106
+     - 2114
      - 153
      - 96
      - 228
+
+``cpl`` also passes at seeds 1 to 5.

@@ -124,5 +124,7 @@ Verification
   reaches the right source with its tag and response, and that discard
   follows quiesce.
 
-Both end with the idle output checked high. They pass at the default seeds
-and at seeds 1 to 3.
+Both then apply ``rst_n`` with transfers outstanding, check that the port is
+idle in the first cycle after it, and run a fresh batch of half the size to
+completion. Both end with the idle output checked high. They pass at the
+default seeds and at seeds 1 to 3.

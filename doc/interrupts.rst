@@ -167,10 +167,14 @@ testbench wrote. Directed parts:
 - threshold 3 sends on the fourth CQE only; vector 0 ignores its settings
 - aggregation time of 4 ticks of 10 cycles
 - clear keeps the table, the mask and a set PBA bit
+- ``rst_n`` while CQEs and messages are in flight returns the table, masks
+  and PBA to reset, lets no earlier message out, and a reprogrammed vector
+  signals again
 
 The random part runs 4000 events of CQEs, mask toggles and function mask
 changes over random aggregation settings with injected message write
 errors. A message with no CQE since the previous one fails on a vector
 without aggregation. At the end every vector is opened and, after the
 aggregation times have run out, every vector must have a message after its
-last CQE and a clear PBA bit.
+last CQE and a clear PBA bit. The test passes at the default seed and at
+seeds 1 to 3.

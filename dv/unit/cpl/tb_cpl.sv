@@ -806,7 +806,7 @@ module tb_cpl #(
       repeat (30) @(posedge clk);
     end
     wait_idle();
-    if (latency_samples < 8) fail("latency was not measured");
+    if (latency_samples < 8 || latency_samples % 8 != 0) fail("latency was not measured");
   endtask
 
   task automatic directed_status();
@@ -914,6 +914,59 @@ module tb_cpl #(
     wait_idle();
   endtask
 
+  // Reset with completions in the pipeline and CQE responses held back: the unit comes out with
+  // every tail at zero and nothing to send, and a recreated CQ fills from slot 0 with phase 1.
+  task automatic reset_in_traffic();
+    automatic int tags[$];
+    create_cq(3, 63, 52'h0_0020_4000, 3, 1'b1);
+    b_hold = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      automatic int t = new_command(KIND_FLUSH, 3);
+      dispatch_and_wait(t);
+      tags.push_back(t);
+    end
+    foreach (tags[i]) push_tag(ftl_q, tags[i], STATUS_SUCCESS);
+    repeat (6) @(posedge clk);
+    if (cpl_all_release_valid) fail("release while every CQE B is held");
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    dispatch_q.delete();
+    ftl_q.delete();
+    dm_q.delete();
+    err_q.delete();
+    fw_q.delete();
+    bdata_q.delete();
+    fw_pending_tag.delete();
+    late_events_expected.delete();
+    cqe_tag_fifo.delete();
+    aw_data_q.delete();
+    w_data_q.delete();
+    for (int id = 0; id < 16; id++) b_wait_q[id].delete();
+    host_mem.delete();
+    slot_unconsumed.delete();
+    cid_tag.delete();
+    done_by_cid.delete();
+    free_tags.delete();
+    for (int t = 0; t < NUM_CMD_TAGS; t++) begin
+      free_tags.push_back(t);
+      cmd[t] = '{kind: KIND_READ, first: FIRST_NONE, default: 0};
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      cq_size[q] = 0;
+      cq_owed[q] = 0;
+    end
+    b_hold = 1'b0;
+    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (cpl_wr_req_valid || cpl_all_release_valid || dma_host_awvalid)
+      fail("CQE write or release in the first cycle after reset");
+    foreach (cpl_arb_cq_tail[q]) if (cpl_arb_cq_tail[q] != '0) fail("tail not zero after reset");
+    create_cq(3, 63, 52'h0_0020_4000, 3, 1'b1);
+    directed_latency();
+    if (cq_head[3] != 8) fail("completions after reset did not fill the CQ from slot 0");
+  endtask
+
   task automatic quiesce_and_clear();
     automatic int t;
     inject_cqe_errors = 1'b0;
@@ -988,6 +1041,7 @@ module tb_cpl #(
     directed_admin_full();
     random_traffic(RANDOM_COMMANDS);
     quiesce_and_clear();
+    reset_in_traffic();
 
     if (failure == "" && fatal_seen != fatal_expected)
       fail($sformatf("%0d fatal pulses for %0d CQE B errors", fatal_seen, fatal_expected));
