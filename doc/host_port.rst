@@ -11,9 +11,9 @@ Read port
 ---------
 
 The sources are SQE fetch, PRP list reads and data reads, in that fixed
-priority. A granted request is held in one AR register, so a request is
-accepted in a cycle when the register is empty or is leaving, quiesce is
-low and no higher source is asking. The AR carries:
+priority. A granted request goes into a two-entry AR queue, which is the one
+register stage on AR. A request is accepted when the queue has room,
+quiesce is low and no higher source is asking. The AR carries:
 
 .. list-table::
    :header-rows: 1
@@ -31,13 +31,15 @@ low and no higher source is asking. The AR carries:
 
 R beats go to the source named by ARID[7:6] without a register, with the
 low six ID bits as the tag and ``discard`` equal to ``ctrl_all_quiesce`` in
-the cycle of the beat. RREADY is the ready of the owning source. Fetch and
+the cycle of the beat. A register here would add a cycle to every SQE, so
+R and RREADY pass through, and the bridge must drive RVALID and the R
+payload from flops. RREADY is the ready of the owning source. Fetch and
 PRP readies are constant 1, so only the data mover can hold the channel. A
 beat with source code 3 is accepted and dropped; the checker flags it.
 
 The outstanding count rises when an AR leaves on the port and falls on each
 R beat with RLAST. ``rd_ctrl_idle`` is high when the count is zero and the
-AR register is empty.
+AR queue is empty.
 
 Write port
 ----------
@@ -100,9 +102,9 @@ Timing
 ------
 
 Each mux adds one register on the request path. A request accepted in cycle
-t is valid on the port in cycle t + 1. The source readies depend on the
-other sources' valids and on registered queue state only, never on the
-port's ready inputs.
+t is valid on the port in cycle t + 1. The request readies depend on the
+other sources' valids and on registered queue state only, never on ARREADY,
+AWREADY or WREADY.
 
 Verification
 ------------

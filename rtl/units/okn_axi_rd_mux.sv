@@ -44,26 +44,32 @@ module okn_axi_rd_mux
   // Enough for every fetch, PRP and data tag at once.
   localparam int unsigned OUTSTANDING_W = RD_TAG_W + 3;
   localparam logic [3:0] AR_CACHE = 4'b0011;
+  localparam int unsigned AR_DEPTH = 2;
 
   typedef logic [OUTSTANDING_W-1:0] outstanding_t;
 
-  logic         ar_valid_s1;
-  axi_ax_t      ar_s1;
-  logic         ar_slot_free;
-  logic         ar_load;
-  logic         ar_fire;
-  logic         grant_fetch;
-  logic         grant_prp;
-  logic         grant_dm;
-  rd_src_e      grant_source;
-  rd_req_t      grant_req;
-  rd_src_e      r_source;
-  logic         r_fire;
-  logic         r_last_fire;
-  outstanding_t outstanding_q;
+  logic               ar_slot_free;
+  logic               ar_load;
+  axi_ax_t            ar_load_data;
+  logic               ar_fire;
+  logic         [1:0] ar_count;
+  // Same as ar_slot_free; the checker reads it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               ar_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic               grant_fetch;
+  logic               grant_prp;
+  logic               grant_dm;
+  rd_src_e            grant_source;
+  rd_req_t            grant_req;
+  rd_src_e            r_source;
+  logic               r_fire;
+  logic               r_last_fire;
+  outstanding_t       outstanding_q;
 
   // AR ARBITRATION
-  assign ar_slot_free = !ar_valid_s1 || host_dma_arready;
+  // Two entries keep full rate without a path from ARREADY back to the sources.
+  assign ar_slot_free = (ar_count != 2'(AR_DEPTH));
 
   assign grant_fetch = fetch_rd_req_valid;
   assign grant_prp = prp_rd_req_valid && !fetch_rd_req_valid;
@@ -89,32 +95,36 @@ module okn_axi_rd_mux
   end
 
   // AR REGISTER
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ar_valid_s1 <= 1'b0;
-    end else if (ar_slot_free) begin
-      ar_valid_s1 <= ar_load;
-    end
+  always_comb begin
+    ar_load_data.id    = {grant_source, grant_req.tag};
+    ar_load_data.addr  = grant_req.addr;
+    ar_load_data.len   = grant_req.len;
+    ar_load_data.size  = AXI_SIZE_32B;
+    ar_load_data.burst = AXI_BURST_INCR;
+    ar_load_data.cache = AR_CACHE;
+    ar_load_data.prot  = '0;
   end
 
-  always_ff @(posedge clk) begin
-    if (ar_load) begin
-      ar_s1.id    <= {grant_source, grant_req.tag};
-      ar_s1.addr  <= grant_req.addr;
-      ar_s1.len   <= grant_req.len;
-      ar_s1.size  <= AXI_SIZE_32B;
-      ar_s1.burst <= AXI_BURST_INCR;
-      ar_s1.cache <= AR_CACHE;
-      ar_s1.prot  <= '0;
-    end
-  end
+  okn_fifo #(
+      .WIDTH($bits(axi_ax_t)),
+      .DEPTH(AR_DEPTH)
+  ) u_ar_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (1'b0),
+      .push_valid(ar_load),
+      .push_ready(ar_push_ready),
+      .push_data (ar_load_data),
+      .pop_valid (dma_host_arvalid),
+      .pop_ready (host_dma_arready),
+      .pop_data  (dma_host_ar),
+      .count     (ar_count)
+  );
 
-  assign dma_host_arvalid = ar_valid_s1;
-  assign dma_host_ar      = ar_s1;
-  assign ar_fire          = ar_valid_s1 && host_dma_arready;
+  assign ar_fire  = dma_host_arvalid && host_dma_arready;
 
   // R ROUTING
-  assign r_source         = rd_src_e'(host_dma_r.id[AXI_ID_W-1-:2]);
+  assign r_source = rd_src_e'(host_dma_r.id[AXI_ID_W-1-:2]);
 
   always_comb begin
     rd_fetch_rsp.tag     = host_dma_r.id[RD_TAG_W-1:0];
@@ -153,6 +163,6 @@ module okn_axi_rd_mux
     end
   end
 
-  assign rd_ctrl_idle = (outstanding_q == '0) && !ar_valid_s1;
+  assign rd_ctrl_idle = (outstanding_q == '0) && (ar_count == '0);
 
 endmodule
