@@ -23,7 +23,7 @@ Ports
    * - ``intr_bar_rdata_valid``, ``intr_bar_rdata``
      - out
      - 32 bits
-     - read data, two cycles after the read is accepted
+     - read data, three or more cycles after the read is accepted
    * - ``cpl_intr_cqe_valid``, ``cpl_intr_cqe_vector``
      - in
      - ``vec_t``
@@ -91,7 +91,7 @@ One event per cycle is chosen and the entry it needs is read from the RAM:
      - a message that found the output full, from the send queue
    * - 3
      - BAR access
-     - ``bar_intr_req``, ready only when 1 and 2 are idle
+     - the request held in a one-entry register
    * - 4
      - expiry
      - lowest vector whose aggregation time has run out
@@ -99,6 +99,10 @@ One event per cycle is chosen and the entry it needs is read from the RAM:
      - scan
      - next vector of a scan after the function mask clears or MSI-X is
        enabled
+
+A BAR request is taken into its register whenever the register is empty,
+so ``intr_bar_req_ready`` comes from a flop and never waits on the CQE
+input. A read answers two cycles after its event is chosen.
 
 In the decision stage a vector is blocked when its mask is set, the
 function mask is set or MSI-X is disabled. An unmasking write sees its new

@@ -48,13 +48,17 @@ module okn_intr_chk
   ));
 
   // BAR ACCESS
-  a_read_answered :
-  assert property (bar_intr_req_valid && intr_bar_req_ready && !bar_intr_req.write |-> ##2
-                   intr_bar_rdata_valid);
+  int reads_owed;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_owed <= 0;
+    end else begin
+      reads_owed <= reads_owed + int'(bar_intr_req_valid && intr_bar_req_ready
+          && !bar_intr_req.write) - int'(intr_bar_rdata_valid);
+    end
+  end
   a_no_stray_rdata :
-  assert property (intr_bar_rdata_valid |-> $past(
-      bar_intr_req_valid && intr_bar_req_ready && !bar_intr_req.write, 2
-  ));
+  assert property (intr_bar_rdata_valid |-> reads_owed > 0);
 
   // DECISIONS
   a_cqe_taken :

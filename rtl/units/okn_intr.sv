@@ -119,6 +119,9 @@ module okn_intr
   event_kind_e                    event_kind;
   vec_idx_t                       event_vector;
   vec_idx_t                       bar_vector;
+  logic                           bar_held_q;
+  msix_access_t                   bar_held_req_q;
+  logic                           bar_issue;
 
   // DECISION STAGE
   logic                           event_valid_s1;
@@ -234,11 +237,29 @@ module okn_intr
     end
   end
 
+  // BAR REQUEST HOLD
+  // A BAR access waits here for a free event slot, so its ready depends on this flop only.
+  assign intr_bar_req_ready = !bar_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bar_held_q <= 1'b0;
+    end else if (bar_issue || !bar_held_q) begin
+      bar_held_q <= !bar_held_q && bar_intr_req_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bar_intr_req_valid && intr_bar_req_ready) begin
+      bar_held_req_q <= bar_intr_req;
+    end
+  end
+
   // EVENT SELECT
-  assign bar_vector = vec_idx_t'(bar_intr_req.offset[11:4]);
-  assign intr_bar_req_ready = !cpl_intr_cqe_valid && !send_valid;
+  assign bar_vector = vec_idx_t'(bar_held_req_q.offset[11:4]);
   assign send_pop = send_valid && !cpl_intr_cqe_valid;
-  assign scan_issue = scan_active_q && !cpl_intr_cqe_valid && !send_valid && !bar_intr_req_valid
+  assign bar_issue = bar_held_q && !cpl_intr_cqe_valid && !send_valid;
+  assign scan_issue = scan_active_q && !cpl_intr_cqe_valid && !send_valid && !bar_held_q
       && !expire_any;
 
   always_comb begin
@@ -251,7 +272,7 @@ module okn_intr
     end else if (send_valid) begin
       event_kind   = EV_SEND;
       event_vector = vec_idx_t'(send_vector);
-    end else if (bar_intr_req_valid) begin
+    end else if (bar_held_q) begin
       event_kind   = EV_BAR;
       event_vector = bar_vector;
     end else if (expire_any) begin
@@ -289,7 +310,7 @@ module okn_intr
     if (event_valid) begin
       event_kind_s1   <= event_kind;
       event_vector_s1 <= event_vector;
-      bar_s1          <= bar_intr_req;
+      bar_s1          <= bar_held_req_q;
     end
   end
 
