@@ -213,7 +213,9 @@ Controller reset
 ``ctrl_all_clear`` returns the join bits, the pipeline, both FIFOs, the CQ
 configuration and both tails to reset (tails 0, phase 1). RAM contents are
 left as they are and are never read before a new dispatch or CREATE writes
-them.
+them. Firmware has acknowledged the reset before the clear and posts no
+completion during it, so no firmware result is owed at that point. A late
+error event not yet taken by the mailbox is dropped.
 
 Verification
 ------------

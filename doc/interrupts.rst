@@ -63,7 +63,7 @@ one written bit per entry sit in flops. An entry that has never been written
 reads as zero, so nothing depends on the RAM after ``rst_n``. After
 ``rst_n`` every vector is masked and every pending bit is clear.
 ``ctrl_all_clear`` leaves the table, masks, PBA and aggregation settings
-alone.
+alone, and a BAR access in flight at the clear still completes.
 
 Writes honour the byte strobes. The decision stage merges the new bytes into
 the current entry and writes the whole word back. A write to the same entry
@@ -170,7 +170,8 @@ testbench wrote. Directed parts:
   cycles: exactly one message and a clear PBA bit each time
 - threshold 3 sends on the fourth CQE only; vector 0 ignores its settings
 - aggregation time of 4 ticks of 10 cycles
-- clear keeps the table, the mask and a set PBA bit
+- clear keeps the table, the mask and a set PBA bit, and table reads
+  meeting the clear pulse at four offsets all return their data
 - ``rst_n`` while CQEs and messages are in flight returns the table, masks
   and PBA to reset, lets no earlier message out, and a reprogrammed vector
   signals again

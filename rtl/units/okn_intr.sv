@@ -296,11 +296,12 @@ module okn_intr
       .rd_data(entry_read)
   );
 
+  // A BAR access goes on through a clear, because the BAR slave waits for its read data.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_valid_s1 <= 1'b0;
     end else if (ctrl_all_clear) begin
-      event_valid_s1 <= 1'b0;
+      event_valid_s1 <= event_valid && (event_kind == EV_BAR);
     end else begin
       event_valid_s1 <= event_valid;
     end

@@ -601,6 +601,21 @@ module tb_intr;
     table_read(30, 3, d);
     if (d != 1) fail("clear lost the mask bit");
     expect_pba(30, 1'b1, "after clear");
+    // a table read meeting the clear pulse still gets its data
+    for (int offset = 0; offset < 4; offset++) begin
+      fork
+        begin
+          table_read(30, 2, d);
+          if (d != vec_data[30]) fail($sformatf("read meeting clear at offset %0d", offset));
+        end
+        begin
+          repeat (offset) @(posedge clk);
+          ctrl_all_clear <= 1'b1;
+          @(posedge clk);
+          ctrl_all_clear <= 1'b0;
+        end
+      join
+    end
   endtask
 
   // STIMULUS
