@@ -1,0 +1,264 @@
+Data path
+=========
+
+Command data moves between host memory and the staging buffer in chunks of
+4 KB of the command's own transfer. Chunk k covers transfer bytes 4096k to
+4096k + 4095 (the last chunk may be shorter) and lives in one staging slot.
+The host address of transfer offset x is the address of page
+(PRP1 offset + x) >> 12, as okn_prp returns it, plus the low 12 bits of
+(PRP1 offset + x). Only the page bits of the index 0 answer are used.
+
+``okn_data_mover`` holds two independent paths, one per direction, and a
+thin top that shares the PRP port, the host port of the buffer, slot frees
+and the done port between them. ``okn_stage_buf`` holds the 128 KB of slots
+and the slot pool.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - okn_data_mover
+     - per-tag status bits, PRP and buffer port sharing, done and free merge
+   * - okn_dm_to_host
+     - Read data: FTL chunks to host writes
+   * - okn_dm_to_dev
+     - Write data: chunk turns, host reads, chunk records, FTL posts
+   * - okn_dm_write_sched
+     - waiting Writes per group, round robin over groups
+   * - okn_dm_land
+     - R beat pairing and buffer writes of Write data
+   * - okn_stage_buf
+     - lane RAMs, host and media ports
+   * - okn_stage_pool
+     - free vector, slot counts, FTL grant register
+
+Per-tag state
+-------------
+
+Every command with data gets a context at dispatch (``parse_all_xfer``).
+Each path keeps its own context RAM indexed by tag, holding the PRP1 offset
+and length (and the AWID for Reads), so the two paths never share a RAM
+port. The top keeps five bits per tag in flops: active, Read, cancelled,
+Data Transfer Error and Invalid PRP Offset. Dispatch writes all five, so a
+reused tag starts clean. The first error of a command wins, and the done
+status is read from these bits when the done is loaded into the output
+register.
+
+A command is done exactly once. The active bit clears when its done is
+loaded, and a cancel for a tag that is no longer active is ignored. This
+covers a cancel that crosses the done on its way to okn_cpl.
+
+Read direction
+--------------
+
+Posted chunks enter a four-entry ring and stay there until the last write
+request of the chunk has been accepted. A planner takes one chunk at a time:
+
+- it reads the context, asks okn_prp for page k, and for page k + 1 when
+  PRP1 offset plus the chunk's bytes passes 4096;
+- it splits the chunk at 512-byte host boundaries and at the chunk end,
+  one write descriptor per cycle, into an eight-entry FIFO;
+- a PRP error, or an error or cancel already set for the tag, turns the
+  chunk into a drop descriptor that only frees the slot.
+
+The write request stage sends each descriptor as ``dm_wr_req`` with the
+exact start address (dword aligned) and the context's AWID, and hands a job
+to the beat generator once the mux has taken it. A chunk that ends inside a
+host beat thus gives two writes whose strobes in that beat are
+complementary. ``dm_cpl_done`` is raised when the last write request of the
+transfer's last chunk has been accepted, or when the last chunk is dropped.
+
+The beat generator reads 64-byte windows through the buffer's host port.
+Window w of a write starts at the slot dword that holds the host beat
+boundary below the write's start, plus 16w, so the buffer rotates and the
+beats leave without a shifter. The first window of a chunk can start before
+the slot (up to seven dwords) and the last can run past it. Both wrap into
+the same slot and those dwords are never strobed. Six windows may be in
+flight, counted by credits, so the data FIFO never overflows and RREADY is
+never involved. The slot is freed when the data of its last window has
+returned from the buffer, so a media write into the reused slot can never
+pass that read.
+
+Write direction
+---------------
+
+New Write tags from ``parse_dm_write`` are put on the list of their group
+(tenant). Each group has head and tail flops, and a next-pointer RAM indexed
+by tag links the list. The turn engine takes the head of the next group
+that has waiting Writes, round robin, and handles one chunk of it:
+
+#. Read the context and the Write's progress (next chunk, carried slot,
+   slot of the previous chunk) from two RAMs.
+#. Take a slot for the chunk, unless a crossing read already took it.
+#. Ask okn_prp for page k, and for page k + 1 when the chunk passes the
+   page end.
+#. Issue host reads, one per cycle while read tags are free. Reads split
+   only at 512-byte host boundaries. The read that crosses the chunk end
+   needs the next chunk's slot first, taken with ``dm_buf_alloc_cont`` = 1
+   and carried to the Write's next turn.
+#. Write the progress back and return the Write to the head of its group,
+   or retire it after its last chunk.
+
+A Write keeps the head of its group until its last chunk, and groups take
+turns. A 4 KB Write of one tenant therefore waits for at most one chunk of
+each other active tenant. Serving the Writes of one tenant in order, rather
+than rotating them, keeps the number of carried slots to one per active
+tenant. Rotating them held one idle slot per waiting Write, and with eight
+Writes queued the write slots ran out.
+
+A new chunk is only asked for when the buffer can grant it at once.
+Otherwise the Write gives up its turn and stays at the head of its group.
+Waiting in the turn would hold the engine that the other Writes need in
+order to fill the slots their crossing reads already took, and sixteen
+unaligned 8 KB Writes then deadlock.
+
+Each read tag has a record in a 64-entry RAM (command tag, both slots,
+window start, first and last dword) and a beat count and start parity in
+flops. ``okn_dm_land`` pairs the beats of one tag into host-aligned 64-byte
+windows in a 64 x 256 RAM. A lower-half beat is stored, and the upper-half
+beat reads its partner and sends the whole window to the buffer. The first
+or last beat of a read may go alone with half of the dword enables clear. A
+window can run into the next slot (``slot_next``). The first window of a
+transfer can start before its slot, and then the leading dwords are
+disabled. RREADY drops only while the four-entry landing FIFO is nearly
+full, which is a wait for the buffer.
+
+Each slot has a chunk record in flops: tag, chunk, bytes, reads pending,
+issued, final, and a link to the slot of the previous chunk. A record is
+posted when all its reads are issued and have landed and the previous
+chunk has been posted, so posts of one command leave in chunk order. The
+done of a Write follows the handshake of its final post.
+
+Errors and cancel
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - SLVERR or DECERR on a data read
+     - Data Transfer Error; the read still lands; every later chunk gets a
+       slot and is posted with ``error`` set and not read
+   * - PRP error on a Read chunk
+     - PRP status; this chunk and every later one are dropped and their
+       slots freed; done after the last chunk
+   * - PRP error on a Write chunk
+     - PRP status; the chunk and later ones are posted with ``error`` set
+   * - ``cpl_dm_cancel`` on a Read
+     - no new writes; chunks whose descriptors were already queued finish;
+       done once the last of them is accepted, or at once when none is in
+       flight
+   * - ``cpl_dm_cancel`` on a Write
+     - no new chunk; chunks in flight wait for their reads and are freed
+       (``dm_buf_free``) instead of posted; done after the newest one
+
+The FTL never posts a Read chunk after its error
+completion, so the ring holds every chunk a cancel has to wait for.
+
+While ``ctrl_all_quiesce`` is high no new chunk or turn starts. Requests
+already raised stay valid (the muxes stop taking them), owed W beats are
+sent and R beats with ``discard`` are consumed without a buffer write.
+``ctrl_all_clear`` returns every control flop of both units to reset.
+
+Staging buffer
+--------------
+
+The buffer is 16 dword lanes, each an ``okn_ram_1p`` of NUM_SLOTS x 64
+words of 32 bits. Lane l of slot s, row r is word {s, r}. One access is made
+per cycle. The host port owns even cycles and the media port odd cycles,
+and a side with nothing to do leaves its cycle to the other.
+
+A host request names a 64-byte window by its first dword in ``slot_first``.
+Window dword i sits in lane (dword + i) mod 16, in row dword[9:4] or the row
+after it for the lanes that wrap. Past row 63 the window continues in row 0
+of ``slot_next``. Write data is rotated to the lanes, and read data is
+rotated back and returned two cycles after acceptance. Media requests are
+whole rows and return three cycles after acceptance. Both return in order.
+
+The pool keeps a free vector and registered candidates: the lowest free
+slot for the data mover and the highest for the FTL grant register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Value
+   * - write slots held (allocated and not released)
+     - at most the write limit, never less than 2
+   * - new chunk allocation (``cont`` = 0)
+     - two slots free and writes held + 1 below the limit
+   * - crossing allocation (``cont`` = 1)
+     - one slot free and writes held below the limit
+   * - FTL grants held, the grant register included
+     - at most the FTL limit
+   * - owner of a returned slot
+     - per-slot bit set at grant, cleared at allocation; it picks the count
+       that falls
+
+Verification
+------------
+
+Both units have a testbench of their own under ``dv/unit``. Each is run with
+``make -f dv/unit/<unit>/run.mk BUILD=<dir> run``.
+
+The staging buffer test drives random host windows and media rows against a
+dword model, checks the read latency to the cycle, drives the pool from a
+model of who holds each slot, and ends with a clear and a reset in
+traffic.
+
+The data mover test runs the real staging buffer with behavioural PRP, host
+memory, FTL and completion sides. Host reads return after a random latency
+with beats of different tags interleaved, and the data pattern is a
+function of the host address. The FTL fills Read slots with a pattern of
+tag and offset and checks every posted Write slot against the host pattern.
+The scenarios are PRP1-only Reads, two-page Reads and Writes, unaligned
+offsets, a chunk boundary inside a host beat, read and PRP errors, cancel,
+sixteen unaligned 8 KB Writes, 64 reads outstanding, tenant fairness, a
+quiesce and clear in traffic, a reset in traffic followed at once by new
+commands, and 128 KB streams at a fixed 1,150-cycle latency.
+For the Write stream the FTL releases slots without reading them, and
+returns reads oldest first.
+
+.. list-table:: Measured in the unit testbench (seeds 1 to 5)
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Target
+   * - Read stream, PRP1 offset 0 and 140h
+     - 31.99 bytes/cycle
+     - 27.4
+   * - Write stream, PRP1 offset 0
+     - 28.18 bytes/cycle
+     - 27.4
+   * - Write stream, PRP1 offset 140h
+     - 27.99 bytes/cycle
+     - 27.4
+   * - data reads outstanding
+     - 64
+     - 64
+   * - other tenant's turns ahead of a 4 KB Write
+     - 0
+     - at most 1
+   * - buffer accesses, both sides always asking
+     - 2001 host and 2000 media in 4000 cycles
+     - one per side every second cycle
+
+The stream rates run from the first data beat to the last. At the top level
+the FTL's own media reads share the buffer with Write landing, and the two
+together need the whole buffer.
+
+Known limits
+------------
+
+- With many tenants writing at once and PRP1 offsets not 512-byte aligned,
+  each tenant holds one carried slot between its turns, so more than about
+  five such tenants exhaust the 16 write slots and Write bandwidth falls.
+  Nothing deadlocks.
+- A cancelled Read drops chunks that were posted but not yet planned
+  instead of writing them, which the FTL's error status makes harmless.
+- The units have not been synthesized. The per-tag status bits are read
+  through 1024-to-1 multiplexers in the turn engine, the planner and the
+  done path, and those paths are the first to check for timing.

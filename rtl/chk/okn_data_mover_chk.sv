@@ -1,0 +1,202 @@
+// Assertions on the data mover handshakes, read tags and chunk records.
+module okn_data_mover_chk
+  import okn_pkg::*;
+#(
+    parameter int unsigned NUM_CMD_TAGS = 1024,
+    parameter int unsigned NUM_DATA_READ_TAGS = 64
+) (
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        ctrl_all_clear,
+    input logic                                        dm_prp_req_valid,
+    input logic                                        prp_dm_req_ready,
+    input prp_req_t                                    dm_prp_req,
+    input logic                                        dm_rd_req_valid,
+    input logic                                        rd_dm_req_ready,
+    input rd_req_t                                     dm_rd_req,
+    input logic                                        dm_rd_rsp_ready,
+    input logic                                        dm_wr_req_valid,
+    input logic                                        wr_dm_req_ready,
+    input wr_req_t                                     dm_wr_req,
+    input logic                                        dm_wr_beat_valid,
+    input logic                                        wr_dm_beat_ready,
+    input wr_beat_t                                    dm_wr_beat,
+    input logic                                        dm_buf_req_valid,
+    input logic                                        buf_dm_req_ready,
+    input buf_host_req_t                               dm_buf_req,
+    input logic                                        dm_buf_alloc_valid,
+    input logic                                        dm_buf_alloc_cont,
+    input logic                                        buf_dm_alloc_ready,
+    input logic                                        nvme_ftl_wr_post_valid,
+    input logic                                        ftl_nvme_wr_post_ready,
+    input ftl_wr_post_t                                nvme_ftl_wr_post,
+    input logic                                        done_load,
+    input cmd_tag_t                                    done_load_tag,
+    input logic          [      NUM_CMD_TAGS-1:0]      tag_active_q,
+    input logic          [NUM_DATA_READ_TAGS-1:0]      rtag_free_q,
+    input logic                                        rtag_release,
+    input rd_tag_t                                     rtag_release_tag,
+    input logic          [         MAX_SLOTS-1:0]      rec_busy_q,
+    input logic          [         MAX_SLOTS-1:0][3:0] rec_pending_q,
+    input logic                                        land_valid,
+    input slot_t                                       land_slot_first,
+    input logic                                        meta_push,
+    input logic                                        meta_push_ready,
+    input logic                                        data_push,
+    input logic                                        data_push_ready,
+    input logic                                        return_push_ready,
+    input logic                                        land_push,
+    input logic                                        land_push_ready,
+    input logic                                        prp_rsp_valid,
+    input logic                                        prp_side_valid
+);
+
+  localparam int unsigned TAG_IDX_W = $clog2(NUM_CMD_TAGS);
+  localparam int unsigned RTAG_IDX_W = $clog2(NUM_DATA_READ_TAGS);
+  localparam int unsigned RSP_STALL_LIMIT = 32;
+
+  // HANDSHAKES HOLD UNTIL TAKEN
+  a_prp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      dm_prp_req_valid && !prp_dm_req_ready |=> dm_prp_req_valid && $stable(
+      dm_prp_req
+  ));
+
+  a_rd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      dm_rd_req_valid && !rd_dm_req_ready |=> dm_rd_req_valid && $stable(
+      dm_rd_req
+  ));
+
+  a_wr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      dm_wr_req_valid && !wr_dm_req_ready |=> dm_wr_req_valid && $stable(
+      dm_wr_req
+  ));
+
+  a_beat_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      dm_wr_beat_valid && !wr_dm_beat_ready |=> dm_wr_beat_valid && $stable(
+      dm_wr_beat
+  ));
+
+  a_buf_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      dm_buf_req_valid && !buf_dm_req_ready |=> dm_buf_req_valid && $stable(
+      dm_buf_req
+  ));
+
+  a_alloc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      dm_buf_alloc_valid && !buf_dm_alloc_ready |=>
+      dm_buf_alloc_valid && $stable(
+      dm_buf_alloc_cont
+  ));
+
+  a_post_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      nvme_ftl_wr_post_valid && !ftl_nvme_wr_post_ready |=>
+      nvme_ftl_wr_post_valid && $stable(
+      nvme_ftl_wr_post
+  ));
+
+  // R CHANNEL STALLS ARE SHORT
+  logic [$clog2(RSP_STALL_LIMIT+1)-1:0] rsp_stall_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rsp_stall_q <= '0;
+    else rsp_stall_q <= dm_rd_rsp_ready ? '0 : rsp_stall_q + 1'b1;
+  end
+
+  a_rsp_stall_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_stall_q < ($clog2(
+      RSP_STALL_LIMIT + 1
+  ))'(RSP_STALL_LIMIT));
+
+  // READ TAGS
+  a_rtag_free_on_issue :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      dm_rd_req_valid && rd_dm_req_ready |-> rtag_free_q[dm_rd_req.tag[RTAG_IDX_W-1:0]]);
+
+  a_rtag_busy_on_release :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      rtag_release |-> !rtag_free_q[rtag_release_tag[RTAG_IDX_W-1:0]]);
+
+  // CREDIT-SIZED FIFOS NEVER OVERFLOW
+  a_meta_room :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      meta_push |-> meta_push_ready && return_push_ready);
+
+  a_data_room :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      data_push |-> data_push_ready);
+
+  a_land_room :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      land_push |-> land_push_ready);
+
+  a_prp_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      prp_rsp_valid |-> prp_side_valid);
+
+  // CHUNK RECORDS
+  a_land_on_busy_record :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      land_valid |-> rec_busy_q[land_slot_first] && (rec_pending_q[land_slot_first] != '0));
+
+  // DONE ONCE PER COMMAND
+  a_done_active :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      done_load |-> tag_active_q[done_load_tag[TAG_IDX_W-1:0]]);
+
+endmodule
+
+bind okn_data_mover okn_data_mover_chk #(
+    .NUM_CMD_TAGS      (NUM_CMD_TAGS),
+    .NUM_DATA_READ_TAGS(NUM_DATA_READ_TAGS)
+) u_data_mover_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .ctrl_all_clear        (ctrl_all_clear),
+    .dm_prp_req_valid      (dm_prp_req_valid),
+    .prp_dm_req_ready      (prp_dm_req_ready),
+    .dm_prp_req            (dm_prp_req),
+    .dm_rd_req_valid       (dm_rd_req_valid),
+    .rd_dm_req_ready       (rd_dm_req_ready),
+    .dm_rd_req             (dm_rd_req),
+    .dm_rd_rsp_ready       (dm_rd_rsp_ready),
+    .dm_wr_req_valid       (dm_wr_req_valid),
+    .wr_dm_req_ready       (wr_dm_req_ready),
+    .dm_wr_req             (dm_wr_req),
+    .dm_wr_beat_valid      (dm_wr_beat_valid),
+    .wr_dm_beat_ready      (wr_dm_beat_ready),
+    .dm_wr_beat            (dm_wr_beat),
+    .dm_buf_req_valid      (dm_buf_req_valid),
+    .buf_dm_req_ready      (buf_dm_req_ready),
+    .dm_buf_req            (dm_buf_req),
+    .dm_buf_alloc_valid    (dm_buf_alloc_valid),
+    .dm_buf_alloc_cont     (dm_buf_alloc_cont),
+    .buf_dm_alloc_ready    (buf_dm_alloc_ready),
+    .nvme_ftl_wr_post_valid(nvme_ftl_wr_post_valid),
+    .ftl_nvme_wr_post_ready(ftl_nvme_wr_post_ready),
+    .nvme_ftl_wr_post      (nvme_ftl_wr_post),
+    .done_load             (done_load),
+    .done_load_tag         (done_load_tag),
+    .tag_active_q          (tag_active_q),
+    .rtag_free_q           (u_to_dev.rtag_free_q),
+    .rtag_release          (u_to_dev.rtag_release),
+    .rtag_release_tag      (u_to_dev.rtag_release_tag),
+    .rec_busy_q            (u_to_dev.rec_busy_q),
+    .rec_pending_q         (u_to_dev.rec_pending_q),
+    .land_valid            (u_to_dev.land_valid),
+    .land_slot_first       (u_to_dev.land_slot_first),
+    .meta_push             (u_to_host.window_req),
+    .meta_push_ready       (u_to_host.meta_push_ready),
+    .data_push             (buf_dm_rdata_valid),
+    .data_push_ready       (u_to_host.data_push_ready),
+    .return_push_ready     (u_to_host.return_push_ready),
+    .land_push             (u_to_dev.u_land.entry_push),
+    .land_push_ready       (u_to_dev.u_land.land_push_ready),
+    .prp_rsp_valid         (prp_dm_rsp_valid),
+    .prp_side_valid        (prp_side_valid)
+);

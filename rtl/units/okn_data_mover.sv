@@ -1,0 +1,415 @@
+// Data mover: Read and Write data paths with their shared PRP, buffer, free and done ports.
+module okn_data_mover
+  import okn_pkg::*;
+#(
+    parameter int unsigned NUM_CMD_TAGS = 1024,
+    parameter int unsigned NUM_DATA_READ_TAGS = 64,
+    parameter int unsigned NUM_GROUPS = 64
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ctrl_all_quiesce,
+    input logic ctrl_all_clear,
+
+    input logic           parse_all_xfer_valid,
+    input xfer_dispatch_t parse_all_xfer,
+
+    input  logic     parse_dm_write_valid,
+    output logic     dm_parse_write_ready,
+    input  cmd_tag_t parse_dm_write,
+
+    input  logic         ftl_nvme_rd_post_valid,
+    output logic         nvme_ftl_rd_post_ready,
+    input  ftl_rd_post_t ftl_nvme_rd_post,
+    output logic         nvme_ftl_wr_post_valid,
+    input  logic         ftl_nvme_wr_post_ready,
+    output ftl_wr_post_t nvme_ftl_wr_post,
+
+    input logic     cpl_dm_cancel_valid,
+    input cmd_tag_t cpl_dm_cancel,
+
+    output logic     dm_prp_req_valid,
+    input  logic     prp_dm_req_ready,
+    output prp_req_t dm_prp_req,
+    input  logic     prp_dm_rsp_valid,
+    output logic     dm_prp_rsp_ready,
+    input  prp_rsp_t prp_dm_rsp,
+
+    output logic    dm_rd_req_valid,
+    input  logic    rd_dm_req_ready,
+    output rd_req_t dm_rd_req,
+    input  logic    rd_dm_rsp_valid,
+    output logic    dm_rd_rsp_ready,
+    input  rd_rsp_t rd_dm_rsp,
+
+    output logic     dm_wr_req_valid,
+    input  logic     wr_dm_req_ready,
+    output wr_req_t  dm_wr_req,
+    output logic     dm_wr_beat_valid,
+    input  logic     wr_dm_beat_ready,
+    output wr_beat_t dm_wr_beat,
+
+    output logic          dm_buf_req_valid,
+    input  logic          buf_dm_req_ready,
+    output buf_host_req_t dm_buf_req,
+    input  logic          buf_dm_rdata_valid,
+    input  buf_row_t      buf_dm_rdata,
+
+    output logic  dm_buf_alloc_valid,
+    output logic  dm_buf_alloc_cont,
+    input  logic  buf_dm_alloc_ready,
+    input  slot_t buf_dm_alloc_slot,
+    output logic  dm_buf_free_valid,
+    output slot_t dm_buf_free,
+
+    output logic        dm_cpl_done_valid,
+    output tag_status_t dm_cpl_done
+);
+
+  localparam int unsigned TAG_IDX_W = $clog2(NUM_CMD_TAGS);
+  localparam int unsigned PRP_PENDING = 4;
+
+  typedef logic [NUM_CMD_TAGS-1:0] tag_vec_t;
+
+  // PER-TAG STATUS
+  // Every bit is written at dispatch, so stale values from an earlier command on the same tag
+  // never leak into the next one.
+  tag_vec_t tag_active_q;
+  tag_vec_t tag_read_q;
+  tag_vec_t tag_cancel_q;
+  tag_vec_t tag_err_xfer_q;
+  tag_vec_t tag_err_offs_q;
+  tag_vec_t tag_err_any;
+
+  logic     host_err_valid;
+  cmd_tag_t host_err_tag;
+  logic     host_err_offs;
+  logic     dev_err_prp_valid;
+  cmd_tag_t dev_err_prp_tag;
+  logic     dev_err_prp_offs;
+  logic     dev_err_read_valid;
+  cmd_tag_t dev_err_read_tag;
+
+  logic     done_load;
+  cmd_tag_t done_load_tag;
+  logic     cancel_accept;
+  logic     dispatch_data;
+
+  assign tag_err_any = tag_err_xfer_q | tag_err_offs_q;
+  assign dispatch_data = parse_all_xfer_valid && (parse_all_xfer.xfer.dir != DIR_NONE);
+  assign cancel_accept = cpl_dm_cancel_valid && tag_active_q[cpl_dm_cancel[TAG_IDX_W-1:0]] &&
+      !(done_load && (done_load_tag == cpl_dm_cancel));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_active_q   <= '0;
+      tag_read_q     <= '0;
+      tag_cancel_q   <= '0;
+      tag_err_xfer_q <= '0;
+      tag_err_offs_q <= '0;
+    end else if (ctrl_all_clear) begin
+      tag_active_q   <= '0;
+      tag_read_q     <= '0;
+      tag_cancel_q   <= '0;
+      tag_err_xfer_q <= '0;
+      tag_err_offs_q <= '0;
+    end else begin
+      if (done_load) tag_active_q[done_load_tag[TAG_IDX_W-1:0]] <= 1'b0;
+      if (cancel_accept) tag_cancel_q[cpl_dm_cancel[TAG_IDX_W-1:0]] <= 1'b1;
+      if (host_err_valid && !tag_err_any[host_err_tag[TAG_IDX_W-1:0]]) begin
+        if (host_err_offs) tag_err_offs_q[host_err_tag[TAG_IDX_W-1:0]] <= 1'b1;
+        else tag_err_xfer_q[host_err_tag[TAG_IDX_W-1:0]] <= 1'b1;
+      end
+      if (dev_err_prp_valid && !tag_err_any[dev_err_prp_tag[TAG_IDX_W-1:0]]) begin
+        if (dev_err_prp_offs) tag_err_offs_q[dev_err_prp_tag[TAG_IDX_W-1:0]] <= 1'b1;
+        else tag_err_xfer_q[dev_err_prp_tag[TAG_IDX_W-1:0]] <= 1'b1;
+      end
+      if (dev_err_read_valid && !tag_err_any[dev_err_read_tag[TAG_IDX_W-1:0]]) begin
+        tag_err_xfer_q[dev_err_read_tag[TAG_IDX_W-1:0]] <= 1'b1;
+      end
+      if (dispatch_data) begin
+        tag_active_q[parse_all_xfer.tag[TAG_IDX_W-1:0]]   <= 1'b1;
+        tag_read_q[parse_all_xfer.tag[TAG_IDX_W-1:0]]     <= parse_all_xfer.xfer.dir == DIR_TO_HOST;
+        tag_cancel_q[parse_all_xfer.tag[TAG_IDX_W-1:0]]   <= 1'b0;
+        tag_err_xfer_q[parse_all_xfer.tag[TAG_IDX_W-1:0]] <= 1'b0;
+        tag_err_offs_q[parse_all_xfer.tag[TAG_IDX_W-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  // PRP PORT
+  // Each side keeps at most two lookups open and takes every response, so the response channel
+  // is always ready and a small FIFO of side bits routes the in-order responses.
+  logic                                 host_prp_req_valid;
+  logic                                 host_prp_req_ready;
+  prp_req_t                             host_prp_req;
+  logic                                 dev_prp_req_valid;
+  logic                                 dev_prp_req_ready;
+  prp_req_t                             dev_prp_req;
+  logic                                 prp_lock_q;
+  logic                                 prp_lock_dev_q;
+  logic                                 prp_pick_dev;
+  logic                                 prp_req_fire;
+  logic                                 prp_side_ready;
+  logic                                 prp_side_valid;
+  logic                                 prp_side_dev;
+  logic                                 prp_pref_dev_q;
+  // The fill count is read by the checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [$clog2(PRP_PENDING+1)-1:0] prp_side_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign prp_pick_dev = prp_lock_q ? prp_lock_dev_q :
+      (dev_prp_req_valid && (!host_prp_req_valid || prp_pref_dev_q));
+  assign dm_prp_req_valid = (prp_pick_dev ? dev_prp_req_valid : host_prp_req_valid) &&
+      prp_side_ready;
+  assign dm_prp_req = prp_pick_dev ? dev_prp_req : host_prp_req;
+  assign prp_req_fire = dm_prp_req_valid && prp_dm_req_ready;
+  assign host_prp_req_ready = !prp_pick_dev && prp_dm_req_ready && prp_side_ready;
+  assign dev_prp_req_ready = prp_pick_dev && prp_dm_req_ready && prp_side_ready;
+  assign dm_prp_rsp_ready = 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prp_lock_q     <= 1'b0;
+      prp_lock_dev_q <= 1'b0;
+      prp_pref_dev_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      prp_lock_q     <= 1'b0;
+      prp_lock_dev_q <= 1'b0;
+      prp_pref_dev_q <= 1'b0;
+    end else begin
+      if (dm_prp_req_valid || prp_lock_q) begin
+        prp_lock_q     <= dm_prp_req_valid && !prp_dm_req_ready;
+        prp_lock_dev_q <= prp_pick_dev;
+      end
+      if (prp_req_fire) prp_pref_dev_q <= !prp_pick_dev;
+    end
+  end
+
+  okn_fifo #(
+      .WIDTH(1),
+      .DEPTH(PRP_PENDING)
+  ) u_prp_side_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (ctrl_all_clear),
+      .push_valid(prp_req_fire),
+      .push_ready(prp_side_ready),
+      .push_data (prp_pick_dev),
+      .pop_valid (prp_side_valid),
+      .pop_ready (prp_dm_rsp_valid),
+      .pop_data  (prp_side_dev),
+      .count     (prp_side_count)
+  );
+
+  // BUFFER HOST PORT
+  // The chosen side stays selected until the buffer takes its request, so the port sees a
+  // stable request and a side counts an access only when the buffer has really made it.
+  logic          host_buf_req_valid;
+  logic          host_buf_req_ready;
+  buf_host_req_t host_buf_req;
+  logic          dev_buf_req_valid;
+  logic          dev_buf_req_ready;
+  buf_host_req_t dev_buf_req;
+  logic          buf_lock_q;
+  logic          buf_lock_dev_q;
+  logic          buf_pref_dev_q;
+  logic          buf_pick_dev;
+  logic          buf_fire;
+
+  assign buf_pick_dev = buf_lock_q ? buf_lock_dev_q :
+      (dev_buf_req_valid && (!host_buf_req_valid || buf_pref_dev_q));
+  assign dm_buf_req_valid = buf_pick_dev ? dev_buf_req_valid : host_buf_req_valid;
+  assign dm_buf_req = buf_pick_dev ? dev_buf_req : host_buf_req;
+  assign buf_fire = dm_buf_req_valid && buf_dm_req_ready;
+  assign host_buf_req_ready = !buf_pick_dev && buf_dm_req_ready;
+  assign dev_buf_req_ready = buf_pick_dev && buf_dm_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_lock_q     <= 1'b0;
+      buf_lock_dev_q <= 1'b0;
+      buf_pref_dev_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      buf_lock_q     <= 1'b0;
+      buf_lock_dev_q <= 1'b0;
+      buf_pref_dev_q <= 1'b0;
+    end else begin
+      if (dm_buf_req_valid || buf_lock_q) begin
+        buf_lock_q     <= dm_buf_req_valid && !buf_dm_req_ready;
+        buf_lock_dev_q <= buf_pick_dev;
+      end
+      if (buf_fire) buf_pref_dev_q <= !buf_pick_dev;
+    end
+  end
+
+  // SLOT FREES
+  logic  host_free_valid;
+  logic  host_free_ready;
+  slot_t host_free_slot;
+  logic  dev_free_valid;
+  logic  dev_free_ready;
+  slot_t dev_free_slot;
+
+  assign dm_buf_free_valid = host_free_valid || dev_free_valid;
+  assign dm_buf_free = host_free_valid ? host_free_slot : dev_free_slot;
+  assign host_free_ready = 1'b1;
+  assign dev_free_ready = !host_free_valid;
+
+  // COMMAND DONE
+  // A cancel that finds nothing of its Read in flight completes at once and wins the port,
+  // because it cannot wait; the two paths only stall for a cycle behind it.
+  logic        cancel_done_valid;
+  cmd_tag_t    cancel_done_tag;
+  logic        host_done_valid;
+  logic        host_done_ready;
+  cmd_tag_t    host_done_tag;
+  logic        dev_done_valid;
+  logic        dev_done_ready;
+  cmd_tag_t    dev_done_tag;
+  logic        done_valid_q;
+  tag_status_t done_q;
+  logic        done_pref_dev_q;
+  logic        done_pick_dev;
+
+  assign done_pick_dev = dev_done_valid && (!host_done_valid || done_pref_dev_q);
+  assign host_done_ready = !cancel_done_valid && !done_pick_dev;
+  assign dev_done_ready = !cancel_done_valid && done_pick_dev;
+  assign done_load = cancel_done_valid || host_done_valid || dev_done_valid;
+  assign done_load_tag = cancel_done_valid ? cancel_done_tag :
+      (done_pick_dev ? dev_done_tag : host_done_tag);
+
+  nvme_status_t done_status;
+
+  always_comb begin
+    done_status = STATUS_SUCCESS;
+    if (tag_err_offs_q[done_load_tag[TAG_IDX_W-1:0]]) begin
+      done_status.sc = SC_INVALID_PRP_OFFSET;
+    end else if (tag_err_xfer_q[done_load_tag[TAG_IDX_W-1:0]]) begin
+      done_status.sc = SC_DATA_XFER_ERROR;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_q    <= 1'b0;
+      done_q          <= '0;
+      done_pref_dev_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      done_valid_q    <= 1'b0;
+      done_q          <= '0;
+      done_pref_dev_q <= 1'b0;
+    end else begin
+      if (done_load || done_valid_q) done_valid_q <= done_load;
+      if (done_load) begin
+        done_q.tag    <= done_load_tag;
+        done_q.status <= done_status;
+      end
+      if (host_done_valid || dev_done_valid) begin
+        done_pref_dev_q <= !(dev_done_valid && dev_done_ready);
+      end
+    end
+  end
+
+  assign dm_cpl_done_valid = done_valid_q;
+  assign dm_cpl_done = done_q;
+
+  // READ DATA TO THE HOST
+  okn_dm_to_host #(
+      .NUM_CMD_TAGS(NUM_CMD_TAGS)
+  ) u_to_host (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ctrl_all_quiesce      (ctrl_all_quiesce),
+      .ctrl_all_clear        (ctrl_all_clear),
+      .parse_all_xfer_valid  (parse_all_xfer_valid),
+      .parse_all_xfer        (parse_all_xfer),
+      .tag_cancel            (tag_cancel_q),
+      .tag_err_any           (tag_err_any),
+      .host_err_valid        (host_err_valid),
+      .host_err_tag          (host_err_tag),
+      .host_err_offs         (host_err_offs),
+      .ftl_nvme_rd_post_valid(ftl_nvme_rd_post_valid),
+      .nvme_ftl_rd_post_ready(nvme_ftl_rd_post_ready),
+      .ftl_nvme_rd_post      (ftl_nvme_rd_post),
+      .cancel_valid          (cancel_accept && tag_read_q[cpl_dm_cancel[TAG_IDX_W-1:0]]),
+      .cancel_tag            (cpl_dm_cancel),
+      .cancel_done_valid     (cancel_done_valid),
+      .cancel_done_tag       (cancel_done_tag),
+      .prp_req_valid         (host_prp_req_valid),
+      .prp_req_ready         (host_prp_req_ready),
+      .prp_req               (host_prp_req),
+      .prp_rsp_valid         (prp_dm_rsp_valid && prp_side_valid && !prp_side_dev),
+      .prp_rsp               (prp_dm_rsp),
+      .dm_wr_req_valid       (dm_wr_req_valid),
+      .wr_dm_req_ready       (wr_dm_req_ready),
+      .dm_wr_req             (dm_wr_req),
+      .dm_wr_beat_valid      (dm_wr_beat_valid),
+      .wr_dm_beat_ready      (wr_dm_beat_ready),
+      .dm_wr_beat            (dm_wr_beat),
+      .buf_req_valid         (host_buf_req_valid),
+      .buf_req_ready         (host_buf_req_ready),
+      .buf_req               (host_buf_req),
+      .buf_rdata_valid       (buf_dm_rdata_valid),
+      .buf_rdata             (buf_dm_rdata),
+      .free_valid            (host_free_valid),
+      .free_ready            (host_free_ready),
+      .free_slot             (host_free_slot),
+      .done_valid            (host_done_valid),
+      .done_ready            (host_done_ready),
+      .done_tag              (host_done_tag)
+  );
+
+  // WRITE DATA FROM THE HOST
+  okn_dm_to_dev #(
+      .NUM_CMD_TAGS      (NUM_CMD_TAGS),
+      .NUM_DATA_READ_TAGS(NUM_DATA_READ_TAGS),
+      .NUM_GROUPS        (NUM_GROUPS)
+  ) u_to_dev (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ctrl_all_quiesce      (ctrl_all_quiesce),
+      .ctrl_all_clear        (ctrl_all_clear),
+      .parse_all_xfer_valid  (parse_all_xfer_valid),
+      .parse_all_xfer        (parse_all_xfer),
+      .parse_dm_write_valid  (parse_dm_write_valid),
+      .dm_parse_write_ready  (dm_parse_write_ready),
+      .parse_dm_write        (parse_dm_write),
+      .tag_cancel            (tag_cancel_q),
+      .tag_err_any           (tag_err_any),
+      .dev_err_prp_valid     (dev_err_prp_valid),
+      .dev_err_prp_tag       (dev_err_prp_tag),
+      .dev_err_prp_offs      (dev_err_prp_offs),
+      .dev_err_read_valid    (dev_err_read_valid),
+      .dev_err_read_tag      (dev_err_read_tag),
+      .nvme_ftl_wr_post_valid(nvme_ftl_wr_post_valid),
+      .ftl_nvme_wr_post_ready(ftl_nvme_wr_post_ready),
+      .nvme_ftl_wr_post      (nvme_ftl_wr_post),
+      .prp_req_valid         (dev_prp_req_valid),
+      .prp_req_ready         (dev_prp_req_ready),
+      .prp_req               (dev_prp_req),
+      .prp_rsp_valid         (prp_dm_rsp_valid && prp_side_valid && prp_side_dev),
+      .prp_rsp               (prp_dm_rsp),
+      .dm_rd_req_valid       (dm_rd_req_valid),
+      .rd_dm_req_ready       (rd_dm_req_ready),
+      .dm_rd_req             (dm_rd_req),
+      .rd_dm_rsp_valid       (rd_dm_rsp_valid),
+      .dm_rd_rsp_ready       (dm_rd_rsp_ready),
+      .rd_dm_rsp             (rd_dm_rsp),
+      .buf_req_valid         (dev_buf_req_valid),
+      .buf_req_ready         (dev_buf_req_ready),
+      .buf_req               (dev_buf_req),
+      .dm_buf_alloc_valid    (dm_buf_alloc_valid),
+      .dm_buf_alloc_cont     (dm_buf_alloc_cont),
+      .buf_dm_alloc_ready    (buf_dm_alloc_ready),
+      .buf_dm_alloc_slot     (buf_dm_alloc_slot),
+      .free_valid            (dev_free_valid),
+      .free_ready            (dev_free_ready),
+      .free_slot             (dev_free_slot),
+      .done_valid            (dev_done_valid),
+      .done_ready            (dev_done_ready),
+      .done_tag              (dev_done_tag)
+  );
+
+endmodule
