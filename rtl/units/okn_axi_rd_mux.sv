@@ -1,4 +1,4 @@
-// Host memory read port: AR arbitration over three sources and R routing by ID.
+// Host memory read port with AR arbitration over three sources and R routing by ID.
 module okn_axi_rd_mux
   import okn_pkg::*;
 (
@@ -53,7 +53,7 @@ module okn_axi_rd_mux
   axi_ax_t            ar_load_data;
   logic               ar_fire;
   logic         [1:0] ar_count;
-  // Same as ar_slot_free; the checker reads it.
+  // Equal to ar_slot_free and read by the checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic               ar_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */

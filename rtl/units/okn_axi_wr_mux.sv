@@ -1,4 +1,4 @@
-// Host memory write port: AW ordering point, W steering and B routing by write record.
+// Host memory write port, the AW ordering point, with W steering and B routing by write record.
 module okn_axi_wr_mux
   import okn_pkg::*;
 (

@@ -1,4 +1,4 @@
-// Completion unit: per-tag join of FTL-done and data-done, status capture and tag release.
+// Completion unit with the per-tag join of FTL-done and data-done, status capture and tag release.
 module okn_cpl
   import okn_pkg::*;
 #(
@@ -115,7 +115,7 @@ module okn_cpl
     return tag[TAG_IDX_W-1:0];
   endfunction
 
-  // The first error recorded wins; same-cycle arrivals rank FTL, then data mover, then B.
+  // The first error recorded wins. Same-cycle arrivals rank FTL, then data mover, then B.
   function automatic status_pick_t pick_status(input err_source_e recorded, input logic ftl_hit,
                                                input nvme_status_t ftl_status, input logic dm_hit,
                                                input nvme_status_t dm_status, input logic b_hit);
@@ -175,7 +175,7 @@ module okn_cpl
   logic                             join_pop_valid;
   cmd_tag_t                         join_pop_tag;
   logic                             join_push;
-  // Every tag is queued at most once, so the queues cannot fill; the checker reads these.
+  // The queues cannot fill, so these are read by the checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                             join_push_ready;
   logic          [  JOIN_CNT_W-1:0] join_count;

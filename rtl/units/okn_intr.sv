@@ -108,7 +108,7 @@ module okn_intr
   logic                           send_pop;
   logic                           send_push;
   vec_t                           send_push_vector;
-  // Fill levels are read by the checker only; a vector is queued at most once.
+  // A vector is queued at most once, so these are read by the checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                           send_push_ready;
   logic         [ SEND_CNT_W-1:0] send_count;

@@ -122,7 +122,7 @@ module tb_axi_rd_mux;
       end
     end
 
-    // Fetch and PRP take every beat; the data mover stalls now and then.
+    // Fetch and PRP take every beat, and the data mover stalls now and then.
     if (s == 2) begin : g_stall
       always @(posedge clk) src_rsp_ready[s] <= ($urandom % 3 != 0);
     end else begin : g_ready
@@ -254,7 +254,7 @@ module tb_axi_rd_mux;
     if (failure == "" && !rd_ctrl_idle) fail("rd_ctrl_idle low after every read completed");
     if (failure == "" && discarded_beats == 0) fail("no beat was delivered during quiesce");
 
-    // Reset in mid-traffic: the port must come out idle and carry a fresh batch.
+    // After a reset in mid-traffic the port must come out idle and carry a fresh batch.
     batch_target += REQUESTS_PER_SOURCE / 2;
     repeat (300) @(posedge clk);
     if (dut.outstanding_q == 0) fail("no read outstanding when reset was applied");

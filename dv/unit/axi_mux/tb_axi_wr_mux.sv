@@ -277,7 +277,7 @@ module tb_axi_wr_mux;
       end
       host_dma_awready <= ($urandom % 4 != 0);
 
-      // W in AW order; beats may run ahead of their AW, as AXI4 allows.
+      // W in AW order, with beats allowed ahead of their AW as AXI4 permits
       if (dma_host_wvalid && host_dma_wready) begin
         if (w_order_q.size() == 0) fail("W beat with no write owed");
         else begin
@@ -387,7 +387,7 @@ module tb_axi_wr_mux;
       fail($sformatf("record limit never reached (max %0d)", max_id_outstanding));
     if (failure == "" && discarded == 0) fail("no B delivered during quiesce");
 
-    // Reset in mid-traffic: the port must come out idle and carry a fresh batch.
+    // After a reset in mid-traffic the port must come out idle and carry a fresh batch.
     batch_target += WRITES_PER_SOURCE / 2;
     repeat (300) @(posedge clk);
     if (dut.outstanding_q == 0) fail("no write outstanding when reset was applied");

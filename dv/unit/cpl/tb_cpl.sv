@@ -162,7 +162,7 @@ module tb_cpl #(
       .cpl_ctrl_fatal         (cpl_ctrl_fatal)
   );
 
-  // The data mover and interrupt sources stay idle; data-write B responses are driven directly.
+  // The data mover and interrupt sources stay idle, and data-write B responses are driven directly.
   okn_axi_wr_mux u_wr_mux (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -818,7 +818,7 @@ module tb_cpl #(
     push_tag(dm_q, t, make_status(SC_DATA_XFER_ERROR, 0));
     repeat (3) @(posedge clk);
     push_tag(ftl_q, t, make_status(SC_LBA_OUT_OF_RANGE, 0));
-    // FTL error first: the data mover is cancelled, its later error does not count
+    // FTL error first, so the data mover is cancelled and its later error does not count
     t = new_command(KIND_READ, 4);
     dispatch_and_wait(t);
     repeat (2) @(posedge clk);
@@ -869,7 +869,7 @@ module tb_cpl #(
   endtask
 
   task automatic directed_admin_full();
-    // The host stops reading the admin CQ; firmware completions past its room are refused.
+    // The host stops reading the admin CQ, and firmware completions past its room are refused.
     cq_hold[0] = 1'b1;
     for (int i = 0; i < cq_size[0] + 3; i++) begin
       automatic int t = new_command(KIND_FIRMWARE, 0);
@@ -914,7 +914,7 @@ module tb_cpl #(
     wait_idle();
   endtask
 
-  // Reset with completions in the pipeline and CQE responses held back: the unit comes out with
+  // Reset with completions in the pipeline and CQE responses held back. The unit comes out with
   // every tail at zero and nothing to send, and a recreated CQ fills from slot 0 with phase 1.
   task automatic reset_in_traffic();
     automatic int tags[$];
@@ -970,7 +970,7 @@ module tb_cpl #(
   task automatic quiesce_and_clear();
     automatic int t;
     inject_cqe_errors = 1'b0;
-    // Quiesce holds back new CQEs; taking it down lets them go.
+    // Quiesce holds back new CQEs, and taking it down lets them go.
     ctrl_all_quiesce <= 1'b1;
     for (int i = 0; i < 4; i++) begin
       t = new_command(KIND_FLUSH, 6);
@@ -983,7 +983,7 @@ module tb_cpl #(
     ctrl_all_quiesce <= 1'b0;
     wait_idle();
 
-    // Clear returns every tail to zero; a recreated CQ starts at slot 0 with phase 1.
+    // Clear returns every tail to zero, and a recreated CQ starts at slot 0 with phase 1.
     ctrl_all_clear <= 1'b1;
     @(posedge clk);
     ctrl_all_clear <= 1'b0;

@@ -408,7 +408,7 @@ module tb_intr;
   endtask
 
   task automatic directed_mask();
-    // masked vector: the CQE sets the pending bit, unmasking sends and clears it
+    // a CQE on a masked vector sets the pending bit, and unmasking sends and clears it
     automatic int v = 9;
     automatic int sent_before = msg_count[v];
     cqe_event(v);
@@ -552,7 +552,7 @@ module tb_intr;
     end
   endtask
 
-  // Reset while CQEs and messages are in flight: everything returns to its reset value, the
+  // Reset while CQEs and messages are in flight. Everything returns to its reset value, the
   // table included, and no message from before the reset comes out after it.
   task automatic reset_in_traffic();
     for (int v = 0; v < 8; v++) if (vec_mask[v]) set_mask(v, 1'b0);
