@@ -192,3 +192,12 @@ its queue full, and that every tag leaves a queue only after its context.
    * - last SQE beat at the R port to ``nvme_ftl_cmd_valid``, PRP1-only Read
      - 12 cycles
      - 8 cycles
+
+Timing
+------
+
+We synthesized ``okn_parse`` alone at release sizes with the stock ASAP7 flow
+(RAMs mapped to macros) and timed the netlist before placement at the slow
+corner with the project constraints. It has about 50,000 cells and a worst
+register-to-register slack of 434 ps at 1739 ps. Placement and routing
+were not run for the unit alone, so wire delay is not in this figure.

@@ -189,3 +189,12 @@ the free list never underflows and never holds a tag twice.
    * - admission to ``fetch_rd_req_valid``, idle
      - 2 cycles
      - 2 cycles
+
+Timing
+------
+
+We synthesized ``okn_sqe_fetch`` alone at release sizes with the stock ASAP7 flow
+(RAMs mapped to macros) and timed the netlist before placement at the slow
+corner with the project constraints. It has about 72,000 cells and a worst
+register-to-register slack of 435 ps at 1739 ps. Placement and routing
+were not run for the unit alone, so wire delay is not in this figure.
