@@ -224,4 +224,4 @@ Second review
      - A per-SQ stop blocks admission. Firmware stops the queue, waits for
        its in-flight count (admitted but unfetched entries included) to read
        zero, then deletes it.
-     - unit_queue_arb, top level open
+     - model_pipe_stop, unit_queue_arb, top level open

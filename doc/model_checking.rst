@@ -97,8 +97,15 @@ The stages follow the latency budget:
    * - completion 7
      - CQE AW, lands in host memory, tag returns
 
-It checks that a commit never admits past the SQ tail, past the CQ room or
-past the free tags, that every CQE lands in the next slot of its CQ with the
+A second run (model_pipe_stop) adds firmware deleting SQ 0 with a queue pair
+of two entries. Firmware writes the stop, waits for the write response, polls
+Q_INFLIGHT until it reads zero and deletes the queue. A mailbox write lands in
+its flop between two cycles, and a poll sees the flops of the next cycle,
+which is the earliest any read could.
+
+The model checks that a commit never admits past the SQ tail, past the CQ
+room or past the free tags, that no SQ is admitted after firmware has read
+zero in flight or deleted with commands in flight, that every CQE lands in the next slot of its CQ with the
 right phase and never on an unconsumed entry, that tags are conserved, and
 that every rung entry can still be admitted and completed.
 
@@ -124,6 +131,12 @@ Writing the models forced the following choices, which the RTL must follow.
 - Two CQEs for one CQ in consecutive cycles need the bypass from stage 4 to
   stage 3. Because the tail is written back at the end of stage 4, one bypass
   is enough, and a CQE one bubble behind reads the flop.
+- A stop takes SQ 0 out of the pending stage from the next cycle, but a pick
+  already in the admission stages still commits, as the specification says.
+  The stop's write response must therefore wait until no pick of that SQ can
+  be left in the pending or pick register, two cycles after the stop lands.
+  With one cycle, firmware reads zero in flight, the pick commits behind the
+  poll, and the queue is deleted with a command admitted.
 - FTL completion and data-done in the same cycle set both join bits, and the
   CQE is released once.
 - The data B and the CQE B of one command return in AW order on one ID, so the
@@ -162,7 +175,15 @@ Rumur 2025.02.02, verifier built with ``gcc -O2 -mcx16`` and run with one thread
      - 533,466
      - 106 to 142 s
      - pass
+   * - model_pipe_stop
+     - 2 SQs of 2, 2 CQs of 2, 2 tags, stop and delete of SQ 0
+     - 23,760
+     - 3 s
+     - pass
 
+With SQs of three and CQs of two the stop run passes at 783,072 states in
+221 s, and with CQs of three it takes nearly ten minutes, so it runs at the
+smaller size.
 With every command kind the SQ-of-three run reaches 1,712,016 states and
 takes over three minutes on a loaded machine, which is why it is cut down.
 
@@ -194,6 +215,8 @@ We also ran each model with one rule broken, to see that the checks catch it.
        cycles
    * - owed count written back by the CQE alone
      - CQE without an owed entry
+   * - stop response one cycle after the stop lands
+     - admission after firmware read zero in flight
 
 The counterexamples are kept as test cases with the other directed cases.
 

@@ -8,6 +8,8 @@ const
   MAX_ADMIT : 8;
   ADMIT_BYPASS : true;  -- commits corrected into the younger admission stages
   TAIL_BYPASS : true;   -- CQ tail of the CQE one stage ahead
+  FW_DELETE : false;    -- firmware stops, polls and deletes SQ 0
+  STOP_RESPONSE : 2;    -- cycles from the stop landing to its write response
 
 type
   sq_t : 0..NUM_SQ-1;
@@ -20,6 +22,7 @@ type
   admit_count_t : 0..MAX_ADMIT;
 
   input_db_t : enum { DB_NONE, DB_SQ_TAIL, DB_CQ_HEAD };
+  fw_phase_t : enum { P_RUN, P_STOPPED, P_ZERO, P_DELETED };
 
   admit_stage_t : record
     valid : boolean;
@@ -56,6 +59,9 @@ type
     cq_phase : array [cq_t] of boolean;
     cq_owed : array [cq_t] of cq_count_t;
     tags_free : tag_count_t;
+    sq0_stopped : boolean;
+    fw_phase : fw_phase_t;
+    stop_age : 0..STOP_RESPONSE;
 
     -- admission pipeline
     pend : array [sq_t] of admit_stage_t;
@@ -131,7 +137,7 @@ var entries : sq_count_t;
 begin
   entries := sq_distance(s.sq_admitted[q], s.sq_tail[q]);
   room := cq_room(s.cq_head[s.sq_cq[q]], s.cq_tail[s.sq_cq[q]], s.cq_owed[s.sq_cq[q]]);
-  if entries > 0 & room > 0 & s.tags_free > 0 then
+  if entries > 0 & room > 0 & s.tags_free > 0 & !(q = 0 & s.sq0_stopped) then
     p.valid := true;
     p.sq := q;
     p.entries := entries;
@@ -188,6 +194,9 @@ ruleset shared : boolean do
       endfor;
     endfor;
     st.tags_free := NUM_TAGS;
+    st.sq0_stopped := false;
+    st.fw_phase := P_RUN;
+    st.stop_age := 0;
     idle_admit(st.pick);
     idle_cpl(st.cpl_context_s1);
     idle_cpl(st.cpl_context_s2);
@@ -214,6 +223,7 @@ ruleset db : input_db_t; db_queue : sq_t; cpl_in : boolean; cpl_sq : sq_t;
     & (pick_sq != 0 -> (st.pend[0].valid & st.pend[pick_sq].valid))
     & (consume_cq < NUM_CQ -> st.cq_mem[consume_cq][st.host_cq_head[consume_cq]].phase
                               = st.host_cq_phase[consume_cq])
+    & ((db = DB_SQ_TAIL & db_queue = 0) -> st.fw_phase != P_DELETED)
   ==>
   var old : state_t;
   var n : admit_count_t;
@@ -238,6 +248,8 @@ ruleset db : input_db_t; db_queue : sq_t; cpl_in : boolean; cpl_sq : sq_t;
           "admitted past the SQ tail";
         assert n <= cq_room(old.cq_head[c], old.cq_tail[c], old.cq_owed[c]) "admitted past the CQ room";
         assert n <= old.tags_free "admitted past the free tags";
+        assert !(commit_sq = 0 & (old.fw_phase = P_ZERO | old.fw_phase = P_DELETED))
+          "admission after firmware read zero in flight";
         st.sq_admitted[commit_sq] := (old.sq_admitted[commit_sq] + n) % SQ_SIZE;
         st.sq_active[commit_sq] := old.sq_active[commit_sq] + n;
         st.cq_owed[c] := old.cq_owed[c] + n;
@@ -357,6 +369,11 @@ ruleset db : input_db_t; db_queue : sq_t; cpl_in : boolean; cpl_sq : sq_t;
       st.cq_head[db_queue] := old.host_cq_head[db_queue];
     endif;
 
+    -- stop response timer
+    if old.fw_phase = P_STOPPED & old.stop_age < STOP_RESPONSE then
+      st.stop_age := old.stop_age + 1;
+    endif;
+
     -- HOST CONSUMES BY PHASE
     if consume_cq < NUM_CQ then
       c := consume_cq;
@@ -371,6 +388,35 @@ ruleset db : input_db_t; db_queue : sq_t; cpl_in : boolean; cpl_sq : sq_t;
     endif;
   end;
 endruleset;
+
+-- FIRMWARE ON SQ 0
+-- Mailbox writes land in their flop between two cycles, and a poll reads
+-- Q_INFLIGHT (admitted entries not yet completed) from the flops of the cycle
+-- that follows, the earliest a mailbox read could see them.
+rule "firmware stops SQ 0"
+  FW_DELETE & st.fw_phase = P_RUN
+==>
+begin
+  st.sq0_stopped := true;
+  st.fw_phase := P_STOPPED;
+  st.stop_age := 0;
+end;
+
+rule "firmware polls Q_INFLIGHT of SQ 0"
+  st.fw_phase = P_STOPPED & st.stop_age = STOP_RESPONSE
+  & sq_distance(st.sq_done[0], st.sq_admitted[0]) = 0
+==>
+begin
+  st.fw_phase := P_ZERO;
+end;
+
+rule "firmware deletes SQ 0"
+  st.fw_phase = P_ZERO
+==>
+begin
+  assert sq_distance(st.sq_done[0], st.sq_admitted[0]) = 0 "SQ deleted with commands in flight";
+  st.fw_phase := P_DELETED;
+end;
 
 -- PROPERTIES
 function in_flight(q : sq_t) : 0..SQ_SIZE + NUM_TAGS;
@@ -397,5 +443,6 @@ invariant "tags conserved"
 
 liveness "every doorbell is admitted and completed"
   forall q : sq_t do
-    st.sq_done[q] = st.sq_tail[q]
+    st.sq_done[q] = st.sq_admitted[q]
+    & (st.sq_admitted[q] = st.sq_tail[q] | (q = 0 & st.sq0_stopped))
   endforall;
