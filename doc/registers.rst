@@ -102,9 +102,9 @@ The drain ends in the cycle after all of these hold together:
 
 - ``rd_ctrl_idle`` and ``wr_ctrl_idle``.
 - ``ftl_nvme_abort_ack``, which only counts once it has been seen low after
-  the previous drain. The FTL lowers it some time after the request falls,
-  so an acknowledge left over from a quick earlier reset cannot end a new
-  drain.
+  the previous drain or ``rst_n``. The FTL lowers it some time after the
+  request falls, so an acknowledge left over from a quick earlier reset
+  cannot end a new drain.
 - A ``mbx_ctrl_reset_ack`` pulse seen during this drain. It is kept in a
   flop, and pulses outside DRAIN are ignored.
 
@@ -208,11 +208,12 @@ consistent.
    * - ``ctrl_fsm``
      - good and bad CC (each field), admin load contents and order, all 24
        orders of the drain conditions with idle glitches, re-enable during
-       the drain, a stale FTL acknowledge, stale firmware acknowledge, each
+       the drain, a stale FTL acknowledge (after a drain and across
+       ``rst_n``), stale firmware acknowledge, each
        fatal cause alone and together, normal and abrupt shutdown in all
        orders of its conditions, queue commands while disabled, enabled and
-       during the admin load, events under backpressure, ``rst_n`` inside a
-       drain
+       during the admin load, events under backpressure, outputs during
+       ``rst_n``, ``rst_n`` inside a drain
    * - ``fw_mailbox``
      - reset values, 350 random setting writes with read-back and output
        checks, ignored writes, forwarded tag order and FW_HELD, completion

@@ -171,9 +171,10 @@ module okn_ctrl_fsm
     end
   end
 
+  // The FTL may come out of rst_n with its acknowledge still high, so it starts out stale too.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      abort_ack_stale_q <= 1'b0;
+      abort_ack_stale_q <= 1'b1;
     end else begin
       if (state_q == ST_CLEAR) begin
         abort_ack_stale_q <= 1'b1;

@@ -507,10 +507,20 @@ module tb_bar_regs;
     check_read(16'h0024);
   endtask
 
+  // Outputs that other units see must sit at their reset values while rst_n is low.
+  task automatic check_outputs_in_reset();
+    if (bar_arb_db_valid || bar_ctrl_cc_write || bar_intr_req_valid || m_bvalid || m_rvalid
+        || bar_ctrl_cc != '0 || bar_ctrl_aqa != '0 || bar_ctrl_asq != '0 || bar_ctrl_acq != '0) begin
+      fail("outputs not at reset values during rst_n");
+    end
+  endtask
+
   task automatic apply_reset();
     @(negedge clk);
     rst_n = 1'b0;
-    repeat (3) @(negedge clk);
+    @(negedge clk);
+    #1 check_outputs_in_reset();
+    repeat (2) @(negedge clk);
     rst_n = 1'b1;
     model_reset();
     @(negedge clk);
@@ -531,7 +541,9 @@ module tb_bar_regs;
     intr_bar_req_ready = 1'b0;
     ctrl_bar_csts = 32'h0000_0009;
     model_reset();
-    repeat (4) @(negedge clk);
+    repeat (2) @(negedge clk);
+    #1 check_outputs_in_reset();
+    repeat (2) @(negedge clk);
     rst_n = 1'b1;
 
     check_reset_values();

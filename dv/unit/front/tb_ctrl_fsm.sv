@@ -544,7 +544,9 @@ module tb_ctrl_fsm;
     drain_inputs_ok_last = 1'b0;
     reset_ack_cycle = -1;
     drain_start_cycle = 0;
-    repeat (4) @(negedge clk);
+    repeat (2) @(negedge clk);
+    check_reset_state("during rst_n");
+    repeat (2) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
     check_reset_state("after rst_n");
@@ -676,17 +678,35 @@ module tb_ctrl_fsm;
       fail("events out of order under backpressure");
     end
 
-    // reset alone in the middle of a drain
+    // reset alone in the middle of a drain, with the FTL acknowledge left high across it
     write_cc(bar_ctrl_cc & ~CC_EN);
     idle_cycles(2);
     @(negedge clk);
+    ftl_nvme_abort_ack = 1'b1;
     rst_n = 1'b0;
     bar_ctrl_cc = '0;
-    idle_cycles(3);
+    idle_cycles(1);
+    check_reset_state("during rst_n");
+    idle_cycles(2);
     rst_n = 1'b1;
     @(negedge clk);
     check_reset_state("after rst_n in a drain");
     enable_and_check(CC_GOOD_RR, "enable after rst_n");
+    begin
+      int unsigned clear_start;
+      clear_start = clear_seen.size();
+      drain_start_cycle = cycle;
+      write_cc(bar_ctrl_cc & ~CC_EN);
+      pulse(mbx_ctrl_reset_ack);
+      idle_cycles(10);
+      if (clear_seen.size() != clear_start) fail("acknowledge held over rst_n ended the drain");
+      ftl_nvme_abort_ack = 1'b0;
+      idle_cycles(2);
+      ftl_nvme_abort_ack = 1'b1;
+      idle_cycles(5);
+      if (clear_seen.size() != clear_start + 1) fail("drain did not end after a fresh acknowledge");
+      ftl_nvme_abort_ack = 1'b0;
+    end
 
     idle_cycles(20);
     if (errors == 0) begin

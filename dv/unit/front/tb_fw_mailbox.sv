@@ -504,6 +504,17 @@ module tb_fw_mailbox;
     end
   endtask
 
+  // Outputs that other units see must sit at their reset values while rst_n is low.
+  task automatic check_outputs_in_reset();
+    if (mbx_fw_irq || m_bvalid || m_rvalid || mbx_ctrl_qcfg_valid || mbx_cpl_fw_valid
+        || mbx_reg_cfg_valid || mbx_intr_vec_cfg_valid || mbx_parse_win_valid || mbx_ctrl_reset_ack
+        || mbx_ctrl_shutdown_ack || mbx_ctrl_fw_held != '0 || mbx_arb_cfg != '0
+        || mbx_intr_tick != EXP_TICK_RESET || mbx_buf_wr_limit != 6'd16 || mbx_buf_ftl_limit != 6'd16
+        || mbx_parse_ns != '0 || mbx_arb_stat_qid != '0) begin
+      fail("outputs not at reset values during rst_n");
+    end
+  endtask
+
   // TEST PARTS
   task automatic check_reset_values(input string what);
     check_settings(what);
@@ -1083,7 +1094,9 @@ module tb_fw_mailbox;
     shutdown_acks = 0;
     m_b_done_cycle = 0;
     model_reset();
-    repeat (4) @(negedge clk);
+    repeat (2) @(negedge clk);
+    #1 check_outputs_in_reset();
+    repeat (2) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
 
@@ -1113,7 +1126,9 @@ module tb_fw_mailbox;
     // reset alone restores every reset value
     @(negedge clk);
     rst_n = 1'b0;
-    repeat (3) @(negedge clk);
+    @(negedge clk);
+    #1 check_outputs_in_reset();
+    repeat (2) @(negedge clk);
     rst_n = 1'b1;
     model_reset();
     model_fwd.delete();
