@@ -28,7 +28,7 @@ OPERATORS = [
     ("- 1'b1", "+ 1'b1"),
     ("1'b1;", "1'b0;"),
     ("1'b0;", "1'b1;"),
-    ("(!", "(("),
+    ("(!", "("),
     ("~", ""),
 ]
 CONTROL_WORDS = re.compile(r"valid|ready|state|_q\b|count|full|empty|enable|pending|busy|done|grant|fire")
@@ -74,7 +74,7 @@ def candidates(path):
     found = []
     with open(os.path.join(ROOT, path)) as handle:
         for number, text in enumerate(handle, start=1):
-            if SKIP.match(text) or "assert" in text:
+            if SKIP.match(text) or "assert" in text or "rst_n" in text:
                 continue
             for old, new in OPERATORS:
                 if old in text:
@@ -90,6 +90,8 @@ def draw(args):
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
     for unit, info in units.items():
+        if args.units and unit not in args.units.split(","):
+            continue
         have = sum(1 for row in rows if row["unit"] == unit)
         want = info["share"] - have
         if want <= 0:
@@ -194,6 +196,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("action", choices=["draw", "run"])
     parser.add_argument("--ci", action="store_true", help="run as part of CI")
+    parser.add_argument("--units", default="", help="draw only for these units (comma separated)")
     args = parser.parse_args()
     if args.action == "draw":
         draw(args)
