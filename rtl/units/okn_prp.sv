@@ -46,45 +46,49 @@ module okn_prp
     logic               follow;  // fetch the window the chain entry of addr points to
   } prefetch_t;
 
-  logic                                       live_q;
+  logic                  live_q;
 
   // DISPATCH
-  logic        [                  SPAN_W-1:0] xfer_span;
-  cursor_t                                    dispatch_cursor;
-  logic                                       dispatch_list;
+  logic     [SPAN_W-1:0] xfer_span;
+  cursor_t               dispatch_cursor;
+  logic                  dispatch_list;
 
   // CURSOR RAM
-  logic                                       cursor_wr_en;
-  logic        [                  TAG_AW-1:0] cursor_wr_addr;
-  cursor_t                                    cursor_wr_data;
-  logic        [                  TAG_AW-1:0] cursor_rd_addr;
-  cursor_t                                    cursor_rd_data;
-  logic                                       cursor_write_q;
-  cmd_tag_t                                   cursor_write_tag_q;
-  cursor_t                                    cursor_write_data_q;
-  cursor_t                                    cursor_for_a;
+  logic                  cursor_wr_en;
+  logic     [TAG_AW-1:0] cursor_wr_addr;
+  cursor_t               cursor_wr_data;
+  logic     [TAG_AW-1:0] cursor_rd_addr;
+  cursor_t               cursor_rd_data;
+  logic                  cursor_write_q;
+  cmd_tag_t              cursor_write_tag_q;
+  cursor_t               cursor_write_data_q;
+  cursor_t               cursor_for_a;
 
   // STAGE A
-  logic                                       a_valid_q;
-  prp_req_t                                   a_req_q;
-  logic                                       a_advance;
+  logic                  a_valid_q;
+  prp_req_t              a_req_q;
+  logic                  a_advance;
 
   // STAGE B
+  typedef struct packed {
+    logic              direct;         // answered without a list entry
+    logic [63:0]       direct_addr;
+    prp_status_e       direct_status;
+    logic              hop;            // the entry is on a later list page
+    logic              chained;        // this list page ends in a chain entry
+    logic [QIDX_W-1:0] qword;          // the entry within its list page
+    logic [QIDX_W-1:0] last_qword;     // the last entry this command uses on the page
+    page_idx_t         pages_after;    // entries on later list pages
+  } where_t;
+
   logic                                       b_valid_q;
+  logic                                       b_located_q;
   prp_req_t                                   b_req_q;
   cursor_t                                    b_cursor_q;
-  logic                                       b_list;
-  logic                                       b_direct;
-  logic        [                        63:0] b_direct_addr;
-  prp_status_e                                b_direct_status;
+  where_t                                     b_where_q;
+  where_t                                     b_where_next;
+  logic                                       b_relocate;
   logic        [                  QIDX_W-1:0] b_first_q;
-  page_idx_t                                  b_rel;
-  logic        [                    QIDX_W:0] b_qword;
-  page_idx_t                                  b_remaining;
-  logic        [                    QIDX_W:0] b_capacity;
-  logic                                       b_chained;
-  logic                                       b_hop;
-  logic        [                  QIDX_W-1:0] b_last_qword;
   logic        [                         5:0] b_window;
   logic                                       b_done;
   logic                                       b_hop_done;
@@ -92,7 +96,6 @@ module okn_prp
   logic                                       rsp_room;
 
   // PREFETCH
-  page_idx_t                                  next_pages_after;
   prefetch_t                                  near_offer;
   prefetch_t                                  far_offer;
   logic                                       near_needed;
@@ -234,46 +237,64 @@ module okn_prp
   end
 
   // STAGE B: WHERE THE ENTRY IS
-  always_comb begin
-    b_list = b_cursor_q.npages > page_idx_t'(2);
-    b_first_q = b_cursor_q.ptr[PAGE_SHIFT-1:3];
-    b_rel = b_req_q.index - b_cursor_q.first_idx;
-    b_qword = {1'b0, b_first_q} + {1'b0, b_rel};
-    b_remaining = b_cursor_q.npages - b_cursor_q.first_idx;
-    b_capacity = (QIDX_W + 1)'(512) - {1'b0, b_first_q};
-    b_chained = {1'b0, b_remaining} > b_capacity;
-    b_last_qword = b_chained ? LAST_QWORD : b_first_q + b_remaining - QIDX_W'(1);
-    b_hop = b_chained && (b_qword >= {1'b0, LAST_QWORD});
-    b_window = b_qword[QIDX_W-1:3];
-  end
+  // The entry's place is worked out as the request enters stage B, so the cache lookup starts
+  // from flops. After a list page hop it is worked out again from the new cursor, which
+  // costs one cycle per list page.
+  function automatic where_t locate(page_idx_t index, cursor_t cursor);
+    where_t                 where;
+    logic      [QIDX_W-1:0] first_q;
+    page_idx_t              rel;
+    logic      [  QIDX_W:0] qword;
+    page_idx_t              remaining;
+    logic      [  QIDX_W:0] capacity;
+    first_q = cursor.ptr[PAGE_SHIFT-1:3];
+    rel = index - cursor.first_idx;
+    qword = {1'b0, first_q} + {1'b0, rel};
+    remaining = cursor.npages - cursor.first_idx;
+    capacity = (QIDX_W + 1)'(512) - {1'b0, first_q};
+    where.chained = {1'b0, remaining} > capacity;
+    where.last_qword = where.chained ? LAST_QWORD : first_q + remaining - QIDX_W'(1);
+    where.hop = where.chained && (qword >= {1'b0, LAST_QWORD});
+    where.qword = qword[QIDX_W-1:0];
+    where.pages_after = remaining - (page_idx_t'(LAST_QWORD) - page_idx_t'(first_q));
 
-  // index 0, PRP2 as the second page, and a list page already known bad need no list entry
-  always_comb begin
-    b_direct        = 1'b1;
-    b_direct_addr   = '0;
-    b_direct_status = PRP_OK;
-    if (b_req_q.index == '0) begin
-      b_direct_addr = b_cursor_q.prp1;
-    end else if (!b_list) begin
-      b_direct_addr = b_cursor_q.ptr;
-      if (b_cursor_q.ptr[PAGE_SHIFT-1:0] != '0) begin
-        b_direct_status = PRP_INVALID_OFFS;
+    // index 0, PRP2 as the second page, and a list page known bad need no list entry
+    where.direct = 1'b1;
+    where.direct_addr = '0;
+    where.direct_status = PRP_OK;
+    if (index == '0) begin
+      where.direct_addr = cursor.prp1;
+    end else if (cursor.npages <= page_idx_t'(2)) begin
+      where.direct_addr = cursor.ptr;
+      if (cursor.ptr[PAGE_SHIFT-1:0] != '0) begin
+        where.direct_status = PRP_INVALID_OFFS;
       end
-    end else if (b_cursor_q.status != PRP_OK) begin
-      b_direct_status = b_cursor_q.status;
+    end else if (cursor.status != PRP_OK) begin
+      where.direct_status = cursor.status;
     end else begin
-      b_direct = 1'b0;
+      where.direct = 1'b0;
     end
-  end
+    return where;
+  endfunction
 
-  assign lookup_valid = b_valid_q && !b_direct;
-  assign lookup_addr = b_hop ? {b_cursor_q.ptr[AXI_ADDR_W-1:PAGE_SHIFT], 6'h3F} :
-                               {b_cursor_q.ptr[AXI_ADDR_W-1:PAGE_SHIFT], b_window};
+  assign b_relocate = b_valid_q && !b_located_q;
+  assign b_where_next = b_relocate ? locate(
+      b_req_q.index, b_cursor_q
+  ) : locate(
+      a_req_q.index, cursor_for_a
+  );
+  assign b_window = b_where_q.qword[QIDX_W-1:3];
+  assign b_first_q = b_cursor_q.ptr[PAGE_SHIFT-1:3];
+
+  assign lookup_valid = b_valid_q && b_located_q && !b_where_q.direct;
+  assign lookup_addr = b_where_q.hop ? {b_cursor_q.ptr[AXI_ADDR_W-1:PAGE_SHIFT], 6'h3F} :
+                                       {b_cursor_q.ptr[AXI_ADDR_W-1:PAGE_SHIFT], b_window};
   assign fetch_valid = lookup_valid && !lookup_hit;
   assign rsp_room = (32'(rsp_count) + 32'(c_valid_q)) < RSP_DEPTH;
-  assign b_done = b_valid_q && rsp_room && (b_direct || (!b_hop && lookup_ready));
-  assign read_en = b_done && !b_direct;
-  assign b_hop_done = lookup_valid && b_hop && lookup_ready && !parse_all_xfer_valid;
+  assign b_done = b_valid_q && b_located_q && rsp_room &&
+                  (b_where_q.direct || (!b_where_q.hop && lookup_ready));
+  assign read_en = b_done && !b_where_q.direct;
+  assign b_hop_done = lookup_valid && b_where_q.hop && lookup_ready && !parse_all_xfer_valid;
 
   // next list page from the chain entry
   always_comb begin
@@ -290,11 +311,20 @@ module okn_prp
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_valid_q <= 1'b0;
+      b_valid_q   <= 1'b0;
+      b_located_q <= 1'b0;
     end else if (ctrl_all_clear) begin
-      b_valid_q <= 1'b0;
-    end else if (a_advance || b_done) begin
-      b_valid_q <= a_advance;
+      b_valid_q   <= 1'b0;
+      b_located_q <= 1'b0;
+    end else begin
+      if (a_advance || b_done) begin
+        b_valid_q <= a_advance;
+      end
+      if (a_advance || b_relocate) begin
+        b_located_q <= 1'b1;
+      end else if (b_hop_done) begin
+        b_located_q <= 1'b0;
+      end
     end
   end
 
@@ -305,6 +335,9 @@ module okn_prp
     end else if (b_hop_done) begin
       b_cursor_q <= b_hop_cursor;
     end
+    if (a_advance || b_relocate) begin
+      b_where_q <= b_where_next;
+    end
   end
 
   // PREFETCH
@@ -312,7 +345,6 @@ module okn_prp
   // comes from the chain entry, so from the second-last window of a page the offer asks the
   // cache to follow the chain once the last window is present.
   always_comb begin
-    next_pages_after = b_remaining - (page_idx_t'(LAST_QWORD) - page_idx_t'(b_first_q));
     near_offer = '0;
     far_offer = '0;
     near_needed = 1'b0;
@@ -322,17 +354,17 @@ module okn_prp
     near_offer.addr = {b_cursor_q.ptr[AXI_ADDR_W-1:PAGE_SHIFT], b_window + 6'd1};
     far_offer.addr = {b_cursor_q.ptr[AXI_ADDR_W-1:PAGE_SHIFT], b_window + 6'd2};
     if (b_window < 6'd62) begin
-      near_needed = b_last_qword > {b_window, 3'd7};
-      far_needed  = b_last_qword > {b_window + 6'd1, 3'd7};
+      near_needed = b_where_q.last_qword > {b_window, 3'd7};
+      far_needed  = b_where_q.last_qword > {b_window + 6'd1, 3'd7};
     end else if (b_window == 6'd62) begin
-      near_needed = b_last_qword > {b_window, 3'd7};
-      far_needed = b_chained;
+      near_needed = b_where_q.last_qword > {b_window, 3'd7};
+      far_needed = b_where_q.chained;
       far_offer.addr = {b_cursor_q.ptr[AXI_ADDR_W-1:PAGE_SHIFT], 6'h3F};
       far_offer.follow = 1'b1;
-    end else if (b_chained && !lookup_error && (lookup_chain[PAGE_SHIFT-1:0] == '0)) begin
+    end else if (b_where_q.chained && !lookup_error && (lookup_chain[PAGE_SHIFT-1:0] == '0)) begin
       near_needed = 1'b1;
       near_offer.addr = {lookup_chain[AXI_ADDR_W-1:PAGE_SHIFT], 6'd0};
-      far_needed = next_pages_after > page_idx_t'(8);
+      far_needed = b_where_q.pages_after > page_idx_t'(8);
       far_offer.addr = {lookup_chain[AXI_ADDR_W-1:PAGE_SHIFT], 6'd1};
     end
   end
@@ -437,7 +469,7 @@ module okn_prp
       .lookup_error    (lookup_error),
       .lookup_chain    (lookup_chain),
       .read_en         (read_en),
-      .read_qword      (b_qword[2:0]),
+      .read_qword      (b_where_q.qword[2:0]),
       .read_data       (read_data),
       .fetch_valid     (fetch_valid),
       .prefetch_valid  (prefetch_pop_valid),
@@ -468,9 +500,10 @@ module okn_prp
 
   always_ff @(posedge clk) begin
     if (b_done) begin
-      c_read_q   <= !b_direct;
-      c_addr_q   <= b_direct_addr;
-      c_status_q <= b_direct ? b_direct_status : (lookup_error ? PRP_XFER_ERROR : PRP_OK);
+      c_read_q <= !b_where_q.direct;
+      c_addr_q <= b_where_q.direct_addr;
+      c_status_q <= b_where_q.direct ? b_where_q.direct_status :
+                    (lookup_error ? PRP_XFER_ERROR : PRP_OK);
     end
   end
 

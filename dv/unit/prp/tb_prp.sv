@@ -476,8 +476,8 @@ module tb_prp;
     end
     while (expected_req.size() > 0) @(negedge clk);
     $display("MEASURE prp_paced_max_wait cycles=%0d pages=%0d", max_wait, c.npages);
-    // a cached entry answers in four cycles and a list page hop adds one
-    check(max_wait <= 5, $sformatf("paced list stalled the data mover for %0d cycles", max_wait));
+    // a cached entry answers in four cycles and a list page hop adds two
+    check(max_wait <= 6, $sformatf("paced list stalled the data mover for %0d cycles", max_wait));
   endtask
 
   // Back-to-back requests for entries of the two windows prefetched at dispatch are answered
