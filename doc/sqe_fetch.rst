@@ -85,7 +85,8 @@ Fetch tags are taken lowest first from a 64-bit free vector. Every enabled
 admin or urgent SQ keeps one tag back, so a normal queue issues only while
 the normal reads outstanding plus the reserved tags stay below
 ``NUM_FETCH_TAGS``. An admin or urgent queue therefore never waits for a
-tag.
+tag. As in admission, at most eight I/O SQs count as urgent, and a ninth
+created with urgent priority keeps no tag of its own.
 
 The read address is the base page plus the page index (entry index bits
 11:6), followed by the entry offset. The base RAM holds the 52-bit page

@@ -100,7 +100,9 @@ module okn_sqe_fetch
   assign cfg_delete = ctrl_all_qcfg_valid && !ctrl_all_qcfg.is_cq
       && (ctrl_all_qcfg.op == QOP_DELETE);
   assign cfg_idx = qidx_t'(ctrl_all_qcfg.qid);
-  assign cfg_reserved = (ctrl_all_qcfg.qid == '0) || (ctrl_all_qcfg.prio == PRIO_URGENT);
+  // A ninth urgent I/O queue is demoted to high priority, as admission does, and keeps no tag.
+  assign cfg_reserved = (ctrl_all_qcfg.qid == '0) || ((ctrl_all_qcfg.prio == PRIO_URGENT)
+      && ((32'(reserved_count_q) - 32'(reserved_q[0])) < MAX_URGENT_QUEUES));
   assign cfg_limit = (ctrl_all_qcfg.size >= qptr_t'(MAX_FETCH_ENTRIES - 1)) ?
       limit_t'(MAX_FETCH_ENTRIES) : limit_t'(ctrl_all_qcfg.size) + 1'b1;
 
