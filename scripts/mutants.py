@@ -153,6 +153,8 @@ def run_one(row, build):
         handle.write(output)
     if "TEST FAIL" in output:
         return row["id"], "KILLED", "a test failed"
+    if "Assertion failed" in output or "%Fatal" in output:
+        return row["id"], "KILLED", "an assertion fired"
     if "TEST PASS" not in output:
         return row["id"], "NOBUILD", "did not build or ran no test"
     return row["id"], "SURVIVED", "every test passed"
