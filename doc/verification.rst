@@ -79,8 +79,12 @@ Predicted status
 A Read, Write or Flush with FUSE 0 on an I/O queue takes the fast-path
 checks in the order of the specification, and the first failing check gives
 the status with DNR set. Everything else is forwarded, and its status and
-DW0 are those firmware posted. A forwarded command whose completion firmware
-did not report is counted as unchecked, not as a mismatch.
+DW0 are those firmware posted. The CQE can land before firmware sees the
+write response of its post, so the model compares whichever of the two
+arrives second. A report without a qid is matched to the oldest forwarded
+CQE with that CID, so a test should not keep one CID forwarded on two queues
+at once. A forwarded CQE that firmware never reported is counted as
+unchecked, and a firmware report that no CQE follows is a mismatch.
 
 Errors that only show up while data moves cannot be predicted from the SQE,
 so the test declares them.

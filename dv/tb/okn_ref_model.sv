@@ -58,6 +58,15 @@ module okn_ref_model
     logic [31:0] dw0;
   } fw_cpl_t;
 
+  // a forwarded command's CQE that arrived before firmware reported its status
+  typedef struct {
+    int sqid;
+    int cid;
+    logic [14:0] status;
+    logic [31:0] dw0;
+    string where;
+  } awaiting_t;
+
   // QUEUES
   bit sq_on[NUM_Q];
   int sq_entries[NUM_Q];
@@ -82,6 +91,7 @@ module okn_ref_model
   bit recently_done[int];
   fw_cpl_t fw_by_key[int];
   fw_cpl_t fw_by_cid[int][$];
+  awaiting_t awaiting[$];
 
   // COUNTS
   int errors;
@@ -178,15 +188,14 @@ module okn_ref_model
 
   // RESET AND ENABLE
   function automatic void forget_commands();
-    int key;
-    if (cmds.first(key) != 0) begin
-      do begin if (cmds[key].state == CMD_RUNG) dropped++;
-          end while (cmds.next(key) != 0);
+    foreach (cmds[key]) begin
+      if (cmds[key].state == CMD_RUNG) dropped++;
     end
     cmds.delete();
     recently_done.delete();
     fw_by_key.delete();
     fw_by_cid.delete();
+    awaiting.delete();
   endfunction
 
   // Queue numbers are plain ints, so only their low bits index the tables.
@@ -258,17 +267,14 @@ module okn_ref_model
 
   // Entries rung but never admitted go with the queue.
   task automatic ref_sq_deleted(input int qid);
-    int key;
-    if (cmds.first(key) != 0) begin
-      do begin
-        if (cmds[key].sqid == qid) begin
-          if (cmds[key].state == CMD_RUNG) dropped++;
-          cmds.delete(key);
-        end
-      end while (cmds.next(
-          key
-      ) != 0);
+    int gone[$];
+    foreach (cmds[key]) begin
+      if (cmds[key].sqid == qid) begin
+        if (cmds[key].state == CMD_RUNG) dropped++;
+        gone.push_back(key);
+      end
     end
+    foreach (gone[i]) cmds.delete(gone[i]);
     sq_on[qid] = 1'b0;
     sq_slot_cid[qid].delete();
   endtask
@@ -394,6 +400,24 @@ module okn_ref_model
   task automatic ref_fw_cpl(input int qid, input int cid, input logic [14:0] status,
                             input logic [31:0] dw0);
     fw_cpl_t entry;
+
+    // The CQE can land before firmware sees the response to its post.
+    foreach (awaiting[i]) begin
+      if (awaiting[i].cid == cid && (qid < 0 || awaiting[i].sqid == qid)) begin
+        if (awaiting[i].status != status || awaiting[i].dw0 != dw0)
+          mismatch($sformatf(
+                   "status %h DW0 %h, firmware posted %h DW0 %h: %s",
+                   awaiting[i].status,
+                   awaiting[i].dw0,
+                   status,
+                   dw0,
+                   awaiting[i].where
+                   ));
+        awaiting.delete(i);
+        return;
+      end
+    end
+
     entry.status = status;
     entry.dw0 = dw0;
     if (qid >= 0) fw_by_key[key_of(qid, cid)] = entry;
@@ -516,7 +540,7 @@ module okn_ref_model
     end
 
     if (!cmd.status_known) begin
-      unchecked++;
+      awaiting.push_back('{sqid, cid, seen, cqe.dw0, $sformatf("%s; %s", where, describe(cmd))});
     end else if ((seen & cmd.mask) != (cmd.status & cmd.mask) &&
                  !(cmd.either && seen == STATUS_SUCCESS)) begin
       alternative = "";
@@ -548,29 +572,35 @@ module okn_ref_model
   endfunction
 
   task automatic ref_final_check();
-    int key;
     int missing;
-    int status;
     missing = 0;
-    if (cmds.first(key) != 0) begin
-      do begin
-        if (cmds[key].state == CMD_RUNG) begin
-          missing++;
-          mismatch($sformatf(
-                   "no CQE for %s, rung at %0t", describe(cmds[key]), cmds[key].submit_time));
-        end
-      end while (cmds.next(
-          key
-      ) != 0);
+    foreach (cmds[key]) begin
+      if (cmds[key].state == CMD_RUNG) begin
+        missing++;
+        mismatch($sformatf("no CQE for %s, rung at %0t", describe(cmds[key]), cmds[key].submit_time
+                 ));
+      end
     end
+    unchecked += awaiting.size();
+    awaiting.delete();
+    foreach (fw_by_key[fw_key]) begin
+      mismatch(
+          $sformatf(
+          "firmware completed sq %0d cid %0d and no CQE arrived", fw_key >> 16, fw_key & 32'hFFFF));
+    end
+    foreach (fw_by_cid[cid]) begin
+      foreach (fw_by_cid[cid][i]) begin
+        mismatch($sformatf("firmware completed cid %0d and no CQE arrived", cid));
+      end
+    end
+    fw_by_key.delete();
+    fw_by_cid.delete();
     $display("REF SUMMARY submitted %0d rung %0d completed %0d forwarded %0d dropped by reset %0d",
              submitted, rung, completed, forwarded, dropped);
     $display("REF SUMMARY missing %0d unchecked status %0d mismatches %0d", missing, unchecked,
              errors);
-    if (status_count.first(status) != 0) begin
-      do begin
-          $display("REF SUMMARY status %h: %0d", 15'(status), status_count[status]);
-          end while (status_count.next(status) != 0);
+    foreach (status_count[status]) begin
+      $display("REF SUMMARY status %h: %0d", 15'(status), status_count[status]);
     end
   endtask
 
