@@ -172,6 +172,9 @@ pages chosen so that the page add carries across the split increment.
      - quiesce with reads outstanding, discarded beats, clear, new queues
    * - ``priority``
      - admin before urgent before normal, normal in admission order
+   * - ``recreate``
+     - urgent SQs deleted and created again as normal, their fetch tags
+       return to the shared pool
    * - ``latency``
      - idle admission to read, and last beat to FTL issue
 

@@ -529,7 +529,7 @@ module tb_fetch_parse;
     cfg.cqid         = qid_t'(qid);
     cfg.group        = group_t'($urandom_range(0, 63));
 
-    sqm[u].enabled   = 1'b1;
+    sqm[u].enabled   = 1'b0;
     sqm[u].urgent    = urgent || (u == 0);
     sqm[u].qid       = qid;
     sqm[u].size      = size;
@@ -555,6 +555,11 @@ module tb_fetch_parse;
     ring_beat_cycle[u].delete();
     host_todo[u].delete();
     broadcast(cfg);
+
+    // the queue takes part once its head reads zero after the CREATE
+    repeat (2) @(posedge clk);
+    head_seen[qid] = '0;
+    sqm[u].enabled = 1'b1;
   endtask
 
   task automatic create_all_queues();
@@ -960,7 +965,9 @@ module tb_fetch_parse;
     for (int unsigned u = 0; u < NUM_USED; u++) begin
       int unsigned qid;
       qid = sqm[u].qid;
-      if (parse_cpl_sq_head[qid] != head_seen[qid]) begin
+      if (!sqm[u].enabled) begin
+        head_seen[qid] = parse_cpl_sq_head[qid];
+      end else if (parse_cpl_sq_head[qid] != head_seen[qid]) begin
         if (head_expect[u].size() == 0) begin
           fail($sformatf("queue %0d head moved to %0d unexpectedly", qid, parse_cpl_sq_head[qid]));
         end else if (int'(parse_cpl_sq_head[qid]) != int'(head_expect[u].pop_front())) begin
@@ -1517,6 +1524,32 @@ module tb_fetch_parse;
     end
   endtask
 
+  // DELETE AND RECREATE
+  // Both urgent queues come back as normal queues, so their fetch tags return to the shared pool.
+  task automatic run_recreate();
+    queue_cfg_t cfg;
+    int         exhausted_before;
+    for (int unsigned u = 5; u < NUM_USED; u += 3) begin
+      cfg       = '0;
+      cfg.op    = QOP_DELETE;
+      cfg.is_cq = 1'b0;
+      cfg.qid   = qid_t'(qid_of(u));
+      broadcast(cfg);
+      sqm[u].enabled = 1'b0;
+      create_queue(u, 40 + u, 1'b0, 64'h0_0000_4000 + longint'(u * 16));
+      reserved_fetch_tags--;
+    end
+    exhausted_before  = shared_tags_exhausted;
+    admit_percent     = 90;
+    req_ready_percent = 100;
+    latency_min       = 20;
+    latency_max       = 80;
+    run_random(RANDOM_COMMANDS / 3);
+    if (NUM_FETCH_TAGS < NUM_USED && shared_tags_exhausted == exhausted_before) begin
+      fail("the returned fetch tags were never used by normal queues");
+    end
+  endtask
+
   // LATENCY
   task automatic run_latency();
     nvme_sqe_t s;
@@ -1716,6 +1749,10 @@ module tb_fetch_parse;
 
     start_phase("priority");
     run_priority();
+    end_phase();
+
+    start_phase("recreate");
+    run_recreate();
     end_phase();
 
     start_phase("latency");
