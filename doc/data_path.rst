@@ -23,7 +23,9 @@ and the slot pool.
    * - okn_dm_to_host
      - Read data: FTL chunks to host writes
    * - okn_dm_to_dev
-     - Write data: chunk turns, host reads, chunk records, FTL posts
+     - Write data: chunk turns and host reads
+   * - okn_dm_write_post
+     - Write chunk records, FTL posts, frees after a cancel
    * - okn_dm_write_sched
      - waiting Writes per group, round robin over groups
    * - okn_dm_land
@@ -214,12 +216,12 @@ with beats of different tags interleaved, and the data pattern is a
 function of the host address. The FTL fills Read slots with a pattern of
 tag and offset and checks every posted Write slot against the host pattern.
 The scenarios are PRP1-only Reads, two-page Reads and Writes, unaligned
-offsets, a chunk boundary inside a host beat, read and PRP errors, cancel,
-sixteen unaligned 8 KB Writes, 64 reads outstanding, tenant fairness, a
-quiesce and clear in traffic, a reset in traffic followed at once by new
-commands, and 128 KB streams at a fixed 1,150-cycle latency.
-For the Write stream the FTL releases slots without reading them, and
-returns reads oldest first.
+offsets, a chunk boundary inside a host beat, 1 MB transfers, read and PRP
+errors, cancel, sixteen unaligned 8 KB Writes, 64 reads outstanding, tenant
+fairness, a quiesce and clear in traffic, a reset in traffic followed at
+once by new commands, and 128 KB streams at a fixed 1,150-cycle latency.
+For the Write stream the FTL releases slots without reading them, and the
+host returns reads oldest first.
 
 .. list-table:: Measured in the unit testbench (seeds 1 to 5)
    :header-rows: 1
@@ -240,7 +242,7 @@ returns reads oldest first.
      - 64
      - 64
    * - other tenant's turns ahead of a 4 KB Write
-     - 0
+     - 0 or 1
      - at most 1
    * - buffer accesses, both sides always asking
      - 2001 host and 2000 media in 4000 cycles

@@ -63,10 +63,8 @@ module okn_dm_to_dev
 
   localparam int unsigned TAG_IDX_W = $clog2(NUM_CMD_TAGS);
   localparam int unsigned RTAG_IDX_W = $clog2(NUM_DATA_READ_TAGS);
-  localparam int unsigned NUM_RECORDS = MAX_SLOTS;
   localparam int unsigned OFFSET_W = PAGE_SHIFT;
   localparam int unsigned CURSOR_W = PAGE_SHIFT + 1;
-  localparam int unsigned PENDING_W = 4;
   localparam int unsigned WINDOW_DWORD_W = SLOT_DWORD_W + 2;
   localparam logic [CURSOR_W-1:0] SPLIT_BYTES = CURSOR_W'(HOST_SPLIT_BYTES);
   localparam logic [CURSOR_W-1:0] CHUNK_LIMIT = CURSOR_W'(CHUNK_BYTES);
@@ -210,16 +208,6 @@ module okn_dm_to_dev
       .rd_data(state_rdata)
   );
 
-  // CHUNK RECORDS, one per slot
-  logic         [NUM_RECORDS-1:0]                rec_busy_q;
-  cmd_tag_t     [NUM_RECORDS-1:0]                rec_tag_q;
-  chunk_t       [NUM_RECORDS-1:0]                rec_chunk_q;
-  chunk_bytes_t [NUM_RECORDS-1:0]                rec_bytes_q;
-  logic         [NUM_RECORDS-1:0][PENDING_W-1:0] rec_pending_q;
-  logic         [NUM_RECORDS-1:0]                rec_issued_q;  // no more reads will land in it
-  logic         [NUM_RECORDS-1:0]                rec_final_q;  // the Write is done when it retires
-  logic         [NUM_RECORDS-1:0]                rec_wait_q;  // the previous chunk has not retired
-  slot_t        [NUM_RECORDS-1:0]                rec_prev_q;
 
   // TURN ENGINE
   typedef enum logic [3:0] {
@@ -259,6 +247,8 @@ module okn_dm_to_dev
   cursor_t            turn_cursor_q;  // chunk offset of the next read
   cursor_t            turn_addr_q;  // page offset of the next read, bit 12 is the second page
   cursor_t            turn_to_split_q;
+  cursor_t            turn_remain_q;  // bytes from the next read to the transfer end, clipped
+  cursor_t            turn_chunk_left_q;  // bytes from the next read to the chunk end
 
   logic               create_valid;
   slot_t              create_slot;
@@ -272,27 +262,41 @@ module okn_dm_to_dev
   logic               retire_fire;
   slot_t              retire_slot;
   logic               cancel_direct;
-  logic               done_busy;
-  logic               retire_free;
-  logic               pick_final;
+  logic               cancel_done_ready;
+  logic               query_busy;
+  cmd_tag_t           query_tag;
+  chunk_t             query_chunk;
 
   assign pop_req = (turn_q == TURN_IDLE) && sched_any && !ctrl_all_quiesce;
 
   // Read split
-  cursor_t read_bytes;
-  cursor_t read_end;
-  logic    read_last;
-  logic    read_cross;
-  // Only the beat and dword fields of the end offset are used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  cursor_t read_host_end;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Both candidate lengths (to the next 512-byte boundary, or to the end of the transfer) are
+  // worked out side by side and one is picked, so no sum waits on a compare.
+  localparam int unsigned SHORT_W = 10;
 
-  assign read_last = (turn_end_q - turn_cursor_q) <= turn_to_split_q;
-  assign read_bytes = read_last ? (turn_end_q - turn_cursor_q) : turn_to_split_q;
-  assign read_end = turn_cursor_q + read_bytes;
-  assign read_cross = read_end > CHUNK_LIMIT;
-  assign read_host_end = turn_addr_q + read_bytes - 1'b1;
+  typedef logic [SHORT_W-1:0] short_t;
+
+  logic read_last;
+  logic read_cross;
+  logic read_ends_turn;
+  short_t read_bytes;
+  short_t split_tail;  // in-beat offset plus length minus one, cut at the split
+  short_t remain_tail;  // the same, cut at the transfer end
+  // Offsets and lengths are whole dwords, so the two low bits of the tail are never needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  short_t read_tail;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [3:0] read_last_dword;
+
+  assign read_last = turn_remain_q <= turn_to_split_q;
+  assign read_bytes = read_last ? short_t'(turn_remain_q) : short_t'(turn_to_split_q);
+  assign read_cross = read_last ? (turn_chunk_left_q < turn_remain_q) :
+      (turn_chunk_left_q < turn_to_split_q);
+  assign read_ends_turn = read_last || (turn_chunk_left_q <= turn_to_split_q);
+  assign split_tail = short_t'(turn_addr_q[4:0]) + short_t'(turn_to_split_q) - 1'b1;
+  assign remain_tail = short_t'(turn_addr_q[4:0]) + short_t'(turn_remain_q) - 1'b1;
+  assign read_tail = read_last ? remain_tail : split_tail;
+  assign read_last_dword = {read_tail[5] ^ turn_addr_q[5], read_tail[4:2]};
 
   // Read tags
   logic    [NUM_DATA_READ_TAGS-1:0] rtag_free_q;
@@ -306,7 +310,7 @@ module okn_dm_to_dev
   assign ar_wait = (turn_q == TURN_ISSUE) && (!read_cross || turn_cross_valid_q);
   assign dm_rd_req_valid = ar_wait && rtag_cand_valid_q;
   assign dm_rd_req.addr = {turn_page_q[turn_addr_q[PAGE_SHIFT]], turn_addr_q[PAGE_SHIFT-1:0]};
-  assign dm_rd_req.len = AXI_LEN_W'(read_host_end[PAGE_SHIFT-1:5] - turn_addr_q[PAGE_SHIFT-1:5]);
+  assign dm_rd_req.len = AXI_LEN_W'(read_tail[SHORT_W-1:5]);
   assign dm_rd_req.tag = rtag_cand_q;
   assign ar_fire = dm_rd_req_valid && rd_dm_req_ready;
 
@@ -369,9 +373,8 @@ module okn_dm_to_dev
   slot_t last_slot;
 
   assign last_slot = turn_st_q.last_slot;
-  assign last_rec_live = !turn_first_q && rec_busy_q[last_slot] &&
-      (rec_tag_q[last_slot] == turn_tag_q) &&
-      (rec_chunk_q[last_slot] == (turn_st_q.next_chunk - 1'b1));
+  assign last_rec_live = !turn_first_q && query_busy && (query_tag == turn_tag_q) &&
+      (query_chunk == (turn_st_q.next_chunk - 1'b1));
 
   always_comb begin
     create_valid = 1'b0;
@@ -398,7 +401,7 @@ module okn_dm_to_dev
   assign cancel_mark = (turn_q == TURN_CANCEL) && (turn_st_q.carry_valid || (last_rec_live &&
       !(retire_fire && retire_slot == last_slot)));
   assign cancel_direct = (turn_q == TURN_CANCEL) && !turn_st_q.carry_valid && !last_rec_live &&
-      !done_busy && !(retire_free && pick_final);
+      cancel_done_ready;
 
   always_comb begin
     mark_valid = 1'b0;
@@ -491,7 +494,7 @@ module okn_dm_to_dev
         end
         TURN_ISSUE: begin
           if (read_cross && !turn_cross_valid_q) turn_q <= TURN_CONT;
-          else if (ar_fire && (read_last || read_end >= CHUNK_LIMIT)) turn_q <= TURN_END;
+          else if (ar_fire && read_ends_turn) turn_q <= TURN_END;
         end
         TURN_CONT: begin
           if (alloc_fire) begin
@@ -556,9 +559,15 @@ module okn_dm_to_dev
     if (alloc_fire && (turn_q == TURN_CONT)) turn_cross_slot_q <= buf_dm_alloc_slot;
     if (prp_rsp_valid) turn_page_q[turn_prp_recv_q[0]] <= prp_rsp.addr[AXI_ADDR_W-1:PAGE_SHIFT];
     if ((turn_q == TURN_WAIT) && prp_done && turn_prp_bad_q) turn_error_q <= 1'b1;
+    if (turn_q == TURN_WAIT) begin
+      turn_remain_q <= turn_end_q - turn_cursor_q;
+      turn_chunk_left_q <= CHUNK_LIMIT - turn_cursor_q;
+    end
     if (ar_fire) begin
-      turn_cursor_q <= read_end;
-      turn_addr_q <= turn_addr_q + read_bytes;
+      turn_cursor_q <= turn_cursor_q + cursor_t'(read_bytes);
+      turn_addr_q <= turn_addr_q + cursor_t'(read_bytes);
+      turn_remain_q <= turn_remain_q - cursor_t'(read_bytes);
+      turn_chunk_left_q <= turn_chunk_left_q - cursor_t'(read_bytes);
       turn_to_split_q <= SPLIT_BYTES;
     end
   end
@@ -590,7 +599,7 @@ module okn_dm_to_dev
       .rec_wr_cross       (read_cross),
       .rec_wr_window_dword(issue_window_dword),
       .rec_wr_first_dword (turn_addr_q[5:2]),
-      .rec_wr_last_dword  (read_host_end[5:2]),
+      .rec_wr_last_dword  (read_last_dword),
       .rec_wr_odd_start   (turn_addr_q[5]),
       .rd_dm_rsp_valid    (rd_dm_rsp_valid),
       .dm_rd_rsp_ready    (dm_rd_rsp_ready),
@@ -608,155 +617,51 @@ module okn_dm_to_dev
       .rtag_free          (rtag_release_tag)
   );
 
-  // RECORD UPDATES
-  logic [NUM_RECORDS-1:0] postable;
-
-  always_comb begin
-    for (int r = 0; r < NUM_RECORDS; r++) begin
-      postable[r] = rec_busy_q[r] && rec_issued_q[r] && (rec_pending_q[r] == '0) && !rec_wait_q[r];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rec_busy_q <= '0;
-      rec_pending_q <= '0;
-      rec_issued_q <= '0;
-      rec_final_q <= '0;
-      rec_wait_q <= '0;
-    end else if (ctrl_all_clear) begin
-      rec_busy_q <= '0;
-      rec_pending_q <= '0;
-      rec_issued_q <= '0;
-      rec_final_q <= '0;
-      rec_wait_q <= '0;
-    end else begin
-      for (int r = 0; r < NUM_RECORDS; r++) begin
-        logic [1:0] inc;
-        logic [1:0] dec;
-        inc = '0;
-        dec = '0;
-        if (ar_fire && (turn_slot_q == slot_t'(r))) inc = inc + 1'b1;
-        if (ar_fire && read_cross && (turn_cross_slot_q == slot_t'(r))) inc = inc + 1'b1;
-        if (land_valid && (land_slot_first == slot_t'(r))) dec = dec + 1'b1;
-        if (land_valid && land_cross && (land_slot_next == slot_t'(r))) dec = dec + 1'b1;
-        if (inc != dec) rec_pending_q[r] <= rec_pending_q[r] + PENDING_W'(inc) - PENDING_W'(dec);
-
-        if (retire_fire && (retire_slot == slot_t'(r))) rec_busy_q[r] <= 1'b0;
-        if (retire_fire && rec_wait_q[r] && (rec_prev_q[r] == retire_slot)) rec_wait_q[r] <= 1'b0;
-        if (mark_valid && (mark_slot == slot_t'(r))) begin
-          rec_issued_q[r] <= 1'b1;
-          if (mark_final) rec_final_q[r] <= 1'b1;
-        end
-        if (create_valid && (create_slot == slot_t'(r))) begin
-          rec_busy_q[r]   <= 1'b1;
-          rec_issued_q[r] <= 1'b0;
-          rec_final_q[r]  <= 1'b0;
-          rec_wait_q[r]   <= create_wait;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (create_valid) begin
-      rec_tag_q[create_slot]   <= turn_tag_q;
-      rec_chunk_q[create_slot] <= create_chunk;
-      rec_bytes_q[create_slot] <= create_bytes;
-      rec_prev_q[create_slot]  <= create_prev;
-    end
-  end
-
-  // RETIRE AND POST
-  // A postable record is picked a cycle ahead; the pick skips the record it is still acting on.
-  logic         pick_s1;
-  slot_t        pick_slot_s1;
-  logic         pick_found;
-  slot_t        pick_next;
-  logic         post_valid_q;
-  logic         post_final_q;
-  ftl_wr_post_t post_q;
-  logic         post_fire;
-  logic         done_q;
-  cmd_tag_t     done_tag_q;
-  logic         pick_cancel;
-  logic         retire_post;
-
-  always_comb begin
-    pick_found = 1'b0;
-    pick_next  = '0;
-    for (int r = NUM_RECORDS - 1; r >= 0; r--) begin
-      if (postable[r] && !(pick_s1 && pick_slot_s1 == slot_t'(r))) begin
-        pick_found = 1'b1;
-        pick_next  = slot_t'(r);
-      end
-    end
-  end
-
-  assign post_fire = post_valid_q && ftl_nvme_wr_post_ready;
-  assign done_busy = done_q || (post_valid_q && post_final_q);
-  assign pick_cancel = tag_cancel[rec_tag_q[pick_slot_s1][TAG_IDX_W-1:0]];
-  assign pick_final = rec_final_q[pick_slot_s1];
-  assign retire_free = pick_s1 && pick_cancel && free_ready && !(pick_final && done_busy);
-  assign retire_post = pick_s1 && !pick_cancel && (!post_valid_q || post_fire) &&
-      !(pick_final && done_busy);
-  assign retire_fire = retire_free || retire_post;
-  assign retire_slot = pick_slot_s1;
-  assign free_valid = pick_s1 && pick_cancel && !(pick_final && done_busy);
-  assign free_slot = pick_slot_s1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pick_s1 <= 1'b0;
-      pick_slot_s1 <= '0;
-      post_valid_q <= 1'b0;
-      post_final_q <= 1'b0;
-      post_q <= '0;
-      done_q <= 1'b0;
-      done_tag_q <= '0;
-    end else if (ctrl_all_clear) begin
-      pick_s1 <= 1'b0;
-      pick_slot_s1 <= '0;
-      post_valid_q <= 1'b0;
-      post_final_q <= 1'b0;
-      post_q <= '0;
-      done_q <= 1'b0;
-      done_tag_q <= '0;
-    end else begin
-      if (!pick_s1 || retire_fire) begin
-        pick_s1 <= pick_found;
-        pick_slot_s1 <= pick_next;
-      end
-
-      if (retire_post || post_fire) post_valid_q <= retire_post;
-      if (retire_post) begin
-        post_final_q <= pick_final;
-        post_q.tag   <= rec_tag_q[pick_slot_s1];
-        post_q.chunk <= rec_chunk_q[pick_slot_s1];
-        post_q.slot  <= pick_slot_s1;
-        post_q.bytes <= rec_bytes_q[pick_slot_s1];
-        post_q.error <= tag_err_any[rec_tag_q[pick_slot_s1][TAG_IDX_W-1:0]];
-      end
-
-      if (done_q && done_ready) done_q <= 1'b0;
-      if (post_fire && post_final_q) begin
-        done_q <= 1'b1;
-        done_tag_q <= post_q.tag;
-      end
-      if (retire_free && pick_final) begin
-        done_q <= 1'b1;
-        done_tag_q <= rec_tag_q[pick_slot_s1];
-      end
-      if (cancel_direct) begin
-        done_q <= 1'b1;
-        done_tag_q <= turn_tag_q;
-      end
-    end
-  end
-
-  assign nvme_ftl_wr_post_valid = post_valid_q;
-  assign nvme_ftl_wr_post = post_q;
-  assign done_valid = done_q;
-  assign done_tag = done_tag_q;
+  // CHUNK RECORDS AND POSTS
+  okn_dm_write_post #(
+      .NUM_CMD_TAGS(NUM_CMD_TAGS)
+  ) u_post (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ctrl_all_clear        (ctrl_all_clear),
+      .tag_cancel            (tag_cancel),
+      .tag_err_any           (tag_err_any),
+      .create_valid          (create_valid),
+      .create_slot           (create_slot),
+      .create_tag            (turn_tag_q),
+      .create_chunk          (create_chunk),
+      .create_bytes          (create_bytes),
+      .create_wait           (create_wait),
+      .create_prev           (create_prev),
+      .mark_valid            (mark_valid),
+      .mark_slot             (mark_slot),
+      .mark_final            (mark_final),
+      .issue_valid           (ar_fire),
+      .issue_slot_first      (turn_slot_q),
+      .issue_slot_next       (turn_cross_slot_q),
+      .issue_cross           (read_cross),
+      .land_valid            (land_valid),
+      .land_slot_first       (land_slot_first),
+      .land_slot_next        (land_slot_next),
+      .land_cross            (land_cross),
+      .query_slot            (last_slot),
+      .query_busy            (query_busy),
+      .query_tag             (query_tag),
+      .query_chunk           (query_chunk),
+      .retire_fire           (retire_fire),
+      .retire_slot           (retire_slot),
+      .cancel_done_ready     (cancel_done_ready),
+      .cancel_done_valid     (cancel_direct),
+      .cancel_done_tag       (turn_tag_q),
+      .nvme_ftl_wr_post_valid(nvme_ftl_wr_post_valid),
+      .ftl_nvme_wr_post_ready(ftl_nvme_wr_post_ready),
+      .nvme_ftl_wr_post      (nvme_ftl_wr_post),
+      .free_valid            (free_valid),
+      .free_ready            (free_ready),
+      .free_slot             (free_slot),
+      .done_valid            (done_valid),
+      .done_ready            (done_ready),
+      .done_tag              (done_tag)
+  );
 
 endmodule

@@ -229,17 +229,23 @@ module okn_dm_to_host
   assign plan_bad_status = prp_rsp.status != PRP_OK;
   assign prp_done = (plan_prp_recv_q == (plan_two_pages_q ? 2'd2 : 2'd1));
 
-  // Write split
+  // Write split. Both candidate tails are summed side by side and one is picked, so no sum
+  // waits on the compare.
+  localparam int unsigned SHORT_W = 10;
+
+  typedef logic [SHORT_W-1:0] short_t;
+
   cursor_t write_bytes;
   logic    write_last;
-  // Only the beat and byte fields of the end offset are used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  cursor_t write_end;
-  /* verilator lint_on UNUSEDSIGNAL */
+  short_t  split_tail;  // in-beat offset plus length minus one, cut at the split
+  short_t  left_tail;  // the same, cut at the chunk end
+  short_t  write_tail;
 
   assign write_last  = plan_left_q <= plan_to_split_q;
   assign write_bytes = write_last ? plan_left_q : plan_to_split_q;
-  assign write_end   = plan_addr_q + write_bytes - 1'b1;
+  assign split_tail  = short_t'(plan_addr_q[BYTE_IDX_W-1:0]) + short_t'(plan_to_split_q) - 1'b1;
+  assign left_tail   = short_t'(plan_addr_q[BYTE_IDX_W-1:0]) + short_t'(plan_left_q) - 1'b1;
+  assign write_tail  = write_last ? left_tail : split_tail;
 
   always_comb begin
     desc_in = '0;
@@ -253,12 +259,11 @@ module okn_dm_to_host
     end else begin
       desc_in.last_of_chunk = write_last;
       desc_in.addr = {plan_page_q[plan_addr_q[PAGE_SHIFT]], plan_addr_q[PAGE_SHIFT-1:0]};
-      desc_in.beats = BEATS_W'(write_end[PAGE_SHIFT-1:BYTE_IDX_W] -
-                               plan_addr_q[PAGE_SHIFT-1:BYTE_IDX_W]);
+      desc_in.beats = BEATS_W'(write_tail[SHORT_W-1:BYTE_IDX_W]);
       desc_in.window_dword = slot_dword_t'((plan_cursor_q - cursor_t'(plan_addr_q[BYTE_IDX_W-1:0]))
           >> 2);
       desc_in.first_byte = plan_addr_q[BYTE_IDX_W-1:0];
-      desc_in.last_byte = write_end[BYTE_IDX_W-1:0];
+      desc_in.last_byte = write_tail[BYTE_IDX_W-1:0];
     end
   end
 

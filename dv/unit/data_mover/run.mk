@@ -13,6 +13,7 @@ SRCS := $(ROOT)/rtl/common/okn_pkg.sv \
 	$(ROOT)/rtl/units/okn_stage_buf.sv \
 	$(ROOT)/rtl/units/okn_dm_write_sched.sv \
 	$(ROOT)/rtl/units/okn_dm_land.sv \
+	$(ROOT)/rtl/units/okn_dm_write_post.sv \
 	$(ROOT)/rtl/units/okn_dm_to_dev.sv \
 	$(ROOT)/rtl/units/okn_dm_to_host.sv \
 	$(ROOT)/rtl/units/okn_data_mover.sv \

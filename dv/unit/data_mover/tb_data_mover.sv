@@ -1008,6 +1008,15 @@ module tb_data_mover;
     check_and_retire("unaligned");
   endtask
 
+  // Largest transfers: 1 MB spans 256 chunks and, with an offset, 257 pages.
+  task automatic scenario_mdts();
+    dispatch(spec_of(1'b1, MDTS_BYTES, 12'hFFC));
+    dispatch(spec_of(1'b0, MDTS_BYTES, 12'hFFC, 5));
+    dispatch(spec_of(1'b0, MDTS_BYTES, 12'h000, 6));
+    wait_all_done(600000);
+    check_and_retire("mdts");
+  endtask
+
   // A PRP1 offset that is not beat aligned puts every chunk boundary inside a host beat.
   task automatic scenario_chunk_in_beat();
     dispatch(spec_of(1'b1, 16384, 12'h014));
@@ -1287,6 +1296,7 @@ module tb_data_mover;
     if (only == "" || only == "unaligned") scenario_unaligned();
     if (only == "" || only == "chunk_in_beat") scenario_chunk_in_beat();
     if (only == "" || only == "errors") scenario_errors();
+    if (only == "" || only == "mdts") scenario_mdts();
     if (only == "" || only == "cancel") scenario_cancel();
     if (only == "" || only == "sixteen") scenario_sixteen_writes();
     if (only == "" || only == "outstanding") scenario_outstanding();

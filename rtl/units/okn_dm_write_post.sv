@@ -1,0 +1,240 @@
+// Write chunk records: reads pending per slot, in-order FTL posts, frees after a cancel and the done.
+module okn_dm_write_post
+  import okn_pkg::*;
+#(
+    parameter int unsigned NUM_CMD_TAGS = 1024
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ctrl_all_clear,
+
+    input logic [NUM_CMD_TAGS-1:0] tag_cancel,
+    input logic [NUM_CMD_TAGS-1:0] tag_err_any,
+
+    // a chunk takes its slot
+    input logic         create_valid,
+    input slot_t        create_slot,
+    input cmd_tag_t     create_tag,
+    input chunk_t       create_chunk,
+    input chunk_bytes_t create_bytes,
+    input logic         create_wait,
+    input slot_t        create_prev,
+
+    // no more reads for the chunk, and whether the Write ends with it
+    input logic  mark_valid,
+    input slot_t mark_slot,
+    input logic  mark_final,
+
+    // a read is issued into one slot or two
+    input logic  issue_valid,
+    input slot_t issue_slot_first,
+    input slot_t issue_slot_next,
+    input logic  issue_cross,
+
+    // its last window is in the buffer
+    input logic  land_valid,
+    input slot_t land_slot_first,
+    input slot_t land_slot_next,
+    input logic  land_cross,
+
+    // record of one slot for the turn engine
+    input  slot_t    query_slot,
+    output logic     query_busy,
+    output cmd_tag_t query_tag,
+    output chunk_t   query_chunk,
+    output logic     retire_fire,
+    output slot_t    retire_slot,
+
+    // a cancelled Write with nothing in flight
+    output logic     cancel_done_ready,
+    input  logic     cancel_done_valid,
+    input  cmd_tag_t cancel_done_tag,
+
+    output logic         nvme_ftl_wr_post_valid,
+    input  logic         ftl_nvme_wr_post_ready,
+    output ftl_wr_post_t nvme_ftl_wr_post,
+
+    output logic  free_valid,
+    input  logic  free_ready,
+    output slot_t free_slot,
+
+    output logic     done_valid,
+    input  logic     done_ready,
+    output cmd_tag_t done_tag
+);
+
+  localparam int unsigned TAG_IDX_W = $clog2(NUM_CMD_TAGS);
+  localparam int unsigned NUM_RECORDS = MAX_SLOTS;
+  localparam int unsigned PENDING_W = 4;
+
+  // CHUNK RECORDS, one per slot
+  logic         [NUM_RECORDS-1:0]                rec_busy_q;
+  cmd_tag_t     [NUM_RECORDS-1:0]                rec_tag_q;
+  chunk_t       [NUM_RECORDS-1:0]                rec_chunk_q;
+  chunk_bytes_t [NUM_RECORDS-1:0]                rec_bytes_q;
+  logic         [NUM_RECORDS-1:0][PENDING_W-1:0] rec_pending_q;
+  logic         [NUM_RECORDS-1:0]                rec_issued_q;  // no more reads will land in it
+  logic         [NUM_RECORDS-1:0]                rec_final_q;  // the Write is done when it retires
+  logic         [NUM_RECORDS-1:0]                rec_wait_q;  // the previous chunk has not retired
+  slot_t        [NUM_RECORDS-1:0]                rec_prev_q;
+
+  // RECORD UPDATES
+  logic         [NUM_RECORDS-1:0]                postable;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RECORDS; r++) begin
+      postable[r] = rec_busy_q[r] && rec_issued_q[r] && (rec_pending_q[r] == '0) && !rec_wait_q[r];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_busy_q <= '0;
+      rec_pending_q <= '0;
+      rec_issued_q <= '0;
+      rec_final_q <= '0;
+      rec_wait_q <= '0;
+    end else if (ctrl_all_clear) begin
+      rec_busy_q <= '0;
+      rec_pending_q <= '0;
+      rec_issued_q <= '0;
+      rec_final_q <= '0;
+      rec_wait_q <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RECORDS; r++) begin
+        logic [1:0] inc;
+        logic [1:0] dec;
+        inc = '0;
+        dec = '0;
+        if (issue_valid && (issue_slot_first == slot_t'(r))) inc = inc + 1'b1;
+        if (issue_valid && issue_cross && (issue_slot_next == slot_t'(r))) inc = inc + 1'b1;
+        if (land_valid && (land_slot_first == slot_t'(r))) dec = dec + 1'b1;
+        if (land_valid && land_cross && (land_slot_next == slot_t'(r))) dec = dec + 1'b1;
+        if (inc != dec) rec_pending_q[r] <= rec_pending_q[r] + PENDING_W'(inc) - PENDING_W'(dec);
+
+        if (retire_fire && (retire_slot == slot_t'(r))) rec_busy_q[r] <= 1'b0;
+        if (retire_fire && rec_wait_q[r] && (rec_prev_q[r] == retire_slot)) rec_wait_q[r] <= 1'b0;
+        if (mark_valid && (mark_slot == slot_t'(r))) begin
+          rec_issued_q[r] <= 1'b1;
+          if (mark_final) rec_final_q[r] <= 1'b1;
+        end
+        if (create_valid && (create_slot == slot_t'(r))) begin
+          rec_busy_q[r]   <= 1'b1;
+          rec_issued_q[r] <= 1'b0;
+          rec_final_q[r]  <= 1'b0;
+          rec_wait_q[r]   <= create_wait;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (create_valid) begin
+      rec_tag_q[create_slot]   <= create_tag;
+      rec_chunk_q[create_slot] <= create_chunk;
+      rec_bytes_q[create_slot] <= create_bytes;
+      rec_prev_q[create_slot]  <= create_prev;
+    end
+  end
+
+  // RETIRE AND POST
+  // A postable record is picked a cycle ahead; the pick skips the record it is still acting on.
+  logic         pick_s1;
+  slot_t        pick_slot_s1;
+  logic         pick_found;
+  slot_t        pick_next;
+  logic         post_valid_q;
+  logic         post_final_q;
+  ftl_wr_post_t post_q;
+  logic         post_fire;
+  logic         done_q;
+  cmd_tag_t     done_tag_q;
+  logic         pick_cancel;
+  logic         retire_post;
+  logic         done_busy;
+  logic         retire_free;
+  logic         pick_final;
+
+  always_comb begin
+    pick_found = 1'b0;
+    pick_next  = '0;
+    for (int r = NUM_RECORDS - 1; r >= 0; r--) begin
+      if (postable[r] && !(pick_s1 && pick_slot_s1 == slot_t'(r))) begin
+        pick_found = 1'b1;
+        pick_next  = slot_t'(r);
+      end
+    end
+  end
+
+  assign post_fire = post_valid_q && ftl_nvme_wr_post_ready;
+  assign done_busy = done_q || (post_valid_q && post_final_q);
+  assign pick_cancel = tag_cancel[rec_tag_q[pick_slot_s1][TAG_IDX_W-1:0]];
+  assign pick_final = rec_final_q[pick_slot_s1];
+  assign retire_free = pick_s1 && pick_cancel && free_ready && !(pick_final && done_busy);
+  assign retire_post = pick_s1 && !pick_cancel && (!post_valid_q || post_fire) &&
+      !(pick_final && done_busy);
+  assign retire_fire = retire_free || retire_post;
+  assign retire_slot = pick_slot_s1;
+  assign free_valid = pick_s1 && pick_cancel && !(pick_final && done_busy);
+  assign free_slot = pick_slot_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_s1 <= 1'b0;
+      pick_slot_s1 <= '0;
+      post_valid_q <= 1'b0;
+      post_final_q <= 1'b0;
+      post_q <= '0;
+      done_q <= 1'b0;
+      done_tag_q <= '0;
+    end else if (ctrl_all_clear) begin
+      pick_s1 <= 1'b0;
+      pick_slot_s1 <= '0;
+      post_valid_q <= 1'b0;
+      post_final_q <= 1'b0;
+      post_q <= '0;
+      done_q <= 1'b0;
+      done_tag_q <= '0;
+    end else begin
+      if (!pick_s1 || retire_fire) begin
+        pick_s1 <= pick_found;
+        pick_slot_s1 <= pick_next;
+      end
+
+      if (retire_post || post_fire) post_valid_q <= retire_post;
+      if (retire_post) begin
+        post_final_q <= pick_final;
+        post_q.tag   <= rec_tag_q[pick_slot_s1];
+        post_q.chunk <= rec_chunk_q[pick_slot_s1];
+        post_q.slot  <= pick_slot_s1;
+        post_q.bytes <= rec_bytes_q[pick_slot_s1];
+        post_q.error <= tag_err_any[rec_tag_q[pick_slot_s1][TAG_IDX_W-1:0]];
+      end
+
+      if (done_q && done_ready) done_q <= 1'b0;
+      if (post_fire && post_final_q) begin
+        done_q <= 1'b1;
+        done_tag_q <= post_q.tag;
+      end
+      if (retire_free && pick_final) begin
+        done_q <= 1'b1;
+        done_tag_q <= rec_tag_q[pick_slot_s1];
+      end
+      if (cancel_done_valid) begin
+        done_q <= 1'b1;
+        done_tag_q <= cancel_done_tag;
+      end
+    end
+  end
+
+  assign nvme_ftl_wr_post_valid = post_valid_q;
+  assign nvme_ftl_wr_post = post_q;
+  assign done_valid = done_q;
+  assign done_tag = done_tag_q;
+
+  assign query_busy = rec_busy_q[query_slot];
+  assign query_tag = rec_tag_q[query_slot];
+  assign query_chunk = rec_chunk_q[query_slot];
+  assign cancel_done_ready = !done_busy && !(retire_free && pick_final);
+
+endmodule
