@@ -184,7 +184,7 @@ module tb_fetch_parse;
   bit                  ring_error      [    NUM_USED]     [int unsigned];
   bit                  ring_discard    [    NUM_USED]     [int unsigned];
   longint              ring_beat_cycle [    NUM_USED]     [int unsigned];
-  nvme_sqe_t           host_todo       [    NUM_USED]     [$];
+  nvme_sqe_t           host_backlog    [    NUM_USED]     [$];
   int unsigned         written_cnt     [    NUM_USED];
   int unsigned         admitted_cnt    [    NUM_USED];
   int unsigned         issued_cnt      [    NUM_USED];
@@ -553,7 +553,7 @@ module tb_fetch_parse;
     ring_error[u].delete();
     ring_discard[u].delete();
     ring_beat_cycle[u].delete();
-    host_todo[u].delete();
+    host_backlog[u].delete();
     broadcast(cfg);
 
     // the queue takes part once its head reads zero after the CREATE
@@ -981,11 +981,11 @@ module tb_fetch_parse;
   // host writes SQEs into free ring slots
   task automatic host_write();
     for (int unsigned u = 0; u < NUM_USED; u++) begin
-      if (sqm[u].enabled && host_todo[u].size() != 0
+      if (sqm[u].enabled && host_backlog[u].size() != 0
           && (written_cnt[u] - emitted_cnt[u]) < sqm[u].size) begin
         nvme_sqe_t       s;
         longint unsigned a;
-        s                         = host_todo[u].pop_front();
+        s                         = host_backlog[u].pop_front();
         a                         = entry_addr(u, write_ptr[u]);
         host_mem[a>>5]            = s[255:0];
         host_mem[(a>>5)+1]        = s[511:256];
@@ -1236,7 +1236,7 @@ module tb_fetch_parse;
 
   function automatic bit all_consumed();
     for (int unsigned u = 0; u < NUM_USED; u++) begin
-      if (sqm[u].enabled && (host_todo[u].size() != 0 || emitted_cnt[u] != written_cnt[u])) begin
+      if (sqm[u].enabled && (host_backlog[u].size() != 0 || emitted_cnt[u] != written_cnt[u])) begin
         return 1'b0;
       end
     end
@@ -1271,7 +1271,7 @@ module tb_fetch_parse;
   endtask
 
   task automatic queue_sqe(int unsigned u, nvme_sqe_t s);
-    host_todo[u].push_back(s);
+    host_backlog[u].push_back(s);
   endtask
 
   // DIRECTED ERROR TABLE
