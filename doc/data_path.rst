@@ -57,11 +57,11 @@ Read direction
 Posted chunks enter a four-entry ring and stay there until the last write
 request of the chunk has been accepted. A planner takes one chunk at a time:
 
-- it reads the context, asks okn_prp for page k, and for page k + 1 when
-  PRP1 offset plus the chunk's bytes passes 4096;
-- it splits the chunk at 512-byte host boundaries and at the chunk end,
-  one write descriptor per cycle, into an eight-entry FIFO;
-- a PRP error, or an error or cancel already set for the tag, turns the
+- It reads the context and asks okn_prp for page k, and for page k + 1
+  when PRP1 offset plus the chunk's bytes passes 4096.
+- It splits the chunk at 512-byte host boundaries and at the chunk end,
+  one write descriptor per cycle, into an eight-entry FIFO.
+- A PRP error, or an error or cancel already set for the tag, turns the
   chunk into a drop descriptor that only frees the slot.
 
 The write request stage sends each descriptor as ``dm_wr_req`` with the
@@ -141,20 +141,20 @@ Errors and cancel
    * - Event
      - Outcome
    * - SLVERR or DECERR on a data read
-     - Data Transfer Error; the read still lands; every later chunk gets a
-       slot and is posted with ``error`` set and not read
+     - Data Transfer Error. The read still lands, and every later chunk
+       gets a slot and is posted unread with ``error`` set
    * - PRP error on a Read chunk
-     - PRP status; this chunk and every later one are dropped and their
-       slots freed; done after the last chunk
+     - PRP status. This chunk and every later one are dropped and their
+       slots freed, and the done follows the last chunk
    * - PRP error on a Write chunk
-     - PRP status; the chunk and later ones are posted with ``error`` set
+     - PRP status, and the chunk and later ones are posted with ``error`` set
    * - ``cpl_dm_cancel`` on a Read
-     - no new writes; chunks whose descriptors were already queued finish;
-       done once the last of them is accepted, or at once when none is in
-       flight
+     - No new writes. Chunks whose descriptors were already queued finish,
+       and the done follows the last of them, or comes at once when none is
+       in flight
    * - ``cpl_dm_cancel`` on a Write
-     - no new chunk; chunks in flight wait for their reads and are freed
-       (``dm_buf_free``) instead of posted; done after the newest one
+     - No new chunk. Chunks in flight wait for their reads and are freed
+       (``dm_buf_free``) instead of posted, and the done follows the newest
 
 The FTL never posts a Read chunk after its error
 completion, so the ring holds every chunk a cancel has to wait for.
@@ -196,8 +196,8 @@ slot for the data mover and the highest for the FTL grant register.
    * - FTL grants held, the grant register included
      - at most the FTL limit
    * - owner of a returned slot
-     - per-slot bit set at grant, cleared at allocation; it picks the count
-       that falls
+     - a per-slot bit, set at grant and cleared at allocation, picks the
+       count that falls
 
 Verification
 ------------

@@ -259,7 +259,7 @@ module okn_data_mover
 
   // COMMAND DONE
   // A cancel that finds nothing of its Read in flight completes at once and wins the port,
-  // because it cannot wait; the two paths only stall for a cycle behind it.
+  // because it cannot wait. The two paths stall behind it for a cycle at most.
   logic        cancel_done_valid;
   cmd_tag_t    cancel_done_tag;
   logic        host_done_valid;

@@ -226,7 +226,7 @@ module okn_dm_land
   assign rtag_free = tag_s1;
 
   // LANDING FIFO
-  // The R channel is held back early enough that the FIFO always has room; the checker
+  // The R channel is held back early enough that the FIFO always has room, and the checker
   // watches its ready.
   /* verilator lint_off UNUSEDSIGNAL */
   logic        land_push_ready;

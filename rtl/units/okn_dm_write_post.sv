@@ -138,7 +138,7 @@ module okn_dm_write_post
   end
 
   // RETIRE AND POST
-  // A postable record is picked a cycle ahead; the pick skips the record it is still acting on.
+  // A postable record is picked a cycle ahead, and the pick skips the record still being acted on.
   logic         pick_s1;
   slot_t        pick_slot_s1;
   logic         pick_found;

@@ -66,7 +66,7 @@ module okn_dm_write_sched
   end
 
   // OPERATIONS
-  // A pop reads the next pointer and writes the head a cycle later; pushes wait through both
+  // A pop reads the next pointer and writes the head a cycle later. Pushes wait through both
   // cycles, so a push never meets a half-updated list.
   logic push_valid;
   link_t push_link;
