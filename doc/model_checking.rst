@@ -105,9 +105,10 @@ which is the earliest any read could.
 
 The model checks that a commit never admits past the SQ tail, past the CQ
 room or past the free tags, that no SQ is admitted after firmware has read
-zero in flight or deleted with commands in flight, that every CQE lands in the next slot of its CQ with the
-right phase and never on an unconsumed entry, that tags are conserved, and
-that every rung entry can still be admitted and completed.
+zero in flight or deleted with commands in flight, that every CQE lands in
+the next slot of its CQ with the right phase and never on an unconsumed
+entry, that tags are conserved, and that every rung entry can still be
+admitted and completed.
 
 Decisions
 ---------
@@ -150,7 +151,8 @@ Writing the models forced the following choices, which the RTL must follow.
 Results
 -------
 
-Rumur 2025.02.02, verifier built with ``gcc -O2 -mcx16`` and run with one thread per core.
+Rumur 2025.02.02, verifier built with ``gcc -O2 -mcx16`` and run with one
+thread per core on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -181,11 +183,12 @@ Rumur 2025.02.02, verifier built with ``gcc -O2 -mcx16`` and run with one thread
      - 3 s
      - pass
 
-With SQs of three and CQs of two the stop run passes at 783,072 states in
-221 s, and with CQs of three it takes nearly ten minutes, so it runs at the
-smaller size.
-With every command kind the SQ-of-three run reaches 1,712,016 states and
-takes over three minutes on a loaded machine, which is why it is cut down.
+Two runs are cut down to stay inside five minutes. With every command kind
+the SQ-of-three message run reaches 1,712,016 states and takes over three
+minutes on a loaded machine. The stop run passes at 783,072 states in 221 s
+with SQs of three and CQs of two, and takes nearly ten minutes with CQs of
+three. Most of that time goes into the liveness proof, which runs on one
+thread.
 
 We also ran each model with one rule broken, to see that the checks catch it.
 
