@@ -1,4 +1,4 @@
-// Deep FIFO in a two-port RAM with a two-entry output buffer.
+// Deep FIFO in a two-port RAM with a three-entry output buffer.
 module okn_fifo_ram #(
     parameter  int unsigned WIDTH = 16,
     parameter  int unsigned DEPTH = 1024,
@@ -26,15 +26,18 @@ module okn_fifo_ram #(
   logic             push_fire;
   logic             ram_read;
   logic [      1:0] out_count;
+  logic [      1:0] out_pending;
   logic             out_push_ready;
   logic             out_push_ready_unused;
 
-  assign push_ready = (count_q < CNT_W'(DEPTH));
-  assign push_fire  = push_valid && push_ready;
-  assign count      = count_q;
+  assign push_ready  = (count_q < CNT_W'(DEPTH));
+  assign push_fire   = push_valid && push_ready;
+  assign count       = count_q;
 
-  // Reads are issued only while the output buffer has room for the word in flight too.
-  assign ram_read   = (ram_count_q != '0) && ((out_count + {1'b0, read_s1}) < 2'd2);
+  // Three entries let a read start every cycle while the consumer pops every cycle,
+  // without a path from pop_ready to the RAM.
+  assign out_pending = out_count + {1'b0, read_s1};
+  assign ram_read    = (ram_count_q != '0) && (out_pending < 2'd3);
 
   okn_ram_1r1w #(
       .WIDTH(WIDTH),
@@ -52,7 +55,7 @@ module okn_fifo_ram #(
   // OUTPUT BUFFER
   okn_fifo #(
       .WIDTH(WIDTH),
-      .DEPTH(2)
+      .DEPTH(3)
   ) u_out (
       .clk       (clk),
       .rst_n     (rst_n),
