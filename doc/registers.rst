@@ -203,8 +203,9 @@ consistent.
        (registers, strobes, undefined offsets, doorbells, MSI-X table and
        PBA with a random-latency stub), doorbell qid 255 saturation, 64
        back-to-back doorbell writes one per cycle, each valid one cycle after
-       its W, overlapped reads and writes through the shared MSI-X request
-       register, and ``rst_n`` alone
+       its W, AW and W as separate streams with random gaps, overlapped
+       reads and writes through the shared MSI-X request register, outputs
+       during ``rst_n``, and ``rst_n`` alone
    * - ``ctrl_fsm``
      - good and bad CC (each field), admin load contents and order, all 24
        orders of the drain conditions with idle glitches, re-enable during

@@ -436,6 +436,70 @@ module tb_bar_regs;
     m_bready_percent = 75;
   endtask
 
+  // AW and W run as separate streams, so several AWs can wait ahead of their Ws and the other way round.
+  task automatic decoupled_channels(input int unsigned count);
+    int unsigned first_seen;
+    int unsigned writes_before;
+    first_seen = db_seen.size();
+    writes_before = m_writes_sent;
+    fork
+      begin
+        for (int i = 0; i < count; i++) begin
+          int unsigned gap;
+          gap = $urandom_range(0, 3);
+          @(negedge clk);
+          if (gap != 0) m_awvalid = 1'b0;
+          repeat (gap) @(negedge clk);
+          m_awvalid = 1'b1;
+          m_aw.addr = 16'h1000 + 16'((i % 256) * 8) + 16'((i / 256) * 4);
+          #1;
+          while (!m_awready) begin
+            @(negedge clk);
+            #1;
+          end
+        end
+        @(negedge clk);
+        m_awvalid = 1'b0;
+      end
+      begin
+        for (int i = 0; i < count; i++) begin
+          int unsigned gap;
+          gap = $urandom_range(0, 3);
+          @(negedge clk);
+          if (gap != 0) m_wvalid = 1'b0;
+          repeat (gap) @(negedge clk);
+          m_wvalid = 1'b1;
+          m_w.data = 32'h5A00_0000 | i;
+          m_w.strb = 4'hF;
+          #1;
+          while (!m_wready) begin
+            @(negedge clk);
+            #1;
+          end
+          m_writes_sent++;
+        end
+        @(negedge clk);
+        m_wvalid = 1'b0;
+      end
+    join
+    while (m_b_seen < m_writes_sent) @(negedge clk);
+    repeat (2) @(negedge clk);
+    if (db_seen.size() != first_seen + count) begin
+      fail(
+          $sformatf(
+          "decoupled channels gave %0d doorbells for %0d writes", db_seen.size() - first_seen, count
+          ));
+    end else begin
+      for (int i = 0; i < count; i++) begin
+        doorbell_t seen;
+        seen = db_seen[first_seen+i].db;
+        if ((seen.qid != qid_t'(i % 256)) || (seen.is_cq != (i >= 256)) || (seen.value != 16'(i))) begin
+          fail($sformatf("decoupled write %0d decoded as %p", i, seen));
+        end
+      end
+    end
+  endtask
+
   // Reads and writes overlap. Reads target table entries and constants that the writes never touch.
   task automatic concurrent_traffic();
     logic [31:0] expected_table[logic [12:0]];
@@ -577,6 +641,7 @@ module tb_bar_regs;
     end
 
     concurrent_traffic();
+    decoupled_channels(400);
 
     // reset alone, then reset values again
     apply_reset();
