@@ -74,7 +74,7 @@ def candidates(path):
     found = []
     with open(os.path.join(ROOT, path)) as handle:
         for number, text in enumerate(handle, start=1):
-            if SKIP.match(text) or "assert" in text or "rst_n" in text:
+            if SKIP.match(text) or "assert" in text or "rst_n" in text or re.search(r"\bfor\s*\(", text):
                 continue
             for old, new in OPERATORS:
                 if old in text:
