@@ -1,0 +1,53 @@
+# Top-level tests. Run from the repository root: make -f dv/top/run.mk run
+# One binary is built, and each test is a run of it chosen by +TEST.
+
+BUILD ?= build
+VERILATOR ?= verilator
+SEED ?= 1
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 300
+
+TOP_OUT := $(BUILD)/top
+TOP_BIN := $(TOP_OUT)/obj/Vokn_tb_top
+
+TOP_TESTS := smoke_read read_write_flush prp2_two_page unaligned_prp1 chunk_in_beat prp_list \
+	parse_errors admin_forward many_queues tail_beyond_size queue_size_two_wrap \
+	cq_full_one_at_a_time data_read_tags axi_errors ftl_error_read reset_first_cycle \
+	cc_en_toggle shutdown two_tenants lat_doorbell_idle lat_doorbell_urgent lat_parse lat_cpl \
+	lat_msix bw_read bw_write
+
+TB_SRCS := dv/tb/okn_ref_model.sv dv/tb/okn_tb_host_mem.sv dv/tb/okn_tb_host_drv.sv \
+	dv/tb/okn_tb_ftl.sv dv/tb/okn_tb_fw.sv dv/tb/okn_tb_top.sv
+
+TOP_FLAGS := --binary --timing --assert -j 0 --x-initial unique --x-assign unique -Wno-fatal \
+	--timescale 1ns/1ps -Idv/tb
+
+# An assertion failure is counted and reported, and the run goes on to the test's own verdict.
+RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+1000000
+
+.PHONY: run build $(TOP_TESTS:%=top_%)
+
+run:
+	@$(MAKE) --no-print-directory -f dv/top/run.mk build
+	@$(MAKE) --no-print-directory -f dv/top/run.mk -j $(JOBS) $(TOP_TESTS:%=top_%)
+
+build: $(TOP_BIN)
+
+$(TOP_BIN): $(TB_SRCS) dv/tb/okn_tb_tests.sv $(wildcard rtl/*.f rtl/*.sv rtl/common/*.sv rtl/units/*.sv rtl/chk/*.sv)
+	@mkdir -p $(TOP_OUT)
+	@$(VERILATOR) $(TOP_FLAGS) -f rtl/okn.f -f rtl/okn_chk.f $(TB_SRCS) --top-module okn_tb_top \
+		-Mdir $(TOP_OUT)/obj -o Vokn_tb_top >$(TOP_OUT)/build.log 2>&1 || \
+		{ tail -n 20 $(TOP_OUT)/build.log; echo "TEST FAIL top_build: build failed"; exit 1; }
+
+top_%: $(TOP_BIN)
+	@log=$(TOP_OUT)/$*.log; \
+	timeout $(TEST_TIMEOUT) $(TOP_BIN) +TEST=$* +SEED=$(SEED) $(RUN_FLAGS) >$$log 2>&1; \
+	grep -E '^MEASURE ' $$log; \
+	asserts=$$(grep -c 'Assertion failed' $$log); \
+	if [ "$$asserts" -ne 0 ]; then \
+		echo "TEST FAIL top_$*: $$asserts assertion failures, first: $$(grep -m1 -o '[a-z_]*_chk\.[a-z_0-9]*' $$log)"; \
+	elif grep -qE '^TEST (PASS|FAIL) ' $$log; then \
+		grep -E '^TEST (PASS|FAIL) ' $$log; \
+	else \
+		echo "TEST FAIL top_$*: no verdict, see $$log"; \
+	fi
