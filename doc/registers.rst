@@ -213,7 +213,8 @@ consistent.
        ``rst_n``), stale firmware acknowledge, each
        fatal cause alone and together, normal and abrupt shutdown in all
        orders of its conditions, queue commands while disabled, enabled and
-       during the admin load, events under backpressure, outputs during
+       during the admin load, events under backpressure and against a
+       stopped mailbox (FIFO full, kinds held in pending bits), outputs during
        ``rst_n``, ``rst_n`` inside a drain
    * - ``fw_mailbox``
      - reset values, 350 random setting writes with read-back and output

@@ -678,6 +678,60 @@ module tb_ctrl_fsm;
       fail("events out of order under backpressure");
     end
 
+    // six events against a stopped mailbox overflow the event FIFO into the pending bits
+    idle_cycles(10);
+    while (ctrl_mbx_event_valid) @(negedge clk);
+    event_ready_percent = 0;
+    event_start = event_seen.size();
+    @(negedge clk);
+    fetch_ctrl_fatal = 1'b1;
+    cpl_ctrl_fatal   = 1'b1;
+    intr_ctrl_fatal  = 1'b1;
+    @(negedge clk);
+    fetch_ctrl_fatal = 1'b0;
+    cpl_ctrl_fatal   = 1'b0;
+    intr_ctrl_fatal  = 1'b0;
+    idle_cycles(5);
+    write_cc(bar_ctrl_cc | CC_SHN_NORMAL);
+    idle_cycles(3);
+    drain_start_cycle = cycle;
+    write_cc(bar_ctrl_cc & ~(CC_EN | CC_SHN_NORMAL));
+    rd_ctrl_idle = 1'b1;
+    wr_ctrl_idle = 1'b1;
+    ftl_nvme_abort_ack = 1'b1;
+    pulse(mbx_ctrl_reset_ack);
+    idle_cycles(5);
+    ftl_nvme_abort_ack = 1'b0;
+    write_cc(CC_GOOD_RR);
+    idle_cycles(20);
+    if (event_seen.size() != event_start) fail("event taken while the mailbox was stopped");
+    event_ready_percent = 60;
+    idle_cycles(100);
+    begin
+      fw_event_t expected[6];
+      expected[0] = '{kind: EVT_FATAL, data: 24'(FATAL_FETCH_READ)};
+      expected[1] = '{kind: EVT_FATAL, data: 24'(FATAL_CQE_WRITE)};
+      expected[2] = '{kind: EVT_FATAL, data: 24'(FATAL_MSIX_WRITE)};
+      expected[3] = '{kind: EVT_SHUTDOWN, data: 24'd0};
+      expected[4] = '{kind: EVT_CTRL_RESET, data: 24'd0};
+      expected[5] = '{kind: EVT_ENABLED, data: 24'd0};
+      if (event_seen.size() != event_start + 6) begin
+        fail($sformatf(
+             "%0d events after the stopped mailbox, expected 6", event_seen.size() - event_start));
+      end else begin
+        for (int i = 0; i < 6; i++) begin
+          if (event_seen[event_start+i].event_value != expected[i]) begin
+            fail($sformatf(
+                 "event %0d after the stopped mailbox is %p",
+                 i,
+                 event_seen[event_start+i].event_value
+                 ));
+          end
+        end
+      end
+    end
+    if (!csts_rdy() || csts_shst() != 2'b00) fail("not ready after the stopped-mailbox sequence");
+
     // reset alone in the middle of a drain, with the FTL acknowledge left high across it
     write_cc(bar_ctrl_cc & ~CC_EN);
     idle_cycles(2);
