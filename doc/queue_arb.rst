@@ -97,10 +97,14 @@ Queue state
 
 Every pointer has one writer. The SQ tail is written by tail doorbells and
 the SQ admitted pointer by admissions. The CQ head is written by head
-doorbells, and a CQ reservation pointer is advanced by every admission to an
-SQ of that CQ. Entries between the CQ head and the reservation pointer are
-posted or owed, so the room of a CQ is its size minus that distance. All
-pointers are 12 bits and wrap at size + 1.
+doorbells. All pointers are 12 bits and wrap at size + 1.
+
+Two counts are kept beside the pointers so that no queue needs its own ring
+subtraction. The entries available on an SQ grow by the distance a tail
+doorbell moves the tail and shrink by each admission. The room of a CQ
+starts at its size, shrinks by each admission to one of its SQs and grows
+by the distance a head doorbell moves the head. Each count has one adder
+per write port, shared by all queues.
 
 Per SQ we also keep enable, stop, priority, group, CQ number, the count of
 admitted but unfetched entries (at most 8), the count of own reserved tags
@@ -164,19 +168,22 @@ Pick pipeline
    * - Cycle
      - Work
    * - 0
-     - doorbell checked, SQ tail written
+     - doorbell checked, SQ tail and entries available written
    * - 1
-     - eligibility and per-SQ capacity registered (``eligible_s1``)
+     - eligibility from the state flops, first request in each group of 17
+       queues per ring
    * - 2
-     - verdicts sampled, first request in each group of 17 queues per ring
+     - first group and class choice, verdicts sampled
    * - 3
-     - first group, class choice, n, tag pool update
+     - n from the current state, cancel checks, tag pool update
    * - 4
      - ``arb_fetch_admit_valid`` and ``arb_reg_admit_valid``
 
 An idle doorbell therefore reaches ``arb_fetch_admit_valid`` four cycles
-after it is presented. The verdict flops are sampled in cycle 2, exactly
-``REG_VERDICT_LEAD`` cycles before the admission they allow.
+after it is presented. The verdicts used for n and for the final check are
+sampled in cycle 2, exactly ``REG_VERDICT_LEAD`` cycles before the admission.
+Cycle 1 also masks closed groups with the verdict of that cycle, but only to
+steer the pick.
 
 There are four rings. In round robin mode every SQ, admin included, is on
 ring 0. In weighted mode the admin SQ is taken first, ring 0 holds the
@@ -185,17 +192,21 @@ A weighted class keeps the turn for weight + 1 commands and then passes it
 to the next class with a request. A ring pointer moves only when its pick is
 admitted.
 
-The queue state lags the picks by a few cycles. We handle this in two ways:
+The queue state takes an admission one cycle after it is decided, and the
+regulator closes a group one cycle after it sees the admission. The count
+stage therefore drops a pick when:
 
-- the eligibility stage masks the SQ of the last admission and I/O SQs on
-  the CQ of the last two admissions
-- the count stage cancels a pick whose SQ or CQ was admitted in the three
-  cycles before, or whose group was admitted in the cycle before
+- its SQ, or its CQ for an I/O SQ, was admitted in the cycle before
+- its group was admitted in either of the two cycles before
+- it is weighted and the cycle before made a weighted admission, because
+  the class turn it was chosen from has changed
+- the SQ is stopped or disabled, run is low, the sampled verdict is closed,
+  or n is zero
 
-Stop, enable, run and the tag pools are read current in the count stage, so
-a cancelled pick only costs a cycle. With every SQ busy a ring admits about
-every second cycle, which at up to eight entries per admission is well above
-the fetch rate of the read channel.
+Stage 1 leaves out the SQ held in stage 2. Every other value is read
+current in the count stage, so a dropped pick only costs a cycle. With every
+SQ busy a ring admits about every second cycle, which at up to eight
+entries per admission is well above the fetch rate of the read channel.
 
 Tag pools
 ---------
@@ -266,7 +277,7 @@ runs with ``make -f dv/unit/queue_arb/run.mk test-queue-arb`` and takes about
    * - round robin, 129 busy SQs, burst 1
      - 23 to 24 commands each in 6000 cycles
    * - weighted 6:3:1 (weights 5, 2, 0)
-     - shares 0.600, 0.300, 0.100 of 8000 commands
+     - shares 0.600, 0.300, 0.100 of 8201 commands
    * - admin and urgent ahead of the weighted classes
      - no weighted admission while one waited
    * - urgent SQ rung with 128 SQs busy and the shared pool empty

@@ -58,7 +58,6 @@ module okn_queue_arb
   localparam int unsigned CREDIT_W = 9;
   localparam admit_cnt_t ADMIT_MAX = admit_cnt_t'(MAX_FETCH_ENTRIES);
   localparam admit_cnt_t OWN_TAGS = admit_cnt_t'(8);
-  localparam int unsigned HISTORY = 3;
 
   typedef enum logic [1:0] {
     GRP_IDLE       = 2'd0,
@@ -70,6 +69,7 @@ module okn_queue_arb
   typedef struct packed {
     logic   valid;
     logic   io;
+    logic   wrr;
     qid_t   qid;
     qid_t   cqid;
     group_t group;
@@ -98,19 +98,16 @@ module okn_queue_arb
   logic                        state_urgent_refused;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // DECISION AND HISTORY
+  // DECISION HISTORY
+  // The queue state takes an admission one cycle after it is decided, and the
+  // regulator closes a group two cycles after, so the count stage looks back.
   logic                        admit_valid_s3;
   admit_t                      admit_s3;
   logic                        reg_admit_valid_s3;
   admit_cnt_t                  take_own_s3;
   decision_t                   decision_s3;
-  decision_t                   decision_s4;
-  decision_t                   decision_s5;
-  decision_t                   history                 [HISTORY];
-
-  assign history[0] = decision_s3;
-  assign history[1] = decision_s4;
-  assign history[2] = decision_s5;
+  logic                        regulated_s4;  // group of the admission before last
+  group_t                      regulated_group_s4;
 
   okn_queue_state #(
       .NUM_QUEUES(NUM_QUEUES)
@@ -178,56 +175,6 @@ module okn_queue_arb
 
   assign burst_cap = (mbx_arb_cfg.burst < 3'd3) ? admit_cnt_t'(1 << mbx_arb_cfg.burst) : ADMIT_MAX;
 
-  // ELIGIBILITY
-  // Queues of the latest decisions are masked here because their state flops
-  // have not caught up yet. The pick stage cancels anything that slips through.
-  logic       [NUM_QUEUES-1:0] eligible;
-  admit_cnt_t [NUM_QUEUES-1:0] capacity;
-  logic       [NUM_QUEUES-1:0] eligible_s1;
-  admit_cnt_t [NUM_QUEUES-1:0] capacity_s1;
-
-  always_comb begin
-    for (int i = 0; i < NUM_QUEUES; i++) begin
-      logic       room_ok;
-      logic       tags_ok;
-      logic       recent;
-      admit_cnt_t fetch_room;
-
-      room_ok = (i == 0) || cq_room_ok[QIDX_W'(sq_cqid[i])];
-      tags_ok = (shared_cap != '0) || (sq_reserved[i] && (sq_own_used[i] < OWN_TAGS));
-      recent  = decision_s3.valid && (decision_s3.qid == QID_W'(i));
-      if (i != 0) begin
-        recent = recent || (decision_s3.valid && decision_s3.io && (decision_s3.cqid == sq_cqid[i]));
-        recent = recent || (decision_s4.valid && decision_s4.io && (decision_s4.cqid == sq_cqid[i]));
-      end
-      fetch_room = ADMIT_MAX - sq_unfetched[i];
-
-      eligible[i] = sq_enable[i] && !sq_stop[i] && ctrl_all_run && (sq_avail[i] != '0) &&
-          (fetch_room != '0) && room_ok && tags_ok && !recent;
-
-      capacity[i] = sq_avail[i];
-      if (fetch_room < capacity[i]) begin
-        capacity[i] = fetch_room;
-      end
-      if (burst_cap < capacity[i]) begin
-        capacity[i] = burst_cap;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eligible_s1 <= '0;
-      capacity_s1 <= '0;
-    end else if (ctrl_all_clear) begin
-      eligible_s1 <= '0;
-      capacity_s1 <= '0;
-    end else begin
-      eligible_s1 <= eligible;
-      capacity_s1 <= capacity;
-    end
-  end
-
   // REGULATOR VERDICTS
   // A group is masked from its admission until the regulator has closed and
   // reopened it, so no pick uses a verdict computed before that admission.
@@ -243,17 +190,28 @@ module okn_queue_arb
     end
   end
 
-  // PICK STAGE 1
-  logic       [NUM_QUEUES-1:0] pick_request;
-  logic       [NUM_QUEUES-1:0] ring_request  [RINGS];
-  logic                        admin_request;
-  logic                        admin_s2;
-  logic                        wrr_s2;
-  admit_cnt_t [NUM_GROUPS-1:0] allow_s2;
+  // ELIGIBILITY AND PICK STAGE 1
+  // The queue held in stage 2 is left out so a ring does not pick it twice.
+  logic                  chosen_valid_s2;
+  logic [    QIDX_W-1:0] chosen_index_s2;
+  logic [NUM_QUEUES-1:0] eligible;
+  logic [NUM_QUEUES-1:0] ring_request    [RINGS];
+  logic                  admin_request;
+  logic                  admin_s1;
+  logic                  wrr_s1;
 
   always_comb begin
     for (int i = 0; i < NUM_QUEUES; i++) begin
-      pick_request[i] = eligible_s1[i] && ((i == 0) || group_ok[GIDX_W'(sq_group[i])]);
+      logic room_ok;
+      logic tags_ok;
+      logic group_open;
+
+      room_ok = (i == 0) || cq_room_ok[QIDX_W'(sq_cqid[i])];
+      tags_ok = (shared_cap != '0) || (sq_reserved[i] && (sq_own_used[i] < OWN_TAGS));
+      group_open = (i == 0) || group_ok[GIDX_W'(sq_group[i])];
+      eligible[i] = sq_enable[i] && !sq_stop[i] && ctrl_all_run && (sq_avail[i] != '0) &&
+          (sq_unfetched[i] < ADMIT_MAX) && room_ok && tags_ok && group_open &&
+          !(chosen_valid_s2 && (chosen_index_s2 == QIDX_W'(i)));
     end
 
     for (int r = 0; r < RINGS; r++) begin
@@ -261,28 +219,25 @@ module okn_queue_arb
     end
     admin_request = 1'b0;
     if (!ctrl_arb_wrr) begin
-      ring_request[RING_URGENT] = pick_request;
+      ring_request[RING_URGENT] = eligible;
     end else begin
-      admin_request = pick_request[0];
+      admin_request = eligible[0];
       for (int i = 1; i < NUM_QUEUES; i++) begin
-        ring_request[int'(sq_prio[i])][i] = pick_request[i];
+        ring_request[int'(sq_prio[i])][i] = eligible[i];
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      admin_s2 <= 1'b0;
-      wrr_s2   <= 1'b0;
-      allow_s2 <= '0;
+      admin_s1 <= 1'b0;
+      wrr_s1   <= 1'b0;
     end else if (ctrl_all_clear) begin
-      admin_s2 <= 1'b0;
-      wrr_s2   <= 1'b0;
-      allow_s2 <= '0;
+      admin_s1 <= 1'b0;
+      wrr_s1   <= 1'b0;
     end else begin
-      admin_s2 <= admin_request;
-      wrr_s2   <= ctrl_arb_wrr;
-      allow_s2 <= reg_arb_allow;
+      admin_s1 <= admin_request;
+      wrr_s1   <= ctrl_arb_wrr;
     end
   end
 
@@ -290,7 +245,6 @@ module okn_queue_arb
   logic [ RINGS-1:0] ring_found;
   logic [QIDX_W-1:0] ring_index   [RINGS];
   logic [ RINGS-1:0] ring_advance;
-  logic [QIDX_W-1:0] chosen_index;
 
   for (genvar r = 0; r < RINGS; r++) begin : g_ring
     okn_arb_pick #(
@@ -302,22 +256,23 @@ module okn_queue_arb
         .clear        (ctrl_all_clear),
         .req          (ring_request[r]),
         .advance_valid(ring_advance[r]),
-        .advance_index(chosen_index),
+        .advance_index(chosen_index_s2),
         .found        (ring_found[r]),
         .index        (ring_index[r])
     );
   end
 
   // PICK STAGE 2 CLASS
-  logic        [         1:0] wrr_class_q;  // 0 high, 1 medium, 2 low
-  logic        [CREDIT_W-1:0] wrr_credit_q;  // commands left in the class turn
-  logic        [         1:0] class_pick;
-  logic                       class_found;
-  logic        [CREDIT_W-1:0] class_credit;
-  logic        [CREDIT_W-1:0] class_weight                                     [3];
-  logic                       chosen_found;
-  logic                       chosen_wrr;
-  int unsigned                chosen_ring;
+  logic [         1:0] wrr_class_q;  // 0 high, 1 medium, 2 low
+  logic [CREDIT_W-1:0] wrr_credit_q;  // commands left in the class turn
+  logic [         1:0] class_pick;
+  logic                class_found;
+  logic [CREDIT_W-1:0] class_credit;
+  logic [CREDIT_W-1:0] class_weight                                              [3];
+  logic                chosen_found;
+  logic [  QIDX_W-1:0] chosen_index;
+  logic                chosen_wrr;
+  logic [         2:0] chosen_ring;  // RINGS when the admin queue is taken alone
 
   function automatic int unsigned next_class(logic [1:0] current, int unsigned step);
     int unsigned sum;
@@ -350,29 +305,66 @@ module okn_queue_arb
     chosen_found = 1'b0;
     chosen_index = '0;
     chosen_wrr   = 1'b0;
-    chosen_ring  = RINGS;
-    if (!wrr_s2) begin
+    chosen_ring  = 3'(RINGS);
+    if (!wrr_s1) begin
       chosen_found = ring_found[RING_URGENT];
       chosen_index = ring_index[RING_URGENT];
-      chosen_ring  = RING_URGENT;
-    end else if (admin_s2) begin
+      chosen_ring  = 3'(RING_URGENT);
+    end else if (admin_s1) begin
       chosen_found = 1'b1;
     end else if (ring_found[RING_URGENT]) begin
       chosen_found = 1'b1;
       chosen_index = ring_index[RING_URGENT];
-      chosen_ring  = RING_URGENT;
+      chosen_ring  = 3'(RING_URGENT);
     end else if (class_found) begin
       chosen_found = 1'b1;
       chosen_index = ring_index[int'(class_pick)+1];
-      chosen_ring  = int'(class_pick) + 1;
+      chosen_ring  = 3'(int'(class_pick) + 1);
       chosen_wrr   = 1'b1;
     end
   end
 
-  // PICK STAGE 2 COUNT
+  // The verdicts are sampled here, REG_VERDICT_LEAD cycles ahead of the admission.
+  logic                        chosen_wrr_s2;
+  logic       [           2:0] chosen_ring_s2;
+  logic       [           1:0] class_pick_s2;
+  logic       [  CREDIT_W-1:0] class_credit_s2;
+  logic       [NUM_GROUPS-1:0] open_s2;
+  admit_cnt_t [NUM_GROUPS-1:0] allow_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chosen_valid_s2 <= 1'b0;
+      chosen_index_s2 <= '0;
+      chosen_wrr_s2   <= 1'b0;
+      chosen_ring_s2  <= '0;
+      class_pick_s2   <= '0;
+      class_credit_s2 <= '0;
+      open_s2         <= '0;
+      allow_s2        <= '0;
+    end else if (ctrl_all_clear) begin
+      chosen_valid_s2 <= 1'b0;
+      open_s2         <= '0;
+      allow_s2        <= '0;
+    end else begin
+      chosen_valid_s2 <= chosen_found;
+      open_s2         <= reg_arb_open;
+      allow_s2        <= reg_arb_allow;
+      if (chosen_found) begin
+        chosen_index_s2 <= chosen_index;
+        chosen_wrr_s2   <= chosen_wrr;
+        chosen_ring_s2  <= chosen_ring;
+        class_pick_s2   <= class_pick;
+        class_credit_s2 <= class_credit;
+      end
+    end
+  end
+
+  // PICK STAGE 3 COUNT
   logic       chosen_io;
   qid_t       chosen_cqid;
   group_t     chosen_group;
+  admit_cnt_t fetch_room;
   admit_cnt_t own_left;
   admit_cnt_t tag_cap;
   admit_cnt_t credit_cap;
@@ -381,26 +373,34 @@ module okn_queue_arb
   admit_cnt_t admit_count;
   admit_cnt_t take_own;
   admit_cnt_t take_shared;
-  logic       chosen_recent;
+  logic       chosen_blocked;
   logic       admit_go;
 
-  assign chosen_io = (chosen_index != '0);
-  assign chosen_cqid = sq_cqid[chosen_index];
-  assign chosen_group = sq_group[chosen_index];
-  assign own_left = sq_reserved[chosen_index] ? OWN_TAGS - sq_own_used[chosen_index] : '0;
+  assign chosen_io = (chosen_index_s2 != '0);
+  assign chosen_cqid = sq_cqid[chosen_index_s2];
+  assign chosen_group = sq_group[chosen_index_s2];
+  assign fetch_room = ADMIT_MAX - sq_unfetched[chosen_index_s2];
+  assign own_left = sq_reserved[chosen_index_s2] ? OWN_TAGS - sq_own_used[chosen_index_s2] : '0;
   assign room_cap = chosen_io ? cq_room[QIDX_W'(chosen_cqid)] : ADMIT_MAX;
-  assign allow_cap = chosen_io ? allow_s2[GIDX_W'(chosen_group)] : ADMIT_MAX;
+  assign allow_cap = !chosen_io ? ADMIT_MAX :
+      open_s2[GIDX_W'(chosen_group)] ? allow_s2[GIDX_W'(chosen_group)] : '0;
 
   always_comb begin
     logic [ADMIT_W:0] tag_sum;
     tag_sum = (ADMIT_W + 1)'(shared_cap) + (ADMIT_W + 1)'(own_left);
     tag_cap = (tag_sum >= (ADMIT_W + 1)'(ADMIT_MAX)) ? ADMIT_MAX : admit_cnt_t'(tag_sum);
     credit_cap = ADMIT_MAX;
-    if (chosen_wrr && (class_credit < CREDIT_W'(ADMIT_MAX))) begin
-      credit_cap = admit_cnt_t'(class_credit);
+    if (chosen_wrr_s2 && (class_credit_s2 < CREDIT_W'(ADMIT_MAX))) begin
+      credit_cap = admit_cnt_t'(class_credit_s2);
     end
 
-    admit_count = capacity_s1[chosen_index];
+    admit_count = sq_avail[chosen_index_s2];
+    if (fetch_room < admit_count) begin
+      admit_count = fetch_room;
+    end
+    if (burst_cap < admit_count) begin
+      admit_count = burst_cap;
+    end
     if (room_cap < admit_count) begin
       admit_count = room_cap;
     end
@@ -418,26 +418,31 @@ module okn_queue_arb
     take_shared = admit_count - take_own;
   end
 
+  // A weighted pick made while the class turn was being updated is dropped and
+  // picked again from the new turn.
   always_comb begin
-    chosen_recent = 1'b0;
-    for (int h = 0; h < HISTORY; h++) begin
-      if (history[h].valid && (history[h].qid == QID_W'(chosen_index))) begin
-        chosen_recent = 1'b1;
-      end
-      if (history[h].valid && history[h].io && chosen_io && (history[h].cqid == chosen_cqid)) begin
-        chosen_recent = 1'b1;
-      end
+    chosen_blocked = !ctrl_all_run || !sq_enable[chosen_index_s2] || sq_stop[chosen_index_s2];
+    if (decision_s3.valid && (decision_s3.qid == QID_W'(chosen_index_s2))) begin
+      chosen_blocked = 1'b1;
     end
-    if (decision_s3.valid && decision_s3.io && chosen_io && (decision_s3.group == chosen_group)) begin
-      chosen_recent = 1'b1;
+    if (decision_s3.valid && decision_s3.io && chosen_io && (decision_s3.cqid == chosen_cqid)) begin
+      chosen_blocked = 1'b1;
+    end
+    if (decision_s3.valid && decision_s3.wrr && chosen_wrr_s2) begin
+      chosen_blocked = 1'b1;
+    end
+    if (chosen_io && decision_s3.valid && decision_s3.io && (decision_s3.group == chosen_group)) begin
+      chosen_blocked = 1'b1;
+    end
+    if (chosen_io && regulated_s4 && (regulated_group_s4 == chosen_group)) begin
+      chosen_blocked = 1'b1;
     end
   end
 
-  assign admit_go = chosen_found && !chosen_recent && ctrl_all_run && sq_enable[chosen_index] &&
-      !sq_stop[chosen_index] && (admit_count != '0);
+  assign admit_go = chosen_valid_s2 && !chosen_blocked && (admit_count != '0);
 
   for (genvar r = 0; r < RINGS; r++) begin : g_advance
-    assign ring_advance[r] = admit_go && (chosen_ring == r);
+    assign ring_advance[r] = admit_go && (chosen_ring_s2 == 3'(r));
   end
 
   // CLASS TURN
@@ -448,9 +453,9 @@ module okn_queue_arb
     end else if (ctrl_all_clear) begin
       wrr_class_q  <= '0;
       wrr_credit_q <= '0;
-    end else if (admit_go && chosen_wrr) begin
-      wrr_class_q  <= class_pick;
-      wrr_credit_q <= class_credit - CREDIT_W'(admit_count);
+    end else if (admit_go && chosen_wrr_s2) begin
+      wrr_class_q  <= class_pick_s2;
+      wrr_credit_q <= class_credit_s2 - CREDIT_W'(admit_count);
     end
   end
 
@@ -462,28 +467,28 @@ module okn_queue_arb
       admit_s3           <= '0;
       take_own_s3        <= '0;
       decision_s3        <= '0;
-      decision_s4        <= '0;
-      decision_s5        <= '0;
+      regulated_s4       <= 1'b0;
+      regulated_group_s4 <= '0;
     end else if (ctrl_all_clear) begin
       admit_valid_s3     <= 1'b0;
       reg_admit_valid_s3 <= 1'b0;
       decision_s3        <= '0;
-      decision_s4        <= '0;
-      decision_s5        <= '0;
+      regulated_s4       <= 1'b0;
     end else begin
       admit_valid_s3     <= admit_go;
       reg_admit_valid_s3 <= admit_go && chosen_io;
       decision_s3.valid  <= admit_go;
-      decision_s4        <= decision_s3;
-      decision_s5        <= decision_s4;
+      regulated_s4       <= decision_s3.valid && decision_s3.io;
+      regulated_group_s4 <= decision_s3.group;
       if (admit_go) begin
-        admit_s3.qid      <= QID_W'(chosen_index);
+        admit_s3.qid      <= QID_W'(chosen_index_s2);
         admit_s3.count    <= admit_count;
         admit_s3.admin    <= !chosen_io;
-        admit_s3.urgent   <= chosen_io && sq_reserved[chosen_index];
+        admit_s3.urgent   <= chosen_io && sq_reserved[chosen_index_s2];
         take_own_s3       <= take_own;
         decision_s3.io    <= chosen_io;
-        decision_s3.qid   <= QID_W'(chosen_index);
+        decision_s3.wrr   <= chosen_wrr_s2;
+        decision_s3.qid   <= QID_W'(chosen_index_s2);
         decision_s3.cqid  <= chosen_cqid;
         decision_s3.group <= chosen_group;
       end

@@ -83,18 +83,17 @@ module okn_queue_state
   qptr_t      [  NUM_QUEUES-1:0] sq_size_q;
   qptr_t      [  NUM_QUEUES-1:0] sq_tail_q;
   qptr_t      [  NUM_QUEUES-1:0] sq_admitted_q;
+  qptr_t      [  NUM_QUEUES-1:0] sq_avail_q;  // rung and not yet admitted
   admit_cnt_t [  NUM_QUEUES-1:0] sq_unfetched_q;
   admit_cnt_t [  NUM_QUEUES-1:0] sq_own_used_q;
-  logic       [  INFLIGHT_W-1:0] sq_inflight_q                                      [NUM_QUEUES];
+  logic       [  INFLIGHT_W-1:0] sq_inflight_q                                   [NUM_QUEUES];
   logic       [  NUM_QUEUES-1:0] sq_reserved;
 
   // COMPLETION QUEUES
   logic       [  NUM_QUEUES-1:0] cq_enable_q;
   qptr_t      [  NUM_QUEUES-1:0] cq_size_q;
   qptr_t      [  NUM_QUEUES-1:0] cq_head_q;
-  qptr_t      [  NUM_QUEUES-1:0] cq_reserved_q;  // head plus posted or owed entries
-  admit_cnt_t [  NUM_QUEUES-1:0] cq_room_q;
-  logic       [  NUM_QUEUES-1:0] cq_room_ok_q;
+  qptr_t      [  NUM_QUEUES-1:0] cq_room_q;  // size less posted and owed entries
 
   logic       [URGENT_CNT_W-1:0] urgent_count_q;
   logic       [  INFLIGHT_W-1:0] inflight_total_q;
@@ -260,29 +259,56 @@ module okn_queue_state
       (sq_own_used_q[release_index_s1] != '0);
   assign state_pool_release = release_valid_s1 && !release_to_own;
 
-  // COMMIT POINTER ARITHMETIC
+  // COMMIT AND DOORBELL ARITHMETIC
+  // Entries available and CQ room are kept as counts, so each write port needs one
+  // shared adder instead of a ring subtraction per queue.
   logic  [QIDX_W-1:0] commit_sq_index;
   logic  [QIDX_W-1:0] commit_cq_index;
+  qptr_t              commit_count;
   qptr_t              commit_sq_next;
-  qptr_t              commit_cq_next;
+  qptr_t              db_sq_delta;
+  qptr_t              db_cq_delta;
+  logic               commit_sq_with_db;
+  logic               commit_cq_with_db;
+  qptr_t              avail_db_next;
+  qptr_t              avail_commit_next;
+  qptr_t              room_db_next;
+  qptr_t              room_commit_next;
+
+  function automatic qptr_t ring_add(qptr_t base, admit_cnt_t count, qptr_t size);
+    qptr_t                 sum;
+    logic  [PTR_SUM_W-1:0] wrapped;
+    sum = base + QPTR_W'(count);
+    wrapped = PTR_SUM_W'(base) + PTR_SUM_W'(count) - PTR_SUM_W'(size) - 1'b1;
+    return wrapped[PTR_SUM_W-1] ? sum : wrapped[QPTR_W-1:0];
+  endfunction
+
+  function automatic qptr_t ring_sub(qptr_t to_ptr, qptr_t from_ptr, qptr_t size);
+    logic  [PTR_SUM_W-1:0] diff;
+    qptr_t                 wrapped;
+    diff = PTR_SUM_W'(to_ptr) - PTR_SUM_W'(from_ptr);
+    wrapped = to_ptr + size + 1'b1 - from_ptr;
+    return diff[PTR_SUM_W-1] ? wrapped : diff[QPTR_W-1:0];
+  endfunction
 
   assign commit_sq_index = QIDX_W'(arb_state_commit_qid);
   assign commit_cq_index = QIDX_W'(arb_state_commit_cqid);
-
-  function automatic qptr_t ring_add(qptr_t base, admit_cnt_t count, qptr_t size);
-    logic [PTR_SUM_W-1:0] sum;
-    logic [PTR_SUM_W-1:0] wrapped;
-    sum = PTR_SUM_W'(base) + PTR_SUM_W'(count);
-    wrapped = sum - PTR_SUM_W'(size) - 1'b1;
-    return wrapped[PTR_SUM_W-1] ? sum[QPTR_W-1:0] : wrapped[QPTR_W-1:0];
-  endfunction
-
+  assign commit_count = QPTR_W'(arb_state_commit_count);
   assign commit_sq_next = ring_add(
       sq_admitted_q[commit_sq_index], arb_state_commit_count, sq_size_q[commit_sq_index]
   );
-  assign commit_cq_next = ring_add(
-      cq_reserved_q[commit_cq_index], arb_state_commit_count, cq_size_q[commit_cq_index]
-  );
+
+  assign db_sq_delta = ring_sub(db_value, sq_tail_q[db_index], db_size);
+  assign db_cq_delta = ring_sub(db_value, db_head, db_size);
+
+  assign commit_sq_with_db = arb_state_commit_valid && (commit_sq_index == db_index);
+  assign commit_cq_with_db = arb_state_commit_valid && arb_state_commit_io &&
+      (commit_cq_index == db_index);
+  assign avail_db_next = sq_avail_q[db_index] + db_sq_delta -
+      (commit_sq_with_db ? commit_count : '0);
+  assign avail_commit_next = sq_avail_q[commit_sq_index] - commit_count;
+  assign room_db_next = cq_room_q[db_index] + db_cq_delta - (commit_cq_with_db ? commit_count : '0);
+  assign room_commit_next = cq_room_q[commit_cq_index] - commit_count;
 
   // SQ CONFIGURATION AND POINTERS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -296,6 +322,7 @@ module okn_queue_state
         sq_size_q[i]     <= '0;
         sq_tail_q[i]     <= '0;
         sq_admitted_q[i] <= '0;
+        sq_avail_q[i]    <= '0;
       end
     end else if (ctrl_all_clear) begin
       sq_enable_q <= '0;
@@ -303,13 +330,16 @@ module okn_queue_state
       for (int i = 0; i < NUM_QUEUES; i++) begin
         sq_tail_q[i]     <= '0;
         sq_admitted_q[i] <= '0;
+        sq_avail_q[i]    <= '0;
       end
     end else begin
-      if (db_sq_write) begin
-        sq_tail_q[db_index] <= db_value;
-      end
       if (arb_state_commit_valid) begin
         sq_admitted_q[commit_sq_index] <= commit_sq_next;
+        sq_avail_q[commit_sq_index]    <= avail_commit_next;
+      end
+      if (db_sq_write) begin
+        sq_tail_q[db_index]  <= db_value;
+        sq_avail_q[db_index] <= avail_db_next;
       end
       if (cfg_sq_stop) begin
         sq_stop_q[cfg_index] <= 1'b1;
@@ -329,6 +359,7 @@ module okn_queue_state
         sq_size_q[cfg_index]     <= ctrl_all_qcfg.size;
         sq_tail_q[cfg_index]     <= '0;
         sq_admitted_q[cfg_index] <= '0;
+        sq_avail_q[cfg_index]    <= '0;
       end
     end
   end
@@ -360,19 +391,16 @@ module okn_queue_state
       for (int i = 0; i < NUM_QUEUES; i++) begin
         sq_unfetched_q[i] <= '0;
         sq_own_used_q[i]  <= '0;
-        sq_inflight_q[i]  <= '0;
       end
     end else if (ctrl_all_clear) begin
       for (int i = 0; i < NUM_QUEUES; i++) begin
         sq_unfetched_q[i] <= '0;
         sq_own_used_q[i]  <= '0;
-        sq_inflight_q[i]  <= '0;
       end
     end else begin
       for (int i = 0; i < NUM_QUEUES; i++) begin
         logic       commit_here;
         logic       fetched_here;
-        logic       release_here;
         logic       own_release_here;
         admit_cnt_t add_count;
         admit_cnt_t sub_count;
@@ -380,7 +408,6 @@ module okn_queue_state
 
         commit_here = arb_state_commit_valid && (commit_sq_index == QIDX_W'(i));
         fetched_here = fetch_arb_fetched_valid && (fetch_arb_fetched.qid == QID_W'(i));
-        release_here = release_valid_s1 && (release_index_s1 == QIDX_W'(i));
         own_release_here = release_to_own && (release_index_s1 == QIDX_W'(i));
         add_count = commit_here ? arb_state_commit_count : '0;
         sub_count = fetched_here ? fetch_arb_fetched.count : '0;
@@ -396,14 +423,41 @@ module okn_queue_state
         end else if (commit_here || own_release_here) begin
           sq_own_used_q[i] <= sq_own_used_q[i] + add_own - admit_cnt_t'(own_release_here);
         end
-        if (commit_here || release_here) begin
-          sq_inflight_q[i] <= sq_inflight_q[i] + INFLIGHT_W'(add_count) - INFLIGHT_W'(release_here);
-        end
       end
     end
   end
 
-  // TOTAL IN FLIGHT
+  // IN FLIGHT
+  // One port adds an admission, the other takes off a release, each with its own adder.
+  logic                  release_with_commit;
+  logic [INFLIGHT_W-1:0] inflight_commit_next;
+  logic [INFLIGHT_W-1:0] inflight_release_next;
+
+  assign release_with_commit = release_valid_s1 && arb_state_commit_valid &&
+      (release_index_s1 == commit_sq_index);
+  assign inflight_commit_next = sq_inflight_q[commit_sq_index] +
+      INFLIGHT_W'(arb_state_commit_count) - INFLIGHT_W'(release_with_commit);
+  assign inflight_release_next = sq_inflight_q[release_index_s1] - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NUM_QUEUES; i++) begin
+        sq_inflight_q[i] <= '0;
+      end
+    end else if (ctrl_all_clear) begin
+      for (int i = 0; i < NUM_QUEUES; i++) begin
+        sq_inflight_q[i] <= '0;
+      end
+    end else begin
+      if (release_valid_s1) begin
+        sq_inflight_q[release_index_s1] <= inflight_release_next;
+      end
+      if (arb_state_commit_valid) begin
+        sq_inflight_q[commit_sq_index] <= inflight_commit_next;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inflight_total_q <= '0;
@@ -430,82 +484,51 @@ module okn_queue_state
     if (!rst_n) begin
       cq_enable_q <= '0;
       for (int i = 0; i < NUM_QUEUES; i++) begin
-        cq_size_q[i]     <= '0;
-        cq_head_q[i]     <= '0;
-        cq_reserved_q[i] <= '0;
+        cq_size_q[i] <= '0;
+        cq_head_q[i] <= '0;
+        cq_room_q[i] <= '0;
       end
     end else if (ctrl_all_clear) begin
       cq_enable_q <= '0;
       for (int i = 0; i < NUM_QUEUES; i++) begin
-        cq_head_q[i]     <= '0;
-        cq_reserved_q[i] <= '0;
+        cq_head_q[i] <= '0;
+        cq_room_q[i] <= '0;
       end
     end else begin
+      if (arb_state_commit_valid && arb_state_commit_io) begin
+        cq_room_q[commit_cq_index] <= room_commit_next;
+      end
       if (db_cq_write) begin
         cq_head_q[db_index] <= db_value;
-      end
-      if (arb_state_commit_valid && arb_state_commit_io) begin
-        cq_reserved_q[commit_cq_index] <= commit_cq_next;
+        cq_room_q[db_index] <= room_db_next;
       end
       if (cfg_cq_delete) begin
         cq_enable_q[cfg_index] <= 1'b0;
       end
       if (cfg_cq_create) begin
-        cq_enable_q[cfg_index]   <= 1'b1;
-        cq_size_q[cfg_index]     <= ctrl_all_qcfg.size;
-        cq_head_q[cfg_index]     <= '0;
-        cq_reserved_q[cfg_index] <= '0;
+        cq_enable_q[cfg_index] <= 1'b1;
+        cq_size_q[cfg_index]   <= ctrl_all_qcfg.size;
+        cq_head_q[cfg_index]   <= '0;
+        cq_room_q[cfg_index]   <= ctrl_all_qcfg.size;
       end
     end
   end
 
   assign arb_cpl_cq_head = cq_head_q;
 
-  // CQ ROOM
-  // Room is size minus the entries between head and the reservation pointer, formed
-  // from two candidate sums so only one carry chain sits in the stage.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cq_room_ok_q <= '0;
-      for (int i = 0; i < NUM_QUEUES; i++) begin
-        cq_room_q[i] <= '0;
-      end
-    end else if (ctrl_all_clear) begin
-      cq_room_ok_q <= '0;
-      for (int i = 0; i < NUM_QUEUES; i++) begin
-        cq_room_q[i] <= '0;
-      end
-    end else begin
-      for (int i = 0; i < NUM_QUEUES; i++) begin
-        logic [PTR_SUM_W-1:0] room;
-        if (cq_reserved_q[i] >= cq_head_q[i]) begin
-          room = PTR_SUM_W'(cq_size_q[i]) + PTR_SUM_W'(cq_head_q[i]) - PTR_SUM_W'(cq_reserved_q[i]);
-        end else begin
-          room = PTR_SUM_W'(cq_head_q[i]) - PTR_SUM_W'(cq_reserved_q[i]) - 1'b1;
-        end
-        cq_room_ok_q[i] <= cq_enable_q[i] && (room != '0);
-        if (!cq_enable_q[i]) begin
-          cq_room_q[i] <= '0;
-        end else if (room >= PTR_SUM_W'(ADMIT_MAX)) begin
-          cq_room_q[i] <= ADMIT_MAX;
-        end else begin
-          cq_room_q[i] <= admit_cnt_t'(room);
-        end
-      end
-    end
-  end
-
-  // ENTRIES AVAILABLE
+  // CAPPED COUNTS
   always_comb begin
     for (int i = 0; i < NUM_QUEUES; i++) begin
-      logic [PTR_SUM_W-1:0] avail;
-      if (sq_tail_q[i] >= sq_admitted_q[i]) begin
-        avail = PTR_SUM_W'(sq_tail_q[i]) - PTR_SUM_W'(sq_admitted_q[i]);
+      state_sq_avail[i] = (sq_avail_q[i] >= QPTR_W'(ADMIT_MAX)) ? ADMIT_MAX :
+          admit_cnt_t'(sq_avail_q[i]);
+      state_cq_room_ok[i] = cq_enable_q[i] && (cq_room_q[i] != '0);
+      if (!cq_enable_q[i]) begin
+        state_cq_room[i] = '0;
+      end else if (cq_room_q[i] >= QPTR_W'(ADMIT_MAX)) begin
+        state_cq_room[i] = ADMIT_MAX;
       end else begin
-        avail = PTR_SUM_W'(sq_tail_q[i]) + PTR_SUM_W'(sq_size_q[i]) + 1'b1 -
-            PTR_SUM_W'(sq_admitted_q[i]);
+        state_cq_room[i] = admit_cnt_t'(cq_room_q[i]);
       end
-      state_sq_avail[i] = (avail >= PTR_SUM_W'(ADMIT_MAX)) ? ADMIT_MAX : admit_cnt_t'(avail);
     end
   end
 
@@ -518,7 +541,5 @@ module okn_queue_state
   assign state_sq_cqid = sq_cqid_q;
   assign state_sq_unfetched = sq_unfetched_q;
   assign state_sq_own_used = sq_own_used_q;
-  assign state_cq_room = cq_room_q;
-  assign state_cq_room_ok = cq_room_ok_q;
 
 endmodule

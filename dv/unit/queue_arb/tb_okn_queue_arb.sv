@@ -431,7 +431,10 @@ module tb_okn_queue_arb;
   longint      last_admit_cycle;
   int unsigned max_count_seen;
   int unsigned strict_violations;
-  longint      urgent_ready_since[NUM_QUEUES];
+  longint      ready_since       [NUM_QUEUES];
+  bit          check_turns;
+  int unsigned turn_class;
+  int unsigned turn_left;
 
   function automatic longint unsigned shared_usage();
     longint unsigned used;
@@ -532,11 +535,17 @@ module tb_okn_queue_arb;
 
       if (check_strict && q != 0 && sq_prio[q] != PRIO_URGENT) begin
         for (int u = 0; u < NUM_QUEUES; u++) begin
-          if (urgent_ready_since[u] >= 0 && longint'(cycle) - urgent_ready_since[u] > 6) begin
+          if (reserved_queue(
+                  u
+              ) && ready_since[u] >= 0 && longint'(cycle) - ready_since[u] > 8) begin
             strict_violations++;
             fail($sformatf("class %0d SQ %0d admitted while SQ %0d waited", sq_prio[q], q, u));
           end
         end
+      end
+
+      if (check_turns && ctrl_arb_wrr && q != 0 && sq_prio[q] != PRIO_URGENT) begin
+        check_class_turn(int'(sq_prio[q]), n);
       end
 
       sq_admitted[q] = (sq_admitted[q] + n) % (sq_size[q] + 1);
@@ -557,20 +566,61 @@ module tb_okn_queue_arb;
     end
   end
 
-  // An admin or urgent SQ that the model finds eligible, for the strictness check.
+  // SQs that the model finds eligible, for the strictness and class turn checks
   always @(posedge clk) begin
+    bit shared_left;
+    shared_left = shared_usage() < NUM_CMD_TAGS - OWN_TAGS * reserved_count();
     for (int u = 0; u < NUM_QUEUES; u++) begin
       bit ready;
-      ready = rst_n && ctrl_arb_wrr && ctrl_all_run && reserved_queue(u) && !sq_stopped[u] &&
+      ready = rst_n && ctrl_arb_wrr && ctrl_all_run && sq_enable[u] && !sq_stopped[u] &&
           ring_distance(sq_admitted[u], sq_tail[u], sq_size[u]) != 0 && sq_unfetched[u] < 8 &&
-          (sq_inflight[u] < OWN_TAGS) && (longint'(cycle) - admit_last[u] > 6);
+          (longint'(cycle) - admit_last[u] > 6);
+      if (reserved_queue(u)) ready = ready && (shared_left || sq_inflight[u] < OWN_TAGS);
+      else ready = ready && shared_left;
       if (u != 0 && ready) begin
-        ready = cq_owed[sq_cq[u]] < cq_size[sq_cq[u]];
+        ready = (cq_owed[sq_cq[u]] < cq_size[sq_cq[u]]) && !group_blocked[sq_group[u]];
       end
-      if (!ready) urgent_ready_since[u] = -1;
-      else if (urgent_ready_since[u] < 0) urgent_ready_since[u] = longint'(cycle);
+      if (!ready) ready_since[u] = -1;
+      else if (ready_since[u] < 0) ready_since[u] = longint'(cycle);
     end
   end
+
+  function automatic bit class_waited(int unsigned prio);
+    for (int u = 1; u < NUM_QUEUES; u++) begin
+      if (sq_enable[u] && int'(sq_prio[u]) == int'(prio) && ready_since[u] >= 0 &&
+          longint'(cycle) - ready_since[u] > 8) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Class turn model: a weighted class admits weight + 1 commands, then yields to
+  // any other class that has been waiting.
+  function automatic void check_class_turn(int unsigned prio, int unsigned n);
+    int unsigned weight;
+    weight = (prio == 1) ? mbx_arb_cfg.hpw : (prio == 2) ? mbx_arb_cfg.mpw : mbx_arb_cfg.lpw;
+    if (prio == turn_class && n <= turn_left) begin
+      turn_left -= n;
+      return;
+    end
+    if (prio == turn_class && turn_left != 0) begin
+      fail($sformatf("class %0d admitted %0d with %0d left in its turn", prio, n, turn_left));
+    end
+    if (prio == turn_class) begin
+      for (int k = 1; k <= 3; k++) begin
+        if (k != int'(prio) && class_waited(k)) begin
+          fail($sformatf("class %0d took another turn while class %0d waited", prio, k));
+        end
+      end
+    end else if (turn_left != 0 && class_waited(turn_class)) begin
+      fail($sformatf("class %0d took the turn of class %0d early", prio, turn_class));
+    end
+    if (n > weight + 1)
+      fail($sformatf("class %0d admitted %0d in a turn of %0d", prio, n, weight + 1));
+    turn_class = prio;
+    turn_left  = weight + 1 - n;
+  endfunction
 
   // CONFIGURATION TASKS
   task automatic send_cfg(queue_cfg_t cfg);
@@ -685,7 +735,7 @@ module tb_okn_queue_arb;
       cq_tail[q] = 0;
       cq_owed[q] = 0;
       cq_consume_busy[q] = 1'b0;
-      urgent_ready_since[q] = -1;
+      ready_since[q] = -1;
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       group_allow_value[g] = 8;
@@ -698,6 +748,9 @@ module tb_okn_queue_arb;
     max_count_seen = 0;
     release_hold = 1'b0;
     check_strict = 1'b0;
+    check_turns = 1'b0;
+    turn_class = 1;
+    turn_left = 0;
     expected_events.delete();
     seen_events.delete();
   endtask
@@ -851,6 +904,7 @@ module tb_okn_queue_arb;
       create_sq(q, 255, q, sq_prio_e'(1 + ((q - 1) / 4)), q);
     end
     for (int q = 1; q <= 12; q++) host_backlog[q] = 100000;
+    check_turns = 1'b1;
     wait_cycles(2000);
     for (int k = 0; k < 4; k++) base[k] = class_commands[k];
     wait_cycles(8000);
