@@ -129,3 +129,180 @@ mismatches, and a count per status seen.
 The reference model does not check data contents or the order of CQEs
 against data writes. The host memory model does both, because it sees every
 write.
+
+Top-level testbench
+-------------------
+
+The top-level testbench (``okn_tb_top``) instantiates ``okn_top`` at release
+sizes with four bus-functional models and the reference model. It is built
+once by Verilator with assertions on, and each test is a run of the same
+binary chosen by ``+TEST=<name>``. Random initial state comes from
+``--x-initial unique`` and ``+verilator+seed``, and ``+SEED`` seeds the
+models. A cycle watchdog (``+MAX_CYCLES``, one million by default) fails a
+hung test, and every wait inside a test has its own timeout.
+
+.. code-block:: sh
+
+   make -f dv/top/run.mk BUILD=build run       # build, then every test
+   make -f dv/top/run.mk BUILD=build top_prp_list
+
+Each run prints ``TEST PASS top_<name>`` or ``TEST FAIL top_<name>: reason``,
+and the measurement tests also print ``MEASURE <name> <value> <unit> limit
+<limit>``. An assertion failure does not stop the run, but the test is
+reported as failed with the first failing assertion.
+
+Models
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Module
+     - What it does
+   * - Host memory and bridge
+     - ``okn_tb_host_mem``
+     - Sparse memory of 32-byte lines. Reads return after a random latency
+       per burst, in order per ID, reordered and interleaved by beat between
+       IDs, with AR, R, AW, W and B backpressure. A fixed mode returns every
+       read's first beat a set number of cycles after AR with no
+       interleaving. SLVERR or DECERR is injected by address range.
+   * - Host driver
+     - ``okn_tb_host_drv``
+     - BAR0 master with random timing, controller enable, admin pair, I/O
+       queues created through the firmware model, SQE and PRP building,
+       doorbells, CQE consumption by phase and CQ head doorbells
+   * - FTL
+     - ``okn_tb_ftl``
+     - Takes commands with random ready, fills granted slots with the data
+       pattern and posts chunks in order, reads back and checks posted Write
+       chunks, releases slots, completes after the last chunk, injects
+       error completions and answers the abort handshake
+   * - Firmware
+     - ``okn_tb_fw``
+     - Services the mailbox interrupt, reads forwarded SQEs through the
+       window, completes them with random latency and retries refused
+       posts, keeps every event, and acknowledges reset and shutdown
+
+Tests reach the driver and the firmware model through a request queue
+served by one process in each model. This keeps each bus sequence compiled
+once, which holds the C++ build to a few minutes.
+
+Data is a pattern of namespace, LBA and dword within the block. The driver
+fills Write buffers with it and checks Read buffers against it, and the FTL
+model fills Read slots and checks Write slots with the same function. The
+driver keeps at most size minus one commands outstanding on an SQ, as host
+drivers do.
+
+Checks
+~~~~~~
+
+- Host memory: no burst crosses 4 KB, data reads stay within 512 bytes,
+  WLAST sits on beat AWLEN, strobes never lie below the AW address, ARID is
+  not reused while outstanding and AWID[7:4] is zero.
+- Ordering: the driver lists the host byte ranges of every Read. When a CQE
+  with success status lands in a CQ, each of those bytes must already have
+  been written, on the CQE's own AWID.
+- CQEs and MSI-X: a CQE is one beat with 16 strobes on the CQ's vector
+  modulo 16, lands at the next slot with the right phase and never on a
+  full CQ. An MSI-X message is one beat with 4 strobes at its vector's
+  address.
+- Completions: every CQE names an outstanding CID of an SQ on that CQ, with
+  the expected status and an SQHD between the entry and the tail, exactly
+  once. The reference model checks the same stream independently.
+- FTL: each tag is completed exactly once, Write chunks arrive in order with
+  the right byte count, and a post after an error completion is an error.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``top_smoke_read``
+     - one PRP1-only 4 KB Read with its MSI-X message
+   * - ``top_read_write_flush``
+     - Reads, Writes and Flushes on both block sizes, Flush to all
+       namespaces
+   * - ``top_prp2_two_page``
+     - transfers of exactly two pages, PRP1 aligned and not
+   * - ``top_unaligned_prp1``
+     - PRP1 offsets 0x4, 0x100 and 0xFFC with 512 B, 4 KB and 12 KB
+   * - ``top_chunk_in_beat``
+     - PRP1 offsets that put a chunk boundary inside a host beat
+   * - ``top_prp_list``
+     - 3 to 64 pages, lists starting two entries before their page end with
+       PRP1 off its page start, chained 1 MB lists
+   * - ``top_parse_errors``
+     - one command per row of the check table, the priority between rows,
+       limits that pass and a list entry with an offset
+   * - ``top_admin_forward``
+     - admin and other commands through firmware, refused posts to a full
+       admin CQ
+   * - ``top_many_queues``
+     - 128 SQs in weighted round robin, random commands and backpressure
+   * - ``top_tail_beyond_size``
+     - invalid doorbell values and registers, then traffic
+   * - ``top_queue_size_two_wrap``
+     - two queues of two entries under load
+   * - ``top_cq_full_one_at_a_time``
+     - CQ of 8 entries held full, then released one entry at a time
+   * - ``top_data_read_tags``
+     - 128 KB Writes at 1,200 to 1,500 cycles host read latency, 64 data
+       reads outstanding
+   * - ``top_axi_errors``
+     - data read and write errors, late write error event, PRP list read
+       error, SQE fetch error to CSTS.CFS and recovery
+   * - ``top_ftl_error_read``
+     - FTL error completions mid-Read, before any chunk and mid-Write
+   * - ``top_reset_first_cycle``
+     - BAR0 and mailbox reads waiting when ``rst_n`` rises, reset values
+   * - ``top_cc_en_toggle``
+     - CC.EN cleared with 64 data reads outstanding, re-enable without
+       rewriting AQA, ASQ and ACQ
+   * - ``top_shutdown``
+     - normal shutdown under traffic, no admission afterwards
+   * - ``top_two_tenants``
+     - Flush latency of an open tenant while a regulated tenant floods
+   * - ``top_lat_*``, ``top_bw_*``
+     - the latency and bandwidth targets, host memory in fixed mode
+
+Results
+~~~~~~~
+
+Measured on seed 1 with the host memory in fixed mode (100 cycles for the
+latency tests, 1,150 cycles for the bandwidth tests).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Limit
+     - Measured
+   * - doorbell to first SQE AR, idle
+     - 8 cycles
+     - 8
+   * - doorbell to first SQE AR, urgent queue, 127 queues backlogged
+     - 64 cycles
+     - 26
+   * - last SQE beat to FTL command, PRP1-only Read
+     - 12 cycles
+     - 7
+   * - FTL completion to CQE AW
+     - 10 cycles
+     - 7
+   * - CQE AW to MSI-X AW, coalescing off
+     - 4 cycles
+     - 2
+   * - 128 KB Reads, PRP1 offsets 0 and 0x100
+     - 27.4 bytes/cycle
+     - 24.7 (missed)
+   * - 128 KB Writes, PRP1 offsets 0 and 0x100
+     - 27.4 bytes/cycle
+     - 22.2 (missed)
+
+Cases where the design and the specification disagree are kept in
+``dv/tests/cases/failures.txt`` with their stimulus, expected and seen
+behaviour, and the failing tests stay in the suite.

@@ -25,7 +25,7 @@ TOP_FLAGS := --binary --timing --assert -j 0 --x-initial unique --x-assign uniqu
 # An assertion failure is counted and reported, and the run goes on to the test's own verdict.
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+1000000
 
-.PHONY: run build $(TOP_TESTS:%=top_%)
+.PHONY: run build force
 
 run:
 	@$(MAKE) --no-print-directory -f dv/top/run.mk build
@@ -39,13 +39,17 @@ $(TOP_BIN): $(TB_SRCS) dv/tb/okn_tb_tests.sv $(wildcard rtl/*.f rtl/*.sv rtl/com
 		-Mdir $(TOP_OUT)/obj -o Vokn_tb_top >$(TOP_OUT)/build.log 2>&1 || \
 		{ tail -n 20 $(TOP_OUT)/build.log; echo "TEST FAIL top_build: build failed"; exit 1; }
 
-top_%: $(TOP_BIN)
+force:
+
+top_%: $(TOP_BIN) force
 	@log=$(TOP_OUT)/$*.log; \
 	timeout $(TEST_TIMEOUT) $(TOP_BIN) +TEST=$* +SEED=$(SEED) $(RUN_FLAGS) >$$log 2>&1; \
 	grep -E '^MEASURE ' $$log; \
 	asserts=$$(grep -c 'Assertion failed' $$log); \
 	if [ "$$asserts" -ne 0 ]; then \
-		echo "TEST FAIL top_$*: $$asserts assertion failures, first: $$(grep -m1 -o '[a-z_]*_chk\.[a-z_0-9]*' $$log)"; \
+		first=$$(grep -m1 'Assertion failed' $$log | sed -E 's/.*\.([a-z_0-9]+): .assert. failed.*/\1/'); \
+		own=$$(grep -m1 -oE '^TEST (PASS|FAIL)' $$log | cut -c6-); \
+		echo "TEST FAIL top_$*: $$asserts assertion failures, first $$first; testbench checks $${own:-none}"; \
 	elif grep -qE '^TEST (PASS|FAIL) ' $$log; then \
 		grep -E '^TEST (PASS|FAIL) ' $$log; \
 	else \
