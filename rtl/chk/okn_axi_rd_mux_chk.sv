@@ -74,10 +74,11 @@ module okn_axi_rd_mux_chk
   a_no_accept_in_quiesce :
   assert property (ctrl_all_quiesce |-> !rd_fetch_req_ready && !rd_prp_req_ready
       && !rd_dm_req_ready);
+  // Sources may hold ready low in the first cycle after reset, when nothing can be returned.
   a_fetch_rready_constant :
-  assert property (fetch_rd_rsp_ready);
+  assert property ($past(rst_n) |-> fetch_rd_rsp_ready);
   a_prp_rready_constant :
-  assert property (prp_rd_rsp_ready);
+  assert property ($past(rst_n) |-> prp_rd_rsp_ready);
 
   // R ROUTING AND COUNTS
   a_r_source_known :
