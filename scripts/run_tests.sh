@@ -19,20 +19,34 @@ if [ "${#suites[@]}" -eq 0 ]; then
   exit 1
 fi
 
-crashed=0
+# Suites run side by side, the top level first because its build is the longest.
+jobs="${TEST_JOBS:-4}"
+run_suite() {
+  local mk="$1"
+  local name
+  name=$(basename "$(dirname "$mk")")
+  local slog="$build/test/$name.log"
+  make --no-print-directory -f "$mk" BUILD="$build" run >"$slog" 2>&1
+  echo $? >"$build/test/$name.rc"
+}
+export -f run_suite
+export build
+ordered=()
+for mk in "${suites[@]}"; do
+  [ "$mk" = dv/top/run.mk ] && ordered=("$mk" "${ordered[@]}") || ordered+=("$mk")
+done
+printf '%s\n' "${ordered[@]}" | xargs -P "$jobs" -I{} bash -c 'run_suite {}'
+
 for mk in "${suites[@]}"; do
   name=$(basename "$(dirname "$mk")")
   slog="$build/test/$name.log"
-  make --no-print-directory -f "$mk" BUILD="$build" run >"$slog" 2>&1
-  rc=$?
+  rc=$(cat "$build/test/$name.rc" 2>/dev/null || echo 1)
   grep -E '^(TEST (PASS|FAIL)|MEASURE) ' "$slog" | tee -a "$log"
-  if [ $rc -ne 0 ] && ! grep -q '^TEST FAIL' "$slog"; then
+  if [ "$rc" -ne 0 ] && ! grep -q '^TEST FAIL' "$slog"; then
     echo "TEST FAIL suite_$name: exited $rc without a test verdict" | tee -a "$log"
     tail -n 15 "$slog"
-    crashed=$((crashed + 1))
-  fi
-  if ! grep -qE '^TEST (PASS|FAIL)' "$slog"; then
-    [ $rc -eq 0 ] && echo "TEST FAIL suite_$name: no test ran" | tee -a "$log"
+  elif ! grep -qE '^TEST (PASS|FAIL)' "$slog"; then
+    echo "TEST FAIL suite_$name: no test ran" | tee -a "$log"
   fi
 done
 
