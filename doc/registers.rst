@@ -81,7 +81,7 @@ copy of CC.EN to see edges.
      - CFS set
      - CC.EN falls
    * - DRAIN
-     - 0
+     - as before
      - ``ctrl_all_quiesce``, ``nvme_ftl_abort_req``
      - both ports idle and both acknowledges seen
    * - CLEAR
@@ -108,7 +108,9 @@ The drain ends in the cycle after all of these hold together:
 - A ``mbx_ctrl_reset_ack`` pulse seen during this drain. It is kept in a
   flop, and pulses outside DRAIN are ignored.
 
-CLEAR then pulses ``ctrl_all_clear`` and clears RDY, CFS and SHST. If CC.EN
+RDY and CFS keep their values through the drain and fall together as it
+ends, so a host that waits for RDY to clear sees the reset finished and CFS
+already clear. CLEAR then pulses ``ctrl_all_clear`` and clears SHST. If CC.EN
 is set by then, the enable check runs on the CC value of that cycle and the
 admin pair is loaded right after the clear, never in the same cycle.
 

@@ -69,8 +69,11 @@ module okn_ctrl_fsm_chk
   assert property (disable iff (!checks_on_q) ctrl_all_run |-> ctrl_bar_csts[CSTS_RDY]
       && !ctrl_bar_csts[CSTS_CFS]);
 
-  a_ready_not_draining :
-  assert property (disable iff (!checks_on_q) ctrl_bar_csts[CSTS_RDY] |-> !ctrl_all_quiesce);
+  a_ready_falls_with_clear :
+  assert property (disable iff (!checks_on_q) $fell(ctrl_bar_csts[CSTS_RDY]) |-> ctrl_all_clear);
+
+  a_cfs_falls_with_clear :
+  assert property (disable iff (!checks_on_q) $fell(ctrl_bar_csts[CSTS_CFS]) |-> ctrl_all_clear);
 
   a_shst_defined :
   assert property (disable iff (!checks_on_q) ctrl_bar_csts[3:2] != 2'b11);

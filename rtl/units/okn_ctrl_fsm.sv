@@ -224,6 +224,7 @@ module okn_ctrl_fsm
   // STATUS
   logic bad_config;
   logic shutdown_done;
+  logic rdy_q;
 
   assign bad_config = start_enable && !cc_supported;
 
@@ -235,6 +236,20 @@ module okn_ctrl_fsm
         cfs_q <= 1'b1;
       end else if (state_q == ST_DRAIN && drain_done) begin
         cfs_q <= 1'b0;
+      end
+    end
+  end
+
+  // RDY holds through the drain and falls together with CFS when it ends, so a host that polls
+  // for RDY clear sees the reset finished.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdy_q <= 1'b0;
+    end else begin
+      if ((state_q == ST_LOAD_SQ) && (state_next == ST_READY)) begin
+        rdy_q <= 1'b1;
+      end else if (state_q == ST_DRAIN && drain_done) begin
+        rdy_q <= 1'b0;
       end
     end
   end
@@ -273,7 +288,7 @@ module okn_ctrl_fsm
     end
   end
 
-  assign ctrl_bar_csts = {26'd0, 1'b0, 1'b0, shst_q, cfs_q, (state_q == ST_READY)};
+  assign ctrl_bar_csts = {26'd0, 1'b0, 1'b0, shst_q, cfs_q, rdy_q};
 
   // QUEUE CONFIGURATION BROADCAST
   // Firmware commands wait while the admin pair is loaded and are dropped while the controller is not ready.

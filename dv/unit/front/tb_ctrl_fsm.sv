@@ -282,12 +282,16 @@ module tb_ctrl_fsm;
     int unsigned qcfg_start;
     logic [31:0] cc_now;
     logic rd_released;
+    logic was_ready;
+    logic was_failed;
     event_start = event_seen.size();
     clear_start = clear_seen.size();
     qcfg_start = qcfg_seen.size();
     rd_ctrl_idle = 1'b0;
     wr_ctrl_idle = 1'b0;
     cc_now = bar_ctrl_cc;
+    was_ready = csts_rdy();
+    was_failed = csts_cfs();
     write_cc(cc_now & ~CC_EN);
     drain_start_cycle = cycle;
     idle_cycles(3);
@@ -309,6 +313,9 @@ module tb_ctrl_fsm;
       if (clear_seen.size() != clear_start)
         fail($sformatf("%s: clear before step %0d", what, step));
       if (!ctrl_all_quiesce) fail($sformatf("%s: quiesce dropped before step %0d", what, step));
+      if (csts_rdy() != was_ready || (was_failed && !csts_cfs())) begin
+        fail($sformatf("%s: CSTS %h changed before the drain ended", what, ctrl_bar_csts));
+      end
       case (order[step])
         0: begin
           rd_ctrl_idle = 1'b1;
