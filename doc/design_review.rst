@@ -165,7 +165,7 @@ First review
        unmasks the vector in between leaves the PBA bit set and no message.
      - medium
      - Mask, PBA and message decisions for a vector are made at one point.
-     - open (no interrupt test yet)
+     - open (top_msix_mask_coalesce is planned)
 
 Second review
 -------------

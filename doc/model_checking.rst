@@ -175,7 +175,7 @@ thread per core on eight cores.
    * - model_pipe_cycle
      - 2 SQs of 3, 2 CQs of 3, 2 tags
      - 533,466
-     - 106 to 142 s
+     - 106 to 142 s, 123 s on two cores
      - pass
    * - model_pipe_stop
      - 2 SQs of 2, 2 CQs of 2, 2 tags, stop and delete of SQ 0
