@@ -525,6 +525,38 @@ module tb_prp;
     run_requests(8);
   endtask
 
+  // A tag reused while its list window is still being read: the new command names the same
+  // list address, which the host fills with new entries only after the old read has returned.
+  // The old entries must not be served to the new command.
+  task automatic reused_tag_list();
+    command_t first;
+    command_t second;
+    longint unsigned list_base;
+    latency_min = 150;
+    latency_max = 200;
+    build_command(first, 10'd960, 0, 4096 * 8, 0, -1, -1);
+    build_command(second, 10'd960, 0, 4096 * 8, 0, -1, -1);
+    list_base = first.prp2;
+    second.prp2 = list_base;
+    by_tag[second.tag] = second;
+    dispatch(first);
+    repeat (4) @(negedge clk);
+    dispatch(second);
+    check(host_reads.size() > 0, "reused tag: no list read outstanding at the second dispatch");
+    while (host_reads.size() > 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+
+    // the host rewrites the list for the second command
+    for (int i = 1; i < second.npages; i++) begin
+      host_qword[(list_base>>3)+longint'(i-1)] = second.addr[i];
+    end
+    latency_min = 20;
+    latency_max = 300;
+    active.push_back(second);
+    next_index.push_back(0);
+    run_requests(4);
+  endtask
+
   initial begin
     errors = 0;
     list_reads = 0;
@@ -556,6 +588,7 @@ module tb_prp;
     random_commands(6, 14);
     rsp_ready_pct = 100;
     reset_drain();
+    reused_tag_list();
     ar_ready_pct = 100;
     paced_command();
     cached_burst();
