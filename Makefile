@@ -4,7 +4,7 @@ BUILD ?= $(CURDIR)/build
 export BUILD
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model mutants synth pnr clean ci
+.PHONY: all lint test elab formal model mutants synth pnr clean ci
 
 all: lint test elab
 
@@ -16,6 +16,9 @@ test:
 
 elab:
 	bash scripts/elab.sh
+
+formal:
+	bash dv/formal/run_formal.sh
 
 model:
 	bash dv/model/run_models.sh
