@@ -104,7 +104,7 @@ First review
      - A charge sets TAT_b to max(TAT_b, t) plus the charge. Admissions,
        charges and the sweep to one group are serialized in the regulator
        pipeline.
-     - unit_regulator
+     - unit_regulator, model_pipe_regulated
    * - DR-11
      - Idle doorbell to AR counts about 12 cycles against 8, from RAM reads
        of queue and group state and the 40-bit allowance arithmetic.

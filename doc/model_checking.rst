@@ -103,8 +103,17 @@ Q_INFLIGHT until it reads zero and deletes the queue. A mailbox write lands in
 its flop between two cycles, and a poll sees the flops of the next cycle,
 which is the earliest any read could.
 
+A third run (model_pipe_regulated) adds the group allowance, again with queue
+pairs of two entries and with both SQs in one group or in two. The regulator
+is abstracted to a count of admissions that would conform now, which time
+can raise by one in any cycle. A commit takes its entries from that count,
+clears the group's allowance flop, and the regulator writes the count back
+into the flop two cycles later. The allowance is registered in the pending
+stage with the other counts and limits n.
+
 The model checks that a commit never admits past the SQ tail, past the CQ
-room or past the free tags, that no SQ is admitted after firmware has read
+room, past the free tags or past what the group allows, that no SQ is
+admitted after firmware has read
 zero in flight or deleted with commands in flight, that every CQE lands in
 the next slot of its CQ with the right phase and never on an unconsumed
 entry, that tags are conserved, and that every rung entry can still be
@@ -129,6 +138,12 @@ Writing the models forced the following choices, which the RTL must follow.
   pending registers being loaded that cycle (entries for the same SQ, room for
   the same CQ, tags for all). A CQ head doorbell or a returned tag is not
   bypassed, because a stale value only admits fewer entries.
+- Clearing the group allowance at a commit is not enough on its own. A second
+  SQ of the same group can already sit in the pick register with the old
+  allowance and commits one cycle later. The commit must also be subtracted
+  from the allowance held in the younger stages for the same group. Without
+  the clear, or without the subtraction, the model admits past the
+  allowance.
 - Two CQEs for one CQ in consecutive cycles need the bypass from stage 4 to
   stage 3. Because the tail is written back at the end of stage 4, one bypass
   is enough, and a CQE one bubble behind reads the flop.
@@ -182,8 +197,14 @@ thread per core on eight cores.
      - 23,760
      - 3 s
      - pass
+   * - model_pipe_regulated
+     - 2 SQs of 2, 2 CQs of 2, 2 tags, one or two groups
+     - 78,914
+     - 24 s
+     - pass
 
-Two runs are cut down to stay inside five minutes. With every command kind
+Three runs are cut down to stay inside five minutes. The regulated run with
+SQs of three did not finish its liveness proof in fifteen minutes. With every command kind
 the SQ-of-three message run reaches 1,712,016 states and takes over three
 minutes on a loaded machine. The stop run passes at 783,072 states in 221 s
 with SQs of three and CQs of two, and takes nearly ten minutes with CQs of
@@ -220,6 +241,11 @@ We also ran each model with one rule broken, to see that the checks catch it.
      - CQE without an owed entry
    * - stop response one cycle after the stop lands
      - admission after firmware read zero in flight
+   * - allowance not subtracted in the younger stages
+     - admitted past the group allowance, two SQs of one group rung in
+       consecutive cycles
+   * - allowance not cleared at the commit
+     - admitted past the group allowance
 
 The counterexamples are kept as test cases with the other directed cases.
 
@@ -233,7 +259,9 @@ What the models leave out
 - The pair is admitted with the I/O rules (CQ room applies) but keeps its
   configuration through the reset as the admin pair does. Admin admission
   without CQ room is not modeled.
-- The pipeline model has all regulators open, so the group allowance and its
-  write-back are not modeled. The arbiter's rotation is a free choice, fetch
+- The pipeline model keeps regulators open except in the regulated run, and
+  there the GCRA arithmetic, the byte GCRA and the charge at parse are
+  replaced by a count of conforming admissions. The arbiter's rotation is a
+  free choice, fetch
   and parse are left out (a command can complete at any time after its
   commit), and a tag returns at the CQE AW rather than at its B.

@@ -10,6 +10,10 @@ const
   TAIL_BYPASS : true;   -- CQ tail of the CQE one stage ahead
   FW_DELETE : false;    -- firmware stops, polls and deletes SQ 0
   STOP_RESPONSE : 2;    -- cycles from the stop landing to its write response
+  REGULATED : false;    -- group allowance with its write-back
+  MAX_ALLOW : 2;
+  REG_LEAD : 2;         -- cycles from a commit to the allowance write-back
+  TICKS : REGULATED ? 1 : 0;
 
 type
   sq_t : 0..NUM_SQ-1;
@@ -20,6 +24,7 @@ type
   cq_count_t : 0..CQ_SIZE;
   tag_count_t : 0..NUM_TAGS;
   admit_count_t : 0..MAX_ADMIT;
+  allow_t : 0..MAX_ALLOW;
 
   input_db_t : enum { DB_NONE, DB_SQ_TAIL, DB_CQ_HEAD };
   fw_phase_t : enum { P_RUN, P_STOPPED, P_ZERO, P_DELETED };
@@ -30,6 +35,7 @@ type
     entries : sq_count_t;
     room : cq_count_t;
     tags : tag_count_t;
+    allow : admit_count_t;
   end;
 
   cpl_stage_t : record
@@ -48,6 +54,7 @@ type
   state_t : record
     -- configuration
     sq_cq : array [sq_t] of cq_t;
+    sq_group : array [sq_t] of sq_t;
 
     -- doorbell and pointer flops
     sq_tail : array [sq_t] of sq_ptr_t;
@@ -62,6 +69,11 @@ type
     sq0_stopped : boolean;
     fw_phase : fw_phase_t;
     stop_age : 0..STOP_RESPONSE;
+
+    -- regulator: allowance flop, write-back timer, and admissions that conform
+    allowance : array [sq_t] of allow_t;
+    writeback : array [sq_t] of 0..REG_LEAD;
+    conforming : array [sq_t] of allow_t;
 
     -- admission pipeline
     pend : array [sq_t] of admit_stage_t;
@@ -119,6 +131,7 @@ begin
   undefine a.entries;
   undefine a.room;
   undefine a.tags;
+  undefine a.allow;
 end;
 
 procedure idle_cpl(var c : cpl_stage_t);
@@ -137,12 +150,18 @@ var entries : sq_count_t;
 begin
   entries := sq_distance(s.sq_admitted[q], s.sq_tail[q]);
   room := cq_room(s.cq_head[s.sq_cq[q]], s.cq_tail[s.sq_cq[q]], s.cq_owed[s.sq_cq[q]]);
-  if entries > 0 & room > 0 & s.tags_free > 0 & !(q = 0 & s.sq0_stopped) then
+  if entries > 0 & room > 0 & s.tags_free > 0 & !(q = 0 & s.sq0_stopped)
+     & (!REGULATED | s.allowance[s.sq_group[q]] > 0) then
     p.valid := true;
     p.sq := q;
     p.entries := entries;
     p.room := room;
     p.tags := s.tags_free;
+    if REGULATED then
+      p.allow := s.allowance[s.sq_group[q]];
+    else
+      p.allow := MAX_ADMIT;
+    endif;
   else
     idle_admit(p);
   endif;
@@ -159,14 +178,25 @@ begin
       a.room := a.room - n;
     endif;
     a.tags := a.tags - n;
+    if REGULATED & s.sq_group[a.sq] = s.sq_group[q] then
+      a.allow := a.allow - n;
+    endif;
   endif;
 end;
 
 -- START
-ruleset shared : boolean do
+ruleset shared : boolean; one_group : boolean do
   startstate "idle queues"
   begin
     for q : sq_t do
+      if REGULATED & one_group then
+        st.sq_group[q] := 0;
+      else
+        st.sq_group[q] := q;
+      endif;
+      st.allowance[q] := 0;
+      st.writeback[q] := 0;
+      st.conforming[q] := 0;
       if shared then
         st.sq_cq[q] := 0;
       else
@@ -213,7 +243,7 @@ endruleset;
 -- pipeline, the arbiter's choice when both queues are eligible, and whether
 -- the host consumes the CQE at its head.
 ruleset db : input_db_t; db_queue : sq_t; cpl_in : boolean; cpl_sq : sq_t;
-        pick_sq : sq_t; consume_cq : 0..NUM_CQ do
+        pick_sq : sq_t; consume_cq : 0..NUM_CQ; tick : 0..TICKS do
   rule "cycle"
     (db = DB_NONE -> db_queue = 0)
     & (db = DB_SQ_TAIL -> sq_distance(st.sq_done[db_queue], st.host_sq_tail[db_queue]) < SQ_SIZE - 1)
@@ -239,7 +269,7 @@ ruleset db : input_db_t; db_queue : sq_t; cpl_in : boolean; cpl_sq : sq_t;
     commit := false;
     n := 0;
     if old.pick.valid then
-      n := min2(min2(old.pick.entries, old.pick.room), min2(old.pick.tags, MAX_ADMIT));
+      n := min2(min2(old.pick.entries, old.pick.room), min2(old.pick.tags, old.pick.allow));
       if n > 0 then
         commit := true;
         commit_sq := old.pick.sq;
@@ -254,7 +284,29 @@ ruleset db : input_db_t; db_queue : sq_t; cpl_in : boolean; cpl_sq : sq_t;
         st.sq_active[commit_sq] := old.sq_active[commit_sq] + n;
         st.cq_owed[c] := old.cq_owed[c] + n;
         st.tags_free := old.tags_free - n;
+        if REGULATED then
+          assert n <= old.conforming[old.sq_group[commit_sq]] "admitted past the group allowance";
+          st.conforming[old.sq_group[commit_sq]] := old.conforming[old.sq_group[commit_sq]] - n;
+          st.allowance[old.sq_group[commit_sq]] := 0;
+          st.writeback[old.sq_group[commit_sq]] := REG_LEAD;
+        endif;
       endif;
+    endif;
+
+    -- REGULATOR: time lets one more admission conform, and a write-back
+    -- copies what conforms into the allowance flop
+    if REGULATED then
+      for g : sq_t do
+        if tick = 1 & st.conforming[g] < MAX_ALLOW then
+          st.conforming[g] := st.conforming[g] + 1;
+        endif;
+        if old.writeback[g] > 0 & !(commit & old.sq_group[commit_sq] = g) then
+          st.writeback[g] := old.writeback[g] - 1;
+        endif;
+        if st.writeback[g] = 0 then
+          st.allowance[g] := st.conforming[g];
+        endif;
+      endfor;
     endif;
 
     -- ADMISSION STAGE 1: pick among the registered eligible queues
@@ -284,7 +336,8 @@ ruleset db : input_db_t; db_queue : sq_t; cpl_in : boolean; cpl_sq : sq_t;
       for q : sq_t do
         correct_stage(st.pend[q], old, commit_sq, n);
         if st.pend[q].valid then
-          if st.pend[q].entries = 0 | st.pend[q].room = 0 | st.pend[q].tags = 0 then
+          if st.pend[q].entries = 0 | st.pend[q].room = 0 | st.pend[q].tags = 0
+             | st.pend[q].allow = 0 then
             idle_admit(st.pend[q]);
           endif;
         endif;

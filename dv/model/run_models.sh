@@ -13,6 +13,7 @@ runs=(
   "model_queue_msg_sq3|okn_queue_msg.m|s/SQ_SIZE : 2;/SQ_SIZE : 3;/;s/NUM_CIDS : 3;/NUM_CIDS : 4;/;s/ALL_KINDS : true;/ALL_KINDS : false;/"
   "model_pipe_cycle|okn_pipe_cycle.m|"
   "model_pipe_stop|okn_pipe_cycle.m|s/FW_DELETE : false;/FW_DELETE : true;/;s/SQ_SIZE : 3;/SQ_SIZE : 2;/;s/CQ_SIZE : 3;/CQ_SIZE : 2;/"
+  "model_pipe_regulated|okn_pipe_cycle.m|s/REGULATED : false;/REGULATED : true;/;s/SQ_SIZE : 3;/SQ_SIZE : 2;/;s/CQ_SIZE : 3;/CQ_SIZE : 2;/"
 )
 
 status=0
