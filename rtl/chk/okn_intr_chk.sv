@@ -30,7 +30,13 @@ module okn_intr_chk
     input logic                           queued_here,
     input logic                           mask_now,
     input logic                           event_valid,
-    input logic         [NUM_VECTORS-1:0] mask_q
+    input logic         [NUM_VECTORS-1:0] mask_q,
+    input vec_t                           decide_vector,
+    input logic                           send_pop,
+    input vec_t                           send_vector,
+    input logic                           aw_fire,
+    input vec_t                           out_vector,
+    input logic         [NUM_VECTORS-1:0] queued_q
 );
 
   default clocking cb @(posedge clk);
@@ -70,6 +76,40 @@ module okn_intr_chk
   a_no_message_when_masked :
   assert property (to_output |-> !mask_now && !pcie_intr_function_mask && pcie_intr_msix_enable);
 
+  // WAITING MESSAGES AND QUEUED MARKS
+  // A message sits in the send queue or the output queue until its AW is taken, and its vector
+  // must stay marked queued all that time, or a later fire would send a second message.
+  logic [1:0] waiting_q[NUM_VECTORS];
+  logic [NUM_VECTORS-1:0] waiting_any;
+  logic [NUM_VECTORS-1:0] waiting_many;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int v = 0; v < NUM_VECTORS; v++) waiting_q[v] <= '0;
+    end else if (ctrl_all_clear) begin
+      for (int v = 0; v < NUM_VECTORS; v++) waiting_q[v] <= '0;
+    end else begin
+      for (int v = 0; v < NUM_VECTORS; v++) begin
+        waiting_q[v] <= waiting_q[v]
+            + 2'(((to_output || send_push) && (int'(decide_vector) == v)))
+            - 2'((send_pop && (int'(send_vector) == v)))
+            - 2'((aw_fire && (int'(out_vector) == v)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int v = 0; v < NUM_VECTORS; v++) begin
+      waiting_any[v]  = (waiting_q[v] != '0);
+      waiting_many[v] = (waiting_q[v] > 2'd1);
+    end
+  end
+
+  a_waiting_is_queued :
+  assert property ((waiting_any & ~queued_q) == '0);
+  a_one_waiting_message :
+  assert property (waiting_many == '0);
+
 endmodule
 
 bind okn_intr okn_intr_chk #(
@@ -98,5 +138,11 @@ bind okn_intr okn_intr_chk #(
     .queued_here            (queued_q[event_vector_s1]),
     .mask_now               (mask_now),
     .event_valid            (event_valid),
-    .mask_q                 (mask_q)
+    .mask_q                 (mask_q),
+    .decide_vector          (vec_t'(event_vector_s1)),
+    .send_pop               (send_pop),
+    .send_vector            (send_vector),
+    .aw_fire                (aw_fire),
+    .out_vector             (out_head.vector),
+    .queued_q               (queued_q)
 );

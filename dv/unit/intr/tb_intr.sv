@@ -158,6 +158,7 @@ module tb_intr;
   int fatal_expected;
   int fatal_seen;
   bit inject_errors;
+  bit hold_aw;
 
   function automatic int vector_of_address(input logic [63:0] addr);
     for (int v = 0; v < NUM_VECTORS; v++) if (vec_addr[v] == addr) return v;
@@ -325,7 +326,7 @@ module tb_intr;
         r.id   = int'(dma_host_aw.id);
         aw_q.push_back(r);
       end
-      host_dma_awready <= measure_latency || ($urandom % 4 != 0);
+      host_dma_awready <= !hold_aw && (measure_latency || ($urandom % 4 != 0));
       if (dma_host_wvalid && host_dma_wready) w_q.push_back(dma_host_w);
       host_dma_wready <= ($urandom % 4 != 0);
       while (aw_q.size() > 0 && w_q.size() > 0) begin
@@ -478,6 +479,42 @@ module tb_intr;
     end
   endtask
 
+  // A message held behind a full write port still covers a later CQE of its vector, also when
+  // the vector was masked and unmasked while it waited.
+  task automatic directed_waiting_message();
+    automatic int v = 33;
+    automatic int sent_before;
+    automatic int filler = 0;
+    automatic int guard = 0;
+    set_mask(v, 1'b0);
+    repeat (10) @(posedge clk);
+    sent_before = msg_count[v];
+    hold_aw = 1'b1;
+
+    // fill the port and the output queue with messages of other vectors
+    while (guard < 40 && !(intr_wr_req_valid && !wr_intr_req_ready)) begin
+      cqe_event(filler);
+      filler = (filler + 1) % 8;
+      repeat (3) @(posedge clk);
+      guard++;
+    end
+    if (!(intr_wr_req_valid && !wr_intr_req_ready)) fail("write port never filled");
+    cqe_event(v);
+    repeat (6) @(posedge clk);
+    if (msg_count[v] != sent_before) fail("held message was taken by the port");
+
+    set_mask(v, 1'b1);
+    set_mask(v, 1'b0);
+    cqe_event(v);
+    repeat (6) @(posedge clk);
+    hold_aw = 1'b0;
+    repeat (60) @(posedge clk);
+    if (msg_count[v] != sent_before + 1)
+      fail($sformatf(
+           "two CQEs behind one held message sent %0d messages", msg_count[v] - sent_before));
+    expect_pba(v, 1'b0, "held message");
+  endtask
+
   task automatic directed_threshold();
     automatic int v = 12;
     automatic int sent_before = msg_count[v];
@@ -626,6 +663,7 @@ module tb_intr;
     latency_max = 0;
     measure_latency = 1'b0;
     inject_errors = 1'b0;
+    hold_aw = 1'b0;
     rst_n = 1'b0;
     ctrl_all_clear = 1'b0;
     pcie_intr_msix_enable = 1'b1;
@@ -648,6 +686,7 @@ module tb_intr;
     directed_latency();
     directed_mask();
     directed_race();
+    directed_waiting_message();
     directed_threshold();
     directed_time();
     random_traffic(4000);
