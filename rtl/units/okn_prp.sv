@@ -29,6 +29,7 @@ module okn_prp
   localparam int unsigned QIDX_W = 9;  // qword index in a list page
   localparam int unsigned RSP_DEPTH = 4;
   localparam int unsigned PREFETCH_DEPTH = 4;
+  localparam int unsigned AHEAD_DEPTH = 32;
   localparam int unsigned SPAN_W = XFER_W + 1;
   localparam logic [QIDX_W-1:0] LAST_QWORD = '1;
 
@@ -44,6 +45,7 @@ module okn_prp
     cmd_tag_t           tag;
     logic [WADDR_W-1:0] addr;
     logic               follow;  // fetch the window the chain entry of addr points to
+    logic               ahead;   // offered at dispatch
   } prefetch_t;
 
   logic                  live_q;
@@ -116,6 +118,13 @@ module okn_prp
   logic                                       prefetch_pop_valid;
   prefetch_t                                  prefetch_pop_data;
   logic                                       prefetch_pop;
+  logic                                       ahead_push;
+  prefetch_t                                  ahead_push_data;
+  logic                                       ahead_push_ready;
+  logic                                       ahead_pop_valid;
+  prefetch_t                                  ahead_pop_data;
+  logic                                       ahead_pop;
+  logic                                       ahead_room;
 
   // CACHE PORT
   logic                                       lookup_valid;
@@ -135,12 +144,12 @@ module okn_prp
   prp_status_e                                c_status_q;
   prp_rsp_t                                   c_rsp;
   logic        [     $clog2(RSP_DEPTH+1)-1:0] rsp_count;
+  logic        [$clog2(PREFETCH_DEPTH+1)-1:0] prefetch_count;
+  logic        [   $clog2(AHEAD_DEPTH+3)-1:0] ahead_count;
 
-  // The room check ahead of stage C keeps the response FIFO from refusing a push, and the
-  // prefetch FIFO's count is not needed.
+  // The room check ahead of stage C keeps the response FIFO from refusing a push.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                       rsp_push_ready;
-  logic        [$clog2(PREFETCH_DEPTH+1)-1:0] prefetch_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // LIVE AFTER RESET
@@ -374,11 +383,14 @@ module okn_prp
   assign far_seen = (offer_seen_q[0] && (offer_history_q[0] == far_offer)) ||
                     (offer_seen_q[1] && (offer_history_q[1] == far_offer));
 
-  // dispatch offers the first two windows of its list, the second one a cycle later
+  // Dispatch offers the first two windows of its list, the second one a cycle later. Offers
+  // wait in their own queue and go to the cache while it holds few windows ahead, so the
+  // windows of the commands in progress are never pushed out by those of queued commands.
   always_comb begin
     dispatch_offer.tag = parse_all_xfer.tag;
     dispatch_offer.addr = parse_all_xfer.xfer.prp2[AXI_ADDR_W-1:6];
     dispatch_offer.follow = 1'b0;
+    dispatch_offer.ahead = 1'b1;
     dispatch_second = dispatch_offer;
     dispatch_entries = dispatch_cursor.npages - page_idx_t'(1);
     dispatch_second_needed = dispatch_list &&
@@ -390,24 +402,52 @@ module okn_prp
     end
   end
 
+  // An offer goes straight to the cache when nothing waits ahead of it.
+  logic ahead_offer;
+  logic ahead_open;
+  logic ahead_direct;
+  logic hint_push;
+
+  assign ahead_offer = dispatch_list || second_pending_q;
+  assign ahead_push_data = dispatch_list ? dispatch_offer : second_offer_q;
+  assign ahead_open = ahead_room && (prefetch_count == '0) && !ctrl_all_quiesce && !hint_push;
+  assign ahead_direct = ahead_offer && (ahead_count == '0) && ahead_open;
+  assign ahead_push = ahead_offer && !ahead_direct;
+
+  okn_fifo_ram #(
+      .WIDTH($bits(prefetch_t)),
+      .DEPTH(AHEAD_DEPTH)
+  ) u_ahead_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (ctrl_all_clear),
+      .push_valid(ahead_push),
+      .push_ready(ahead_push_ready),
+      .push_data (ahead_push_data),
+      .pop_valid (ahead_pop_valid),
+      .pop_ready (ahead_pop),
+      .pop_data  (ahead_pop_data),
+      .count     (ahead_count)
+  );
+
+  assign hint_push = read_en && !ctrl_all_quiesce &&
+      ((near_needed && !near_seen) || (far_needed && !far_seen));
+
   always_comb begin
     prefetch_push = 1'b0;
-    prefetch_push_data = dispatch_offer;
-    if (dispatch_list) begin
+    prefetch_push_data = ahead_pop_data;
+    if (hint_push) begin
       prefetch_push = 1'b1;
-    end else if (second_pending_q) begin
+      prefetch_push_data = (near_needed && !near_seen) ? near_offer : far_offer;
+    end else if (ahead_direct) begin
       prefetch_push = 1'b1;
-      prefetch_push_data = second_offer_q;
-    end else if (read_en && !ctrl_all_quiesce) begin
-      if (near_needed && !near_seen) begin
-        prefetch_push = 1'b1;
-        prefetch_push_data = near_offer;
-      end else if (far_needed && !far_seen) begin
-        prefetch_push = 1'b1;
-        prefetch_push_data = far_offer;
-      end
+      prefetch_push_data = ahead_push_data;
+    end else if (ahead_pop_valid && ahead_open) begin
+      prefetch_push = 1'b1;
     end
   end
+
+  assign ahead_pop = !ahead_direct && ahead_pop_valid && ahead_open && prefetch_push_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -422,7 +462,7 @@ module okn_prp
       end
       if (dispatch_list) begin
         second_pending_q <= dispatch_second_needed;
-      end else if (prefetch_push_ready || ctrl_all_quiesce) begin
+      end else if (ahead_direct || ahead_push_ready || ctrl_all_quiesce) begin
         second_pending_q <= 1'b0;
       end
     end
@@ -477,6 +517,8 @@ module okn_prp
       .prefetch_tag    (prefetch_pop_data.tag),
       .prefetch_addr   (prefetch_pop_data.addr),
       .prefetch_follow (prefetch_pop_data.follow),
+      .prefetch_ahead  (prefetch_pop_data.ahead),
+      .ahead_room      (ahead_room),
       .inval_valid     (parse_all_xfer_valid),
       .inval_tag       (parse_all_xfer.tag),
       .prp_rd_req_valid(prp_rd_req_valid),

@@ -30,6 +30,8 @@ module okn_prp_cache
     input  cmd_tag_t               prefetch_tag,
     input  logic     [WADDR_W-1:0] prefetch_addr,
     input  logic                   prefetch_follow,  // fetch where the chain entry of addr points
+    input  logic                   prefetch_ahead,   // first windows of a command not yet started
+    output logic                   ahead_room,
     input  logic                   inval_valid,
     input  cmd_tag_t               inval_tag,
 
@@ -44,6 +46,8 @@ module okn_prp_cache
 
   localparam int unsigned ROW_AW = WIN_W + 1;
   localparam int unsigned QWORD_W = 64;
+  localparam int unsigned AHEAD_LIMIT = NUM_WINDOWS / 2;
+  localparam logic [2:0] LAST_QWORD_IN_WINDOW = 3'd7;
 
   // WINDOW STATE
   logic     [NUM_WINDOWS-1:0] valid_q;  // allocated to a tag and address
@@ -54,9 +58,12 @@ module okn_prp_cache
   logic     [NUM_WINDOWS-1:0] stale_q;  // invalidated while its read is out
   logic     [NUM_WINDOWS-1:0] used_q;
   logic     [NUM_WINDOWS-1:0] second_beat_q;
-  cmd_tag_t                   tag_q                                         [NUM_WINDOWS];
-  logic     [    WADDR_W-1:0] addr_q                                        [NUM_WINDOWS];
-  logic     [    QWORD_W-1:0] chain_q                                       [NUM_WINDOWS];
+  logic     [NUM_WINDOWS-1:0] ahead_q;  // fetched ahead of its command, not read yet
+  logic     [NUM_WINDOWS-1:0] done_q;  // last entry read
+  logic                       ahead_room_q;
+  cmd_tag_t                   tag_q                                                  [NUM_WINDOWS];
+  logic     [    WADDR_W-1:0] addr_q                                                 [NUM_WINDOWS];
+  logic     [    QWORD_W-1:0] chain_q                                                [NUM_WINDOWS];
 
   logic                       live_q;
 
@@ -79,7 +86,11 @@ module okn_prp_cache
   logic     [NUM_WINDOWS-1:0] inval_match;
 
   logic     [NUM_WINDOWS-1:0] victim_free;
+  logic     [NUM_WINDOWS-1:0] victim_keep;
+  logic     [NUM_WINDOWS-1:0] victim_evictable;
+  logic     [NUM_WINDOWS-1:0] victim_done;
   logic     [NUM_WINDOWS-1:0] victim_old;
+  logic     [NUM_WINDOWS-1:0] victim_late;
   logic     [NUM_WINDOWS-1:0] victim_rotated;
   logic                       victim_found;
   logic     [      WIN_W-1:0] victim_window;
@@ -171,14 +182,31 @@ module okn_prp_cache
   end
 
   // VICTIM CHOICE
-  // Free windows go first, then windows not used since the last sweep of the use bits,
-  // searched from a rotating start so that replacement runs round the cache. The window the
-  // demand lookup hits is kept, as its request may be waiting for response room.
+  // Free windows go first, then windows whose last entry was read, then windows not used since
+  // the last sweep of the use bits, searched from a rotating start so that replacement runs
+  // round the cache. The window the demand lookup hits is kept, as its request may be waiting
+  // for response room. Windows fetched ahead for commands that have not started yet are only
+  // taken by a demand miss when nothing else is left, because with many long commands queued
+  // their first windows would otherwise push each other out before use.
   always_comb begin
     victim_free = ~valid_q & ~pending_q;
-    victim_old = valid_q & ~pending_q & ~used_q & ~(lookup_valid ? lookup_match : '0);
-    victim_rotated = (victim_free != '0) ? victim_free : victim_old;
-    victim_found = (victim_rotated != '0);
+    victim_keep = lookup_valid ? lookup_match : '0;
+    victim_evictable = valid_q & ~pending_q & ~victim_keep;
+    victim_done = victim_evictable & done_q;
+    victim_old = victim_evictable & ~used_q & ~ahead_q;
+    victim_late = victim_evictable & ahead_q;
+    if (victim_free != '0) begin
+      victim_rotated = victim_free;
+    end else if (victim_done != '0) begin
+      victim_rotated = victim_done;
+    end else if (victim_old != '0) begin
+      victim_rotated = victim_old;
+    end else if (demand_wanted && ((victim_evictable & ~ahead_q) == '0)) begin
+      victim_rotated = victim_late;
+    end else begin
+      victim_rotated = '0;
+    end
+    victim_found  = (victim_rotated != '0);
     victim_window = '0;
     for (int k = NUM_WINDOWS - 1; k >= 0; k--) begin
       if (victim_rotated[(int'(victim_start_q)+k)%NUM_WINDOWS]) begin
@@ -207,7 +235,7 @@ module okn_prp_cache
       alloc_addr = prefetch_addr;
     end
   end
-  assign ages_clear = !victim_found && ((valid_q & ~pending_q) != '0) &&
+  assign ages_clear = !victim_found && ((victim_evictable & ~ahead_q) != '0) &&
                       (demand_wanted || prefetch_wanted || follow_wanted);
 
   // AR ISSUE
@@ -266,6 +294,8 @@ module okn_prp_cache
       used_q         <= '0;
       second_beat_q  <= '0;
       follow_q       <= '0;
+      ahead_q        <= '0;
+      done_q         <= '0;
       victim_start_q <= '0;
     end else if (ctrl_all_clear) begin
       valid_q        <= '0;
@@ -277,6 +307,8 @@ module okn_prp_cache
       used_q         <= '0;
       second_beat_q  <= '0;
       follow_q       <= '0;
+      ahead_q        <= '0;
+      done_q         <= '0;
       victim_start_q <= '0;
     end else begin
       if (follow_done) begin
@@ -289,7 +321,9 @@ module okn_prp_cache
         used_q <= '0;
       end
       if (lookup_valid && lookup_hit && read_en) begin
-        used_q[lookup_window] <= 1'b1;
+        used_q[lookup_window]  <= 1'b1;
+        ahead_q[lookup_window] <= 1'b0;
+        if (read_qword == LAST_QWORD_IN_WINDOW) done_q[lookup_window] <= 1'b1;
       end
 
       // invalidation of a reused command tag
@@ -317,6 +351,8 @@ module okn_prp_cache
         used_q[victim_window]        <= 1'b1;
         second_beat_q[victim_window] <= 1'b0;
         follow_q[victim_window]      <= 1'b0;
+        ahead_q[victim_window]       <= prefetch_alloc && prefetch_ahead;
+        done_q[victim_window]        <= 1'b0;
         victim_start_q               <= victim_window + 1'b1;
       end
 
@@ -342,6 +378,19 @@ module okn_prp_cache
       end
     end
   end
+
+  // ROOM AHEAD
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_room_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      ahead_room_q <= 1'b0;
+    end else begin
+      ahead_room_q <= $countones(ahead_q & valid_q) < AHEAD_LIMIT;
+    end
+  end
+
+  assign ahead_room = ahead_room_q;
 
   // WINDOW KEYS AND CHAIN ENTRY
   always_ff @(posedge clk) begin

@@ -3,7 +3,7 @@ VERILATOR ?= verilator
 UNIT_SIM_FLAGS ?= --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique -j 4
 
 PRP_OUT := $(BUILD)/unit/prp
-PRP_SRCS := rtl/common/okn_pkg.sv rtl/common/okn_ram_1r1w.sv rtl/common/okn_fifo.sv \
+PRP_SRCS := rtl/common/okn_pkg.sv rtl/common/okn_ram_1r1w.sv rtl/common/okn_fifo.sv rtl/common/okn_fifo_ram.sv \
 	rtl/units/okn_prp_cache.sv rtl/units/okn_prp.sv rtl/chk/okn_prp_chk.sv dv/unit/prp/tb_prp.sv
 
 .PHONY: run prp_run
