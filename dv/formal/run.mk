@@ -20,8 +20,11 @@ SRC_cpl_join := $(CPL) dv/formal/cpl_join/okn_formal_cpl_join.sv \
 SRC_cpl_order := $(CPL) rtl/units/okn_axi_wr_mux.sv \
 	dv/formal/cpl_order/okn_formal_cpl_order.sv \
 	dv/formal/cpl_order/tb_formal_cpl_order.sv
+SRC_wr_order := $(COMMON) rtl/units/okn_axi_wr_mux.sv \
+	dv/formal/wr_order/okn_formal_wr_order.sv \
+	dv/formal/wr_order/tb_formal_wr_order.sv
 
-PROOFS := tag_free_list cpl_join cpl_order
+PROOFS := tag_free_list cpl_join cpl_order wr_order
 
 .PHONY: run
 
