@@ -172,6 +172,8 @@ def run(args):
                     mutant, reason = raw.rstrip("\n").split("\t", 1)
                     waived[mutant] = reason
     active = [row for row in rows if units.get(row["unit"], {}).get("enabled")]
+    if args.only:
+        active = [row for row in active if row["id"] in args.only.split(",")]
     if not rows:
         print("MUTANT FAIL the table is empty")
         print("0 passed, 1 failed")
@@ -199,6 +201,7 @@ def main():
     parser.add_argument("action", choices=["draw", "run"])
     parser.add_argument("--ci", action="store_true", help="run as part of CI")
     parser.add_argument("--units", default="", help="draw only for these units (comma separated)")
+    parser.add_argument("--only", default="", help="run only these mutant ids (comma separated)")
     args = parser.parse_args()
     if args.action == "draw":
         draw(args)
