@@ -542,8 +542,10 @@ Queues
   change has reached every unit. A CQ must exist before an SQ names it. To
   delete an SQ, firmware writes stop, polls Q_INFLIGHT until it reads zero,
   then writes delete. Stop blocks further admission, so no command of the
-  queue can start between the poll and the delete. At most eight I/O SQs
-  can be urgent.
+  queue can start between the poll and the delete. The write response of a
+  stop comes only once no admission of that SQ is left in the admission
+  pipeline, so the first poll already counts every admitted entry. At most
+  eight I/O SQs can be urgent.
 
 Firmware completions
   Firmware completes a forwarded command by writing CPL_DW0 and then
@@ -734,7 +736,9 @@ accepted writes is sent, and every outstanding read and write response is
 received and dropped. The block raises the FTL abort request and waits for
 the FTL's acknowledge and for firmware's reset acknowledge (CTRL_ACK[0]).
 Then every queue, tag, counter and pending completion is cleared, and
-CSTS.RDY and CSTS.CFS clear. CC, AQA, ASQ, ACQ, the mailbox settings, the
+CSTS.RDY and CSTS.CFS clear. Entries that were admitted but never fetched
+hold command tags until this point, so the tag pools are whole again only
+after the clear. CC, AQA, ASQ, ACQ, the mailbox settings, the
 regulator parameters and the MSI-X table and PBA keep their values, so the
 host can set CC.EN again without rewriting AQA, ASQ or ACQ. Setting CC.EN
 while the reset is still running takes effect once it has finished.
