@@ -306,3 +306,201 @@ latency tests, 1,150 cycles for the bandwidth tests).
 Cases where the design and the specification disagree are kept in
 ``dv/tests/cases/failures.txt`` with their stimulus, expected and seen
 behaviour, and the failing tests stay in the suite.
+
+Formal
+------
+
+We use SymbiYosys for the rules that random simulation is least likely to
+break: exactly one CQE per command, a CQE behind its data on the host port,
+tags and write records that are neither lost nor duplicated, and a bounded
+release. Each proof is a wrapper under ``dv/formal`` that instantiates the
+design with an environment driven only by free choice inputs. The
+environment turns every choice into a legal move, so the only assumption is
+``rst_n`` low in the first cycle and high after it. The properties are
+immediate assertions over registered history, because the Yosys front end
+takes no implications or sequences.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Design
+     - Sizes
+     - Engine
+     - Result
+   * - ``tag_free_list_prove``
+     - ``okn_cmd_tag_free_list``
+     - 4 tags
+     - abc pdr
+     - unbounded proof
+   * - ``tag_free_list_bmc``
+     - ``okn_cmd_tag_free_list``
+     - 8 tags
+     - abc bmc3
+     - bounded, depth 16
+   * - ``cpl_join_bmc``
+     - ``okn_cpl``
+     - 2 queues, 8 tags
+     - abc bmc3
+     - bounded, depth 16
+   * - ``cpl_order_bmc``
+     - ``okn_cpl`` and ``okn_axi_wr_mux``
+     - 2 queues, 8 tags
+     - smtbmc bitwuzla
+     - bounded, depth 15
+   * - ``wr_order_bmc``
+     - ``okn_axi_wr_mux``
+     - three sources, two AWIDs
+     - smtbmc bitwuzla
+     - bounded, depth 11
+   * - ``cpl_join_cover``, ``cpl_order_cover``, ``wr_order_cover``
+     - as above
+     - as above
+     - smtbmc bitwuzla
+     - reachability of the events the bounded proofs rely on
+
+``bash dv/formal/run_formal.sh`` runs every task into ``$BUILD/formal`` with
+a limit of 300 seconds each, prints ``FORMAL PASS <task> (proof)``,
+``(bmc depth N)`` or ``(cover depth N)``, or ``FORMAL FAIL <task>``, and ends
+with the counts. A task that times out or errors is a failure. The eight
+tasks took ten minutes together on a shared eight-core machine.
+
+Environment
+~~~~~~~~~~~
+
+Both completion proofs create the admin CQ and one I/O CQ of 2 to 5 entries
+in the first cycles, the I/O CQ on vector 0 or 1 so that its AWID may equal
+the admin CQ's. Parse then writes the context of any free tag as one of
+four kinds:
+
+- a Read with one or two single-beat data writes, completed by the FTL and
+  by data-done,
+- a command without data, completed by the FTL,
+- a direct error from parse,
+- a firmware command on the admin queue, completed by firmware.
+
+The first three go to the I/O CQ, and only while its entries in use plus the
+completions owed to it stay below its size field, which is the admission
+rule. FTL, parse and firmware completions hold valid until ready, the FTL
+status may be an error, and firmware keeps one completion outstanding and
+posts it again after a refusal. The host advances each CQ head toward the
+committed tail at random, so the admin CQ fills and refuses.
+
+In ``wr_order`` each of the three sources holds a request with a random
+tag, AWID 0 or 1 and one to four beats until it is taken, and sends the
+beats of its accepted requests in order when it chooses to. Every beat
+carries its source, tag and index in the low data bits. The host is the
+one described below.
+
+In ``cpl_order`` the data mover issues a Read's data writes on the I/O CQ's
+AWID and raises data-done at least one cycle after its last AW was accepted.
+The host takes AW and W at random, and returns B in AW order per ID, only
+after that AW's W burst, with OKAY or SLVERR. In ``cpl_join`` the write port
+is reduced to random readies and B responses that respect one rule per tag:
+data B responses come before the CQE's B, because both carry one AWID.
+
+Properties
+~~~~~~~~~~
+
+``tag_free_list``:
+
+- a popped tag is below ``NUM_CMD_TAGS`` and is not held by anyone
+- a tag released at least three cycles ago and not popped since keeps
+  ``available`` high, so no tag is lost
+
+``cpl_join`` and ``cpl_order``:
+
+- a CQE AW is accepted only for a dispatched tag whose completion halves
+  have all arrived, once per dispatch, on the AWID of its CQ
+- ``cpl_all_release`` names an active tag whose CQE B has arrived and
+  carries its SQ, which also makes it once per dispatch
+- the release follows the CQE's B within 2 cycles of the response reaching
+  ``okn_cpl``, or 3 cycles of the B on the host port
+- every firmware result answers an outstanding firmware completion
+- ``cpl_join`` only: no CQE beat is taken ahead of its AW
+
+``cpl_order`` and ``wr_order``:
+
+- at most one request is accepted per cycle, and every AW on the host port
+  is the oldest accepted one, with the same ID, address and length
+- every B reaches the source that issued the write one cycle later, with
+  its tag and response, and no response appears without a B, so no write
+  record is lost or duplicated
+
+``cpl_order`` only:
+
+- a Read's CQE AW reaches the host port only after all its data AWs did,
+  and only once
+
+``wr_order`` only:
+
+- W beats on the port follow the order of the accepted requests, each
+  burst whole, with WLAST on its last beat
+- ``wr_ctrl_idle`` is high only when no request waits for the port, no
+  beat is owed and no B is outstanding
+
+Depth
+~~~~~
+
+The cover tasks show what the bounds reach. A Read's CQE is on the host
+port at step 14 in ``cpl_order``, a Read is released at step 14 and a
+firmware completion is refused at step 16 in ``cpl_join``, and in
+``wr_order`` one AWID has three writes outstanding with three bursts
+waiting for W at step 7. The bounded proofs therefore follow the first
+commands from dispatch to release in ``cpl_join`` and up to the CQE on the
+host port in ``cpl_order``, including same-cycle halves and errors. They do
+not reach the reuse of a tag or long interleavings of many commands, which
+only the SVA twins see.
+
+Each further step roughly triples the solver time. abc pdr did not close
+``cpl_join`` within the limit, and we did not try k-induction, which would
+need invariants that tie the environment to the join bits inside
+``okn_cpl``. ``wr_order`` is the shallowest because its sources issue from
+the first cycle, so the solver meets many writes early. The free list
+proof is unbounded at four tags and bounded at eight.
+
+SVA twins
+~~~~~~~~~
+
+Every property is also written as concurrent SVA inside the wrapper under
+``ifdef VERILATOR``, with the bounds written as ``##[1:N]`` sequences. A
+small testbench per wrapper drives the choice inputs at random for 200,000
+cycles, with the host alternating between full speed and long stalls, and
+prints ``TEST PASS formal_<proof>`` when no assertion fired and enough
+commands, pops or responses went through. A completion or write run that
+makes no progress for 2,000 cycles while work is outstanding fails as hung.
+
+.. code-block:: sh
+
+   make -f dv/formal/run.mk BUILD=build run
+
+.. list-table:: Twins at seed 7
+   :header-rows: 1
+
+   * - Testbench
+     - Result
+   * - ``formal_tag_free_list``
+     - 56,193 pops, 56 clears
+   * - ``formal_cpl_join``
+     - 13,189 releases, 4,359 refused firmware completions
+   * - ``formal_cpl_order``
+     - 14,975 releases, 6,243 refused firmware completions
+   * - ``formal_wr_order``
+     - 35,835 responses
+
+Left out
+~~~~~~~~
+
+- the controller reset (quiesce, clear and discarded responses) and
+  ``rst_n`` in mid-traffic
+- interrupt writes and data bursts longer than one beat in the
+  completion proofs (``wr_order`` has both)
+- the limit of 64 write records per AWID, which only the ``wr_order``
+  twin reaches
+- the data mover's reaction to ``cpl_dm_cancel`` (the environment finishes
+  the data anyway)
+- CQE contents (status, phase, SQHD, DW0) and late error events, which the
+  completion unit test checks
+- progress from the second completion half to the CQE AW, which depends on
+  host backpressure
+- CQ room accounting in ``okn_queue_arb``
