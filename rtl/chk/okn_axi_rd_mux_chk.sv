@@ -74,6 +74,10 @@ module okn_axi_rd_mux_chk
   a_no_accept_in_quiesce :
   assert property (ctrl_all_quiesce |-> !rd_fetch_req_ready && !rd_prp_req_ready
       && !rd_dm_req_ready);
+  a_no_accept_at_clear :
+  assert property ($past(
+      ctrl_all_quiesce
+  ) |-> !rd_fetch_req_ready && !rd_prp_req_ready && !rd_dm_req_ready);
   // Sources may hold ready low in the first cycle after reset, when nothing can be returned.
   a_fetch_rready_constant :
   assert property ($past(rst_n) |-> fetch_rd_rsp_ready);

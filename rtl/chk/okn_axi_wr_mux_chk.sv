@@ -59,6 +59,8 @@ module okn_axi_wr_mux_chk
   ));
   a_no_accept_in_quiesce :
   assert property (ctrl_all_quiesce |-> !accept);
+  a_no_accept_at_clear :
+  assert property ($past(ctrl_all_quiesce) |-> !accept);
 
   // W STEERING
   a_source_last_matches :

@@ -67,6 +67,23 @@ module okn_axi_rd_mux
   logic               r_last_fire;
   outstanding_t       outstanding_q;
 
+  // DRAIN EXIT
+  // Quiesce falls in the cycle of the clear pulse, while the sources still show the requests
+  // they held through the drain. Nothing is taken in that cycle, because the sources forget
+  // those requests at its end.
+  logic               quiesce_last_q;
+  logic               accept_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiesce_last_q <= 1'b0;
+    end else if (ctrl_all_quiesce || quiesce_last_q) begin
+      quiesce_last_q <= ctrl_all_quiesce;
+    end
+  end
+
+  assign accept_open = !ctrl_all_quiesce && !quiesce_last_q;
+
   // AR ARBITRATION
   // Two entries keep full rate without a path from ARREADY back to the sources.
   assign ar_slot_free = (ar_count != 2'(AR_DEPTH));
@@ -75,12 +92,11 @@ module okn_axi_rd_mux
   assign grant_prp = prp_rd_req_valid && !fetch_rd_req_valid;
   assign grant_dm = dm_rd_req_valid && !fetch_rd_req_valid && !prp_rd_req_valid;
 
-  assign rd_fetch_req_ready = ar_slot_free && !ctrl_all_quiesce;
-  assign rd_prp_req_ready = ar_slot_free && !ctrl_all_quiesce && !fetch_rd_req_valid;
-  assign rd_dm_req_ready = ar_slot_free && !ctrl_all_quiesce && !fetch_rd_req_valid
-      && !prp_rd_req_valid;
+  assign rd_fetch_req_ready = ar_slot_free && accept_open;
+  assign rd_prp_req_ready = ar_slot_free && accept_open && !fetch_rd_req_valid;
+  assign rd_dm_req_ready = ar_slot_free && accept_open && !fetch_rd_req_valid && !prp_rd_req_valid;
 
-  assign ar_load = ar_slot_free && !ctrl_all_quiesce && (grant_fetch || grant_prp || grant_dm);
+  assign ar_load = ar_slot_free && accept_open && (grant_fetch || grant_prp || grant_dm);
 
   always_comb begin
     grant_source = RD_SRC_DATA;

@@ -140,10 +140,23 @@ module okn_axi_wr_mux
     assign id_full[id] = (record_count_q[id] == record_cnt_t'(RECORDS_PER_ID));
   end
 
-  assign dm_eligible = dm_wr_req_valid && !id_full[dm_wr_req.awid];
-  assign cpl_eligible = cpl_wr_req_valid && !id_full[cpl_wr_req.awid];
+  assign dm_eligible   = dm_wr_req_valid && !id_full[dm_wr_req.awid];
+  assign cpl_eligible  = cpl_wr_req_valid && !id_full[cpl_wr_req.awid];
   assign intr_eligible = intr_wr_req_valid && !id_full[intr_wr_req.awid];
-  assign accept_open = !ctrl_all_quiesce && aw_push_ready && steer_push_ready;
+  // Quiesce falls in the cycle of the clear pulse, while the sources still show the requests
+  // they held through the drain. Nothing is taken in that cycle, because the sources forget
+  // those requests and their beats at its end.
+  logic quiesce_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiesce_last_q <= 1'b0;
+    end else if (ctrl_all_quiesce || quiesce_last_q) begin
+      quiesce_last_q <= ctrl_all_quiesce;
+    end
+  end
+
+  assign accept_open = !ctrl_all_quiesce && !quiesce_last_q && aw_push_ready && steer_push_ready;
 
   assign wr_intr_req_ready = accept_open && !id_full[intr_wr_req.awid];
   assign wr_cpl_req_ready = accept_open && !id_full[cpl_wr_req.awid] && !intr_eligible;
