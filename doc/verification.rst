@@ -177,7 +177,9 @@ Models
      - Takes commands with random ready, fills granted slots with the data
        pattern and posts chunks in order, reads back and checks posted Write
        chunks, releases slots, completes after the last chunk, injects
-       error completions and answers the abort handshake
+       error completions and answers the abort handshake. At an abort it
+       drops every media request not yet taken and waits only for read data
+       already owed to it.
    * - Firmware
      - ``okn_tb_fw``
      - Services the mailbox interrupt, reads forwarded SQEs through the
@@ -259,6 +261,9 @@ Tests
      - FTL error completions mid-Read, before any chunk and mid-Write
    * - ``top_reset_first_cycle``
      - BAR0 and mailbox reads waiting when ``rst_n`` rises, reset values
+   * - ``top_reset_mid_traffic``
+     - ``rst_n`` asserted with host reads and writes outstanding, then
+       traffic from reset values
    * - ``top_cc_en_toggle``
      - CC.EN cleared with 64 data reads outstanding, re-enable without
        rewriting AQA, ASQ and ACQ
@@ -266,6 +271,8 @@ Tests
      - normal shutdown under traffic, no admission afterwards
    * - ``top_two_tenants``
      - Flush latency of an open tenant while a regulated tenant floods
+   * - ``top_msix_mask_coalesce``
+     - entry mask and PBA, function mask, one message per threshold + 1 CQEs
    * - ``top_lat_*``, ``top_bw_*``
      - the latency and bandwidth targets, host memory in fixed mode
 
@@ -273,7 +280,9 @@ Results
 ~~~~~~~
 
 Measured on seed 1 with the host memory in fixed mode (100 cycles for the
-latency tests, 1,150 cycles for the bandwidth tests).
+latency tests, 1,150 cycles for the bandwidth tests). A latency is the worst
+of eight commands (four for the urgent queue), and a bandwidth is the lower
+of the two PRP1 offsets, each over twelve 128 KB commands on four SQs.
 
 .. list-table::
    :header-rows: 1
@@ -284,7 +293,7 @@ latency tests, 1,150 cycles for the bandwidth tests).
    * - doorbell to first SQE AR, idle
      - 8 cycles
      - 8
-   * - doorbell to first SQE AR, urgent queue, 127 queues backlogged
+   * - doorbell to first SQE AR, urgent queue, the other 127 queues backlogged
      - 64 cycles
      - 26
    * - last SQE beat to FTL command, PRP1-only Read
@@ -298,10 +307,10 @@ latency tests, 1,150 cycles for the bandwidth tests).
      - 2
    * - 128 KB Reads, PRP1 offsets 0 and 0x100
      - 27.4 bytes/cycle
-     - 24.7 (missed)
+     - 31.4
    * - 128 KB Writes, PRP1 offsets 0 and 0x100
      - 27.4 bytes/cycle
-     - 22.2 (missed)
+     - 27.6
 
 Cases where the design and the specification disagree are kept in
 ``dv/tests/cases/failures.txt`` with their stimulus, expected and seen

@@ -70,7 +70,6 @@ module okn_tb_ftl
     longint unsigned bytes;
     int chunks;
     int next_chunk;
-    int done_chunks;
     bit error_cpl;
   } cmd_rec_t;
 
@@ -96,12 +95,6 @@ module okn_tb_ftl
   } release_rec_t;
 
   typedef struct {
-    media_req_t req;
-    bit has_post;
-    post_rec_t post;
-  } media_rec_t;
-
-  typedef struct {
     int tag;
     int chunk;
     int row;
@@ -109,6 +102,14 @@ module okn_tb_ftl
     slot_t slot;
     bit last_row;
   } return_rec_t;
+
+  typedef struct {
+    media_req_t req;
+    bit has_post;
+    post_rec_t post;
+    bit has_return;
+    return_rec_t ret;
+  } media_rec_t;
 
   post_rec_t post_q[$];
   cpl_rec_t cpl_q[$];
@@ -140,8 +141,6 @@ module okn_tb_ftl
   int aborts;
   longint unsigned media_rows;
   longint unsigned grant_wait_cycles;
-  longint unsigned cmd_cycle[int];  // cycle each tag was taken, for latency tests
-  longint unsigned last_cpl_cycle;
 
   function automatic int rand_range(int lo, int hi);
     if (hi <= lo) return lo;
@@ -199,12 +198,9 @@ module okn_tb_ftl
     rec.bytes = cmd_bytes(cmd);
     rec.chunks = int'((rec.bytes + CHUNK_BYTES - 1) / CHUNK_BYTES);
     rec.next_chunk = 0;
-    rec.done_chunks = 0;
     rec.error_cpl = 1'b0;
     cmds[tag] = rec;
-    cmd_cycle[tag] = cycle;
     cmds_taken++;
-    okn_tb_top.ftl_cmd_seen(cmd);
     case (cmd.opcode)
       OPC_READ:  read_q.push_back(tag);
       OPC_FLUSH: push_cpl(tag, '0, flush_lat + rand_range(0, lat_max));
@@ -257,14 +253,15 @@ module okn_tb_ftl
       media.req.data = '0;
       media.has_post = 1'b0;
       media.post = '{default: '0};
-      media_q.push_back(media);
       ret.tag = tag;
       ret.chunk = int'(post.chunk);
       ret.row = row;
       ret.bytes = int'(post.bytes);
       ret.slot = post.slot;
       ret.last_row = row == rows - 1;
-      return_q.push_back(ret);
+      media.has_return = 1'b1;
+      media.ret = ret;
+      media_q.push_back(media);
     end
   endfunction
 
@@ -275,7 +272,6 @@ module okn_tb_ftl
     release_q.push_back(rel);
     chunks_checked++;
     if (!cmds.exists(tag)) return;
-    cmds[tag].done_chunks++;
     if (chunk == cmds[tag].chunks - 1 && !cmds[tag].error_cpl)
       push_cpl(tag, '0, rand_range(cpl_lat_min, cpl_lat_max));
     if (!cmds[tag].error_cpl && inject_status.exists(
@@ -362,6 +358,8 @@ module okn_tb_ftl
     media.post.post.bytes = chunk_bytes_t'(fill_bytes);
     media.post.cpl = '0;
     media.post.last = fill_chunk == cmds[fill_tag].chunks - 1;
+    media.has_return = 1'b0;
+    media.ret = '{default: 0};
     media_q.push_back(media);
     fill_row++;
     if (fill_row == fill_rows) begin
@@ -425,6 +423,7 @@ module okn_tb_ftl
         media_rows++;
         done = media_q.pop_front();
         if (done.has_post && !aborting) post_q.push_back(done.post);
+        if (done.has_return) return_q.push_back(done.ret);
       end
       if (buf_ftl_rdata_valid) take_rdata(buf_ftl_rdata);
       if (!aborting) begin
@@ -461,8 +460,6 @@ module okn_tb_ftl
         cpl_rec_t sent;
         sent = cpl_q.pop_front();
         cmds_completed++;
-        last_cpl_cycle = cycle;
-        okn_tb_top.ftl_cpl_seen(sent.cpl);
         if (!cmds.exists(int'(sent.cpl.tag)))
           okn_tb_top.tb_error($sformatf("FTL completed tag %0d twice", sent.cpl.tag));
         cmds.delete(int'(sent.cpl.tag));
@@ -476,7 +473,9 @@ module okn_tb_ftl
         aborts++;
         abort_due = cycle + longint'(abort_lat);
         forget_all();
-        while (media_q.size() > 1) void'(media_q.pop_back());
+        // Requests not yet taken are dropped with their slots, so the port goes quiet at once.
+        media_q.delete();
+        ftl_buf_req_valid <= 1'b0;
         ftl_nvme_rd_post_valid <= 1'b0;
         ftl_nvme_release_valid <= 1'b0;
         ftl_nvme_cpl_valid <= 1'b0;

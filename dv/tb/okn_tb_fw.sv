@@ -80,7 +80,6 @@ module okn_tb_fw
 
   pending_t pending[$];
   fw_event_t events[$];
-  logic [7:0] forwarded_opcodes[$];
   longint unsigned cycle;
   longint unsigned reset_ack_due;
   longint unsigned shutdown_ack_due;
@@ -295,18 +294,6 @@ module okn_tb_fw
                 32'(QOP_CREATE));
   endtask
 
-  task automatic queue_op(input int qid, input queue_op_e op, input bit is_cq);
-    config_write(MBX_Q_QID, 32'(qid));
-    config_write(MBX_Q_CMD, (32'(is_cq) << 8) | 32'(op));
-  endtask
-
-  task automatic inflight(input int qid, output int count);
-    logic [31:0] value;
-    config_write(MBX_Q_QID, 32'(qid));
-    config_read(MBX_Q_INFLIGHT, value);
-    count = int'(value);
-  endtask
-
   task automatic set_namespace(input int nsid, input longint unsigned blocks, input bit lba_4k,
                                input bit active);
     config_write(MBX_NS_SEL, 32'(nsid - 1));
@@ -332,10 +319,6 @@ module okn_tb_fw
     config_write(MBX_VEC_COAL, (32'(ticks) << 8) | 32'(threshold));
   endtask
 
-  task automatic set_slot_limits(input int write_limit, input int grant_limit);
-    config_write(MBX_SLOT_LIMITS, (32'(grant_limit) << 8) | 32'(write_limit));
-  endtask
-
   // FORWARDED COMMANDS
   task automatic take_tag(input int tag);
     logic [31:0] dword0;
@@ -351,7 +334,6 @@ module okn_tb_fw
     entry.dw0 = dw0_for(int'(dword0[31:16]));
     entry.due = cycle + longint'(rand_range(lat_min, lat_max));
     pending.push_back(entry);
-    forwarded_opcodes.push_back(dword0[7:0]);
     forwarded++;
   endtask
 

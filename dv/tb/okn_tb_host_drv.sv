@@ -105,8 +105,6 @@ module okn_tb_host_drv
   int sq_done[NUM_Q];
   longint unsigned sq_lat_sum[NUM_Q];
   longint unsigned sq_lat_max[NUM_Q];
-  longint unsigned last_cqe_cycle;
-  int status_seen[int];
 
   // PAGE POOL
   longint unsigned page_next = DATA_BASE;
@@ -325,7 +323,15 @@ module okn_tb_host_drv
   task automatic disable_now(input bit wrr, input int timeout, output bit ok);
     bar_write_now(BAR_CC, cc_value(1'b0, wrr, 2'b00));
     wait_csts_now(32'h1, 32'h0, timeout, ok);
-    if (!ok) okn_tb_top.tb_error("CSTS.RDY did not clear after CC.EN cleared");
+    if (!ok) begin
+      okn_tb_top.tb_error("CSTS.RDY did not clear after CC.EN cleared");
+      $display("  FTL abort request %0d acknowledge %0d, firmware acknowledges %0d, events %0d",
+               okn_tb_top.nvme_ftl_abort_req, okn_tb_top.ftl_nvme_abort_ack,
+               okn_tb_top.u_fw.acks_sent, okn_tb_top.u_fw.events.size());
+      $display("  host reads %0d writes %0d outstanding, FTL holds %0d tags",
+               okn_tb_top.u_mem.reads_outstanding, okn_tb_top.u_mem.writes_outstanding,
+               okn_tb_top.u_ftl.cmds.size());
+    end
     reset_reads_left  = okn_tb_top.u_mem.reads_outstanding;
     reset_writes_left = okn_tb_top.u_mem.writes_outstanding;
 
@@ -1010,9 +1016,6 @@ module okn_tb_host_drv
     status = cqe[127:113];
     cq_head[q] = (cq_head[q] + 1) % cq_entries[q];
     if (cq_head[q] == 0) cq_phase[q] = ~cq_phase[q];
-    last_cqe_cycle = cycle;
-    status_seen[int'(status)] = status_seen.exists(int'(status)) ? status_seen[int'(status)] + 1 :
-        1;
 
     if (sqid >= NUM_Q || !sq_on[sqid] || sq_cq[sqid] != q) begin
       okn_tb_top.tb_error($sformatf("CQE on CQ %0d names SQ %0d cid %0d", q, sqid, cid));

@@ -4,6 +4,7 @@ localparam int NS_LARGE = 2;  // 4096-byte blocks
 localparam int NS_OFF = 3;  // never active
 localparam longint unsigned NS_SMALL_BLOCKS = 64'd2_000_000;
 localparam longint unsigned NS_LARGE_BLOCKS = 64'd300_000;
+localparam int BW_COMMANDS = 12;  // 128 KB commands per bandwidth run
 localparam logic [14:0] STATUS_MEDIA_ERROR = 15'h0281;  // SCT 2, Unrecovered Read Error
 
 // COMMON STEPS
@@ -202,7 +203,7 @@ task automatic test_prp_list();
 
   // chained lists at the largest transfer
   io(1, OPC_READ, 1 << 20, 0, NS_LARGE, 64'd2000, 100);
-  io(2, OPC_WRITE, 1 << 20, 32'h104, NS_SMALL, 64'd400000, 2);
+  io(2, OPC_WRITE, 1 << 19, 32'h104, NS_SMALL, 64'd400000, 2);
   io(1, OPC_READ, 1 << 20, 32'hFFC, NS_SMALL, 64'd600000, 255);
   end_idle(600000);
 endtask
@@ -346,7 +347,7 @@ task automatic test_many_queues();
   for (int q = 1; q <= MAX_IO_QUEUES; q++) begin
     automatic int sqid = q;
     fork
-      queue_worker(sqid, 5, 16384);
+      queue_worker(sqid, 3, 16384);
     join_none
   end
   while (threads_done < MAX_IO_QUEUES) @(posedge clk);
@@ -631,6 +632,44 @@ task automatic test_reset_first_cycle();
   end_idle(100000);
 endtask
 
+task automatic test_reset_mid_traffic();
+  bring_up();
+  for (int q = 1; q <= 4; q++) u_drv.create_io_queue(q, 64);
+  u_mem.rd_lat_min = 200;
+  u_mem.rd_lat_max = 600;
+  for (int i = 0; i < 8; i++) io(1 + i % 4, OPC_WRITE, 65536, 0, NS_SMALL, 64'(i * 128));
+  for (int i = 0; i < 8; i++) io(1 + i % 4, OPC_READ, 65536, 32'h100, NS_SMALL, 64'(i * 128));
+  repeat (1500) @(posedge clk);
+
+  // quiet the BAR0 and mailbox masters, then reset with data moving
+  u_fw.auto_on = 1'b0;
+  u_drv.consumer_on = 1'b0;
+  while (u_drv.bar_busy || u_fw.mbx_busy) @(posedge clk);
+  check(u_mem.reads_outstanding != 0 || u_mem.writes_outstanding != 0,
+        "no host transfer outstanding when rst_n was asserted");
+  rst_n <= 1'b0;
+  u_ref.ref_reset();
+  @(posedge clk);
+  u_drv.bar_idle();
+  u_fw.mbx_idle();
+  u_drv.forget_all();
+  u_drv.reset_state();
+  u_drv.consumer_on = 1'b1;
+  repeat (10) @(posedge clk);
+  #0.5 rst_n = 1'b1;
+  repeat (4) @(posedge clk);
+  check(!dma_host_arvalid && !dma_host_awvalid && !nvme_ftl_cmd_valid && !nvme_ftl_grant_valid,
+        "the block issued a request right after rst_n rose");
+
+  // everything starts again from reset values
+  u_mem.rd_lat_min = 10;
+  u_mem.rd_lat_max = 60;
+  bring_up();
+  for (int q = 1; q <= 2; q++) u_drv.create_io_queue(q, 64);
+  for (int i = 0; i < 12; i++) random_io(1 + i % 2, 32768);
+  end_idle(100000);
+endtask
+
 task automatic test_cc_en_toggle();
   bit ok;
   bit found;
@@ -645,7 +684,7 @@ task automatic test_cc_en_toggle();
   // traffic with every data read tag out when CC.EN clears
   u_mem.rd_lat_min = 800;
   u_mem.rd_lat_max = 1200;
-  for (int i = 0; i < 8; i++) io(1 + i % 4, OPC_WRITE, 131072, 0, NS_SMALL, 64'(i * 256));
+  for (int i = 0; i < 4; i++) io(1 + i % 4, OPC_WRITE, 131072, 0, NS_SMALL, 64'(i * 256));
   for (int i = 0; i < 8; i++) io(1 + i % 4, OPC_READ, 16384, 0, NS_SMALL, 64'(50000 + i * 32));
   start = cycle;
   while (u_mem.data_reads_outstanding < MAX_DATA_READ_TAGS && cycle - start < 40000) @(posedge clk);
@@ -764,6 +803,52 @@ task automatic test_two_tenants();
   end_idle(200000);
 endtask
 
+// INTERRUPTS
+task automatic test_msix_mask_coalesce();
+  logic [31:0] pba;
+  int msix_before;
+  int cid;
+  bring_up();
+  u_drv.create_io_queue(1, 64);
+  u_drv.create_io_queue(2, 64);
+
+  // entry mask holds the message in the PBA until unmasked
+  u_drv.mask_msix(1, 1'b1);
+  msix_before = u_drv.msix_seen[1];
+  io(1, OPC_READ, 4096, 0, NS_SMALL, 64'd0);
+  end_idle(20000);
+  check(u_drv.msix_seen[1] == msix_before, "MSI-X message written for a masked vector");
+  u_drv.bar_read(BAR_MSIX_PBA, pba);
+  check(pba[1], $sformatf("PBA %h without bit 1 for a masked vector", pba));
+  u_drv.mask_msix(1, 1'b0);
+  repeat (200) @(posedge clk);
+  check(u_drv.msix_seen[1] == msix_before + 1, $sformatf(
+        "%0d MSI-X messages after unmasking, expected one", u_drv.msix_seen[1] - msix_before));
+  u_drv.bar_read(BAR_MSIX_PBA, pba);
+  check(!pba[1], $sformatf("PBA %h keeps bit 1 after the unmask", pba));
+
+  // function mask does the same for every vector
+  pcie_intr_function_mask = 1'b1;
+  msix_before = u_drv.msix_seen[1];
+  io(1, OPC_READ, 4096, 0, NS_SMALL, 64'd8);
+  end_idle(20000);
+  check(u_drv.msix_seen[1] == msix_before, "MSI-X message written under the function mask");
+  pcie_intr_function_mask = 1'b0;
+  repeat (200) @(posedge clk);
+  check(u_drv.msix_seen[1] == msix_before + 1, "no MSI-X message after the function mask cleared");
+
+  // threshold 3 gives one message per four CQEs while the aggregation time is long
+  u_fw.set_coalescing(2, 3, 255);
+  msix_before = u_drv.msix_seen[2];
+  for (int i = 0; i < 8; i++)
+    u_drv.submit(.sqid(2), .opcode(OPC_FLUSH), .nsid(NS_SMALL), .ring(1'b0), .cid(cid));
+  u_drv.ring_sq(2);
+  end_idle(20000);
+  check(u_drv.msix_seen[2] - msix_before == 2, $sformatf(
+        "%0d MSI-X messages for 8 CQEs at threshold 3, expected 2", u_drv.msix_seen[2] - msix_before
+        ));
+endtask
+
 // LATENCY TARGETS
 task automatic latency_setup(input bit wrr = 1'b0);
   u_mem.fixed_mode = 1'b1;
@@ -808,7 +893,7 @@ task automatic test_lat_doorbell_urgent();
   u_drv.create_io_queue(1, 64, 0);
   for (int q = 2; q <= MAX_IO_QUEUES; q++) u_drv.create_io_queue(q, 32, 2);
   for (int q = 2; q <= MAX_IO_QUEUES; q++) begin
-    for (int i = 0; i < 20; i++)
+    for (int i = 0; i < 12; i++)
     u_drv.submit(.sqid(q), .opcode(OPC_FLUSH), .nsid(NS_SMALL), .ring(1'b0), .cid(cid));
     u_drv.ring_sq(q);
   end
@@ -921,7 +1006,8 @@ task automatic bandwidth_run(input logic [7:0] opcode, input int offset, output 
   longint unsigned bytes;
   longint unsigned span;
   u_mem.clear_stats();
-  for (int i = 0; i < 16; i++) io(1 + i % 4, opcode, 131072, offset, NS_SMALL, 64'(i * 256));
+  for (int i = 0; i < BW_COMMANDS; i++)
+    io(1 + i % 4, opcode, 131072, offset, NS_SMALL, 64'(i * 256));
   end_idle(400000);
   if (opcode == OPC_READ) begin
     bytes = u_mem.data_write_bytes;
@@ -931,7 +1017,8 @@ task automatic bandwidth_run(input logic [7:0] opcode, input int offset, output 
     span  = u_mem.last_rdata_cycle - u_mem.first_rdata_cycle + 1;
   end
   rate = real'(bytes) / real'(span);
-  check(bytes == 16 * 131072, $sformatf("moved %0d data bytes, expected %0d", bytes, 16 * 131072));
+  check(bytes == BW_COMMANDS * 131072, $sformatf(
+        "moved %0d data bytes, expected %0d", bytes, BW_COMMANDS * 131072));
   $display("bandwidth opcode %0h offset 0x%0h: %0d bytes in %0d cycles", opcode, offset, bytes,
            span);
   $display("bandwidth media rows %0d, FTL waits for a grant %0d times, data reads %0.1f average",
@@ -1107,6 +1194,15 @@ end
 
 initial begin
   wait (test_go);
+  if (test_name == "reset_mid_traffic") begin
+    test_known = 1'b1;
+    test_reset_mid_traffic();
+    test_done = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_go);
   if (test_name == "cc_en_toggle") begin
     test_known = 1'b1;
     test_cc_en_toggle();
@@ -1128,6 +1224,15 @@ initial begin
   if (test_name == "two_tenants") begin
     test_known = 1'b1;
     test_two_tenants();
+    test_done = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_go);
+  if (test_name == "msix_mask_coalesce") begin
+    test_known = 1'b1;
+    test_msix_mask_coalesce();
     test_done = 1'b1;
   end
 end

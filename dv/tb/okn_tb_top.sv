@@ -296,22 +296,6 @@ module okn_tb_top;
     return value ^ 32'h5A5A_0000;
   endfunction
 
-  // LATENCY STAMPS FROM THE FTL MODEL
-  longint unsigned ftl_cmd_cycle;
-  longint unsigned ftl_cpl_cycle;
-  int ftl_cmd_events;
-  int ftl_cpl_events;
-
-  function automatic void ftl_cmd_seen(ftl_cmd_t cmd);
-    ftl_cmd_cycle = cycle;
-    ftl_cmd_events++;
-  endfunction
-
-  function automatic void ftl_cpl_seen(ftl_cpl_t cpl);
-    ftl_cpl_cycle = cycle;
-    ftl_cpl_events++;
-  endfunction
-
   // RESET
   task automatic apply_reset(input int cycles);
     rst_n <= 1'b0;
@@ -352,6 +336,14 @@ module okn_tb_top;
   end
 
   task automatic finish_test();
+    $display("STATS submitted %0d completed %0d, FTL took %0d completed %0d", u_drv.submitted,
+             u_drv.completed, u_ftl.cmds_taken, u_ftl.cmds_completed);
+    $display("STATS chunks posted %0d checked %0d", u_ftl.chunks_posted, u_ftl.chunks_checked);
+    $display("STATS grants %0d releases %0d, forwarded %0d posted %0d refused %0d acks %0d",
+             u_ftl.grants_taken, u_ftl.slots_released, u_fw.forwarded, u_fw.posted, u_fw.refused,
+             u_fw.acks_sent);
+    $display("STATS CQEs %0d, MSI-X messages %0d, data bytes to host %0d from host %0d",
+             u_mem.cqe_count, u_mem.msix_count, u_mem.data_write_bytes, u_mem.data_read_bytes);
     u_ref.ref_final_check();
     if (u_ref.ref_error_count() != 0)
       tb_error($sformatf("reference model reports %0d mismatches", u_ref.ref_error_count()));
