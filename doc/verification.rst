@@ -468,6 +468,12 @@ need invariants that tie the environment to the join bits inside
 the first cycle, so the solver meets many writes early. The free list
 proof is unbounded at four tags and bounded at eight.
 
+As a check that the environments do not hide faults, we ran two one-line
+faults in scratch copies of the RTL. An FTL completion that joins with any
+tag's data-done in the same cycle fails the CQE acceptance property of
+``cpl_join`` at step 12, and WLAST forced on every beat fails the W order
+property of ``wr_order`` at step 5.
+
 SVA twins
 ~~~~~~~~~
 
