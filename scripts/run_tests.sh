@@ -12,6 +12,7 @@ suites=()
 for mk in dv/unit/*/run.mk; do
   [ -f "$mk" ] && suites+=("$mk")
 done
+[ -f dv/formal/run.mk ] && suites+=(dv/formal/run.mk)
 [ -f dv/top/run.mk ] && suites+=(dv/top/run.mk)
 if [ "${#suites[@]}" -eq 0 ]; then
   echo "no test suites found"
