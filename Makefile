@@ -4,7 +4,7 @@ BUILD ?= $(CURDIR)/build
 export BUILD
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab formal model mutants synth pnr clean ci
+.PHONY: all lint test elab formal coverage model mutants synth pnr clean ci
 
 all: lint test elab
 
@@ -19,6 +19,9 @@ elab:
 
 formal:
 	bash dv/formal/run_formal.sh
+
+coverage:
+	bash scripts/coverage.sh
 
 model:
 	bash dv/model/run_models.sh
