@@ -127,7 +127,10 @@ proc report_by_instance {out path_count path_fields} {
       if {[string first "/" $pin] < 0} {
         set point [get_ports $pin]
       } else {
-        set point [get_pins [string map {[ \\[ ] \\]} $pin]]
+        # Brackets in an instance name are literal, in the pin name they index a bus.
+        set cut [string last "/" $pin]
+        set inst [string map {[ \\[ ] \\]} [string range $pin 0 [expr {$cut - 1}]]]
+        set point [get_pins $inst/[string range $pin [expr {$cut + 1}] end]]
       }
       report_checks -path_delay max -to $point -fields $path_fields -digits 1 >> $file_name
     }
