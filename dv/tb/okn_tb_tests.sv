@@ -611,7 +611,7 @@ task automatic test_reset_first_cycle();
   end
   check(bar_done && mbx_done, "no read data after reset");
 
-  // a write in the same position, then registers at their reset values
+  // registers at their reset values
   u_drv.bar_read(BAR_CSTS, value);
   check(value == 32'h0, $sformatf("CSTS %h after reset", value));
   u_drv.bar_read(BAR_AQA, value);
