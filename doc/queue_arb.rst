@@ -104,7 +104,10 @@ subtraction. The entries available on an SQ grow by the distance a tail
 doorbell moves the tail and shrink by each admission. The room of a CQ
 starts at its size, shrinks by each admission to one of its SQs and grows
 by the distance a head doorbell moves the head. Each count has one adder
-per write port, shared by all queues.
+per write port, shared by all queues. The distance a doorbell moved its
+pointer is added in the cycle after the check, so the doorbell cycle holds
+one adder. In that cycle a one-hot bypass marks the SQ as having entries,
+and a CQ shows the room from before the doorbell, which only delays room.
 
 Per SQ we also keep enable, stop, priority, group, CQ number, the count of
 admitted but unfetched entries (at most 8), the count of own reserved tags
@@ -168,14 +171,15 @@ Pick pipeline
    * - Cycle
      - Work
    * - 0
-     - doorbell checked, SQ tail and entries available written
+     - doorbell checked, SQ tail written
    * - 1
-     - eligibility from the state flops, first request in each group of 17
-       queues per ring
+     - entries available updated, eligibility from the state flops, first
+       request in each group of 17 queues per ring
    * - 2
      - first group and class choice, verdicts sampled
    * - 3
-     - n from the current state, cancel checks, tag pool update
+     - n from the current state selected by a one-hot copy of the pick,
+       cancel checks, tag pool update
    * - 4
      - ``arb_fetch_admit_valid`` and ``arb_reg_admit_valid``
 
@@ -277,7 +281,8 @@ runs with ``make -f dv/unit/queue_arb/run.mk test-queue-arb`` and takes about
    * - round robin, 129 busy SQs, burst 1
      - 23 to 24 commands each in 6000 cycles
    * - weighted 6:3:1 (weights 5, 2, 0)
-     - shares 0.600, 0.300, 0.100 of 8201 commands
+     - shares 0.600, 0.300, 0.100 of 8267 commands, no class past its turn
+       while another waited
    * - admin and urgent ahead of the weighted classes
      - no weighted admission while one waited
    * - urgent SQ rung with 128 SQs busy and the shared pool empty

@@ -83,6 +83,7 @@ module okn_queue_arb
   group_t     [NUM_QUEUES-1:0] sq_group;
   qid_t       [NUM_QUEUES-1:0] sq_cqid;
   admit_cnt_t [NUM_QUEUES-1:0] sq_avail;
+  logic       [NUM_QUEUES-1:0] sq_pending;
   admit_cnt_t [NUM_QUEUES-1:0] sq_unfetched;
   admit_cnt_t [NUM_QUEUES-1:0] sq_own_used;
   admit_cnt_t [NUM_QUEUES-1:0] cq_room;
@@ -145,6 +146,7 @@ module okn_queue_arb
       .state_sq_group         (sq_group),
       .state_sq_cqid          (sq_cqid),
       .state_sq_avail         (sq_avail),
+      .state_sq_pending       (sq_pending),
       .state_sq_unfetched     (sq_unfetched),
       .state_sq_own_used      (sq_own_used),
       .state_cq_room          (cq_room),
@@ -194,8 +196,9 @@ module okn_queue_arb
   // The queue held in stage 2 is left out so a ring does not pick it twice.
   logic                  chosen_valid_s2;
   logic [    QIDX_W-1:0] chosen_index_s2;
+  logic [NUM_QUEUES-1:0] chosen_onehot_s2;  // the same queue, to select its state
   logic [NUM_QUEUES-1:0] eligible;
-  logic [NUM_QUEUES-1:0] ring_request    [RINGS];
+  logic [NUM_QUEUES-1:0] ring_request                                             [RINGS];
   logic                  admin_request;
   logic                  admin_s1;
   logic                  wrr_s1;
@@ -209,9 +212,9 @@ module okn_queue_arb
       room_ok = (i == 0) || cq_room_ok[QIDX_W'(sq_cqid[i])];
       tags_ok = (shared_cap != '0) || (sq_reserved[i] && (sq_own_used[i] < OWN_TAGS));
       group_open = (i == 0) || group_ok[GIDX_W'(sq_group[i])];
-      eligible[i] = sq_enable[i] && !sq_stop[i] && ctrl_all_run && (sq_avail[i] != '0) &&
+      eligible[i] = sq_enable[i] && !sq_stop[i] && ctrl_all_run && sq_pending[i] &&
           (sq_unfetched[i] < ADMIT_MAX) && room_ok && tags_ok && group_open &&
-          !(chosen_valid_s2 && (chosen_index_s2 == QIDX_W'(i)));
+          !(chosen_valid_s2 && chosen_onehot_s2[i]);
     end
 
     for (int r = 0; r < RINGS; r++) begin
@@ -334,14 +337,15 @@ module okn_queue_arb
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chosen_valid_s2 <= 1'b0;
-      chosen_index_s2 <= '0;
-      chosen_wrr_s2   <= 1'b0;
-      chosen_ring_s2  <= '0;
-      class_pick_s2   <= '0;
-      class_credit_s2 <= '0;
-      open_s2         <= '0;
-      allow_s2        <= '0;
+      chosen_valid_s2  <= 1'b0;
+      chosen_index_s2  <= '0;
+      chosen_onehot_s2 <= '0;
+      chosen_wrr_s2    <= 1'b0;
+      chosen_ring_s2   <= '0;
+      class_pick_s2    <= '0;
+      class_credit_s2  <= '0;
+      open_s2          <= '0;
+      allow_s2         <= '0;
     end else if (ctrl_all_clear) begin
       chosen_valid_s2 <= 1'b0;
       open_s2         <= '0;
@@ -352,6 +356,9 @@ module okn_queue_arb
       allow_s2        <= reg_arb_allow;
       if (chosen_found) begin
         chosen_index_s2 <= chosen_index;
+        for (int i = 0; i < NUM_QUEUES; i++) begin
+          chosen_onehot_s2[i] <= (chosen_index == QIDX_W'(i));
+        end
         chosen_wrr_s2   <= chosen_wrr;
         chosen_ring_s2  <= chosen_ring;
         class_pick_s2   <= class_pick;
@@ -376,11 +383,40 @@ module okn_queue_arb
   logic       chosen_blocked;
   logic       admit_go;
 
-  assign chosen_io = (chosen_index_s2 != '0);
-  assign chosen_cqid = sq_cqid[chosen_index_s2];
-  assign chosen_group = sq_group[chosen_index_s2];
-  assign fetch_room = ADMIT_MAX - sq_unfetched[chosen_index_s2];
-  assign own_left = sq_reserved[chosen_index_s2] ? OWN_TAGS - sq_own_used[chosen_index_s2] : '0;
+  // The one-hot copy keeps the select fanout low ahead of the count arithmetic.
+  admit_cnt_t chosen_avail;
+  admit_cnt_t chosen_unfetched;
+  admit_cnt_t chosen_own_used;
+  logic       chosen_reserved;
+  logic       chosen_enable;
+  logic       chosen_stop;
+
+  always_comb begin
+    chosen_cqid      = '0;
+    chosen_group     = '0;
+    chosen_avail     = '0;
+    chosen_unfetched = '0;
+    chosen_own_used  = '0;
+    chosen_reserved  = 1'b0;
+    chosen_enable    = 1'b0;
+    chosen_stop      = 1'b0;
+    for (int i = 0; i < NUM_QUEUES; i++) begin
+      if (chosen_onehot_s2[i]) begin
+        chosen_cqid      = chosen_cqid | sq_cqid[i];
+        chosen_group     = chosen_group | sq_group[i];
+        chosen_avail     = chosen_avail | sq_avail[i];
+        chosen_unfetched = chosen_unfetched | sq_unfetched[i];
+        chosen_own_used  = chosen_own_used | sq_own_used[i];
+        chosen_reserved  = chosen_reserved | sq_reserved[i];
+        chosen_enable    = chosen_enable | sq_enable[i];
+        chosen_stop      = chosen_stop | sq_stop[i];
+      end
+    end
+  end
+
+  assign chosen_io = !chosen_onehot_s2[0];
+  assign fetch_room = ADMIT_MAX - chosen_unfetched;
+  assign own_left = chosen_reserved ? OWN_TAGS - chosen_own_used : '0;
   assign room_cap = chosen_io ? cq_room[QIDX_W'(chosen_cqid)] : ADMIT_MAX;
   assign allow_cap = !chosen_io ? ADMIT_MAX :
       open_s2[GIDX_W'(chosen_group)] ? allow_s2[GIDX_W'(chosen_group)] : '0;
@@ -394,7 +430,7 @@ module okn_queue_arb
       credit_cap = admit_cnt_t'(class_credit_s2);
     end
 
-    admit_count = sq_avail[chosen_index_s2];
+    admit_count = chosen_avail;
     if (fetch_room < admit_count) begin
       admit_count = fetch_room;
     end
@@ -421,7 +457,7 @@ module okn_queue_arb
   // A weighted pick made while the class turn was being updated is dropped and
   // picked again from the new turn.
   always_comb begin
-    chosen_blocked = !ctrl_all_run || !sq_enable[chosen_index_s2] || sq_stop[chosen_index_s2];
+    chosen_blocked = !ctrl_all_run || !chosen_enable || chosen_stop;
     if (decision_s3.valid && (decision_s3.qid == QID_W'(chosen_index_s2))) begin
       chosen_blocked = 1'b1;
     end
@@ -484,7 +520,7 @@ module okn_queue_arb
         admit_s3.qid      <= QID_W'(chosen_index_s2);
         admit_s3.count    <= admit_count;
         admit_s3.admin    <= !chosen_io;
-        admit_s3.urgent   <= chosen_io && sq_reserved[chosen_index_s2];
+        admit_s3.urgent   <= chosen_io && chosen_reserved;
         take_own_s3       <= take_own;
         decision_s3.io    <= chosen_io;
         decision_s3.wrr   <= chosen_wrr_s2;

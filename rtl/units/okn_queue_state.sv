@@ -54,6 +54,7 @@ module okn_queue_state
     output group_t     [NUM_QUEUES-1:0] state_sq_group,
     output qid_t       [NUM_QUEUES-1:0] state_sq_cqid,
     output admit_cnt_t [NUM_QUEUES-1:0] state_sq_avail,
+    output logic       [NUM_QUEUES-1:0] state_sq_pending,    // entries rung and not admitted
     output admit_cnt_t [NUM_QUEUES-1:0] state_sq_unfetched,
     output admit_cnt_t [NUM_QUEUES-1:0] state_sq_own_used,
     output admit_cnt_t [NUM_QUEUES-1:0] state_cq_room,
@@ -199,12 +200,22 @@ module okn_queue_state
   logic      [$clog2(EVENT_DEPTH+1)-1:0] event_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign event_push = db_register_error || db_value_error;
-  always_comb begin
-    event_data = '0;
-    event_data.kind = db_register_error ? EVT_DB_REGISTER : EVT_DB_VALUE;
-    event_data.data[QID_W-1:0] = bar_arb_db.qid;
-    event_data.data[QID_W] = bar_arb_db.is_cq;
+  // events are pushed a cycle after the check, off the doorbell path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_push <= 1'b0;
+      event_data <= '0;
+    end else if (ctrl_all_clear) begin
+      event_push <= 1'b0;
+    end else begin
+      event_push <= db_register_error || db_value_error;
+      if (db_register_error || db_value_error) begin
+        event_data                 <= '0;
+        event_data.kind            <= db_register_error ? EVT_DB_REGISTER : EVT_DB_VALUE;
+        event_data.data[QID_W-1:0] <= bar_arb_db.qid;
+        event_data.data[QID_W]     <= bar_arb_db.is_cq;
+      end
+    end
   end
 
   okn_fifo #(
@@ -301,13 +312,47 @@ module okn_queue_state
   assign db_sq_delta = ring_sub(db_value, sq_tail_q[db_index], db_size);
   assign db_cq_delta = ring_sub(db_value, db_head, db_size);
 
-  assign commit_sq_with_db = arb_state_commit_valid && (commit_sq_index == db_index);
+  // The distance a doorbell moved its pointer is added one cycle later, so the
+  // doorbell check and the count update each hold one adder. The SQ bypass below
+  // keeps the new entries visible to eligibility in that cycle.
+  logic                   db_sq_apply_s1;
+  logic                   db_cq_apply_s1;
+  logic  [    QIDX_W-1:0] db_index_s1;
+  qptr_t                  db_delta_s1;
+  logic  [NUM_QUEUES-1:0] db_sq_onehot_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      db_sq_apply_s1  <= 1'b0;
+      db_cq_apply_s1  <= 1'b0;
+      db_index_s1     <= '0;
+      db_delta_s1     <= '0;
+      db_sq_onehot_s1 <= '0;
+    end else if (ctrl_all_clear) begin
+      db_sq_apply_s1  <= 1'b0;
+      db_cq_apply_s1  <= 1'b0;
+      db_sq_onehot_s1 <= '0;
+    end else begin
+      db_sq_apply_s1 <= db_sq_write && (db_sq_delta != '0);
+      db_cq_apply_s1 <= db_cq_write && (db_cq_delta != '0);
+      for (int i = 0; i < NUM_QUEUES; i++) begin
+        db_sq_onehot_s1[i] <= db_sq_write && (db_sq_delta != '0) && (db_index == QIDX_W'(i));
+      end
+      if (db_sq_write || db_cq_write) begin
+        db_index_s1 <= db_index;
+        db_delta_s1 <= bar_arb_db.is_cq ? db_cq_delta : db_sq_delta;
+      end
+    end
+  end
+
+  assign commit_sq_with_db = arb_state_commit_valid && (commit_sq_index == db_index_s1);
   assign commit_cq_with_db = arb_state_commit_valid && arb_state_commit_io &&
-      (commit_cq_index == db_index);
-  assign avail_db_next = sq_avail_q[db_index] + db_sq_delta -
+      (commit_cq_index == db_index_s1);
+  assign avail_db_next = sq_avail_q[db_index_s1] + db_delta_s1 -
       (commit_sq_with_db ? commit_count : '0);
   assign avail_commit_next = sq_avail_q[commit_sq_index] - commit_count;
-  assign room_db_next = cq_room_q[db_index] + db_cq_delta - (commit_cq_with_db ? commit_count : '0);
+  assign room_db_next = cq_room_q[db_index_s1] + db_delta_s1 -
+      (commit_cq_with_db ? commit_count : '0);
   assign room_commit_next = cq_room_q[commit_cq_index] - commit_count;
 
   // SQ CONFIGURATION AND POINTERS
@@ -338,8 +383,10 @@ module okn_queue_state
         sq_avail_q[commit_sq_index]    <= avail_commit_next;
       end
       if (db_sq_write) begin
-        sq_tail_q[db_index]  <= db_value;
-        sq_avail_q[db_index] <= avail_db_next;
+        sq_tail_q[db_index] <= db_value;
+      end
+      if (db_sq_apply_s1) begin
+        sq_avail_q[db_index_s1] <= avail_db_next;
       end
       if (cfg_sq_stop) begin
         sq_stop_q[cfg_index] <= 1'b1;
@@ -500,7 +547,9 @@ module okn_queue_state
       end
       if (db_cq_write) begin
         cq_head_q[db_index] <= db_value;
-        cq_room_q[db_index] <= room_db_next;
+      end
+      if (db_cq_apply_s1) begin
+        cq_room_q[db_index_s1] <= room_db_next;
       end
       if (cfg_cq_delete) begin
         cq_enable_q[cfg_index] <= 1'b0;
@@ -521,6 +570,7 @@ module okn_queue_state
     for (int i = 0; i < NUM_QUEUES; i++) begin
       state_sq_avail[i] = (sq_avail_q[i] >= QPTR_W'(ADMIT_MAX)) ? ADMIT_MAX :
           admit_cnt_t'(sq_avail_q[i]);
+      state_sq_pending[i] = (sq_avail_q[i] != '0) || db_sq_onehot_s1[i];
       state_cq_room_ok[i] = cq_enable_q[i] && (cq_room_q[i] != '0);
       if (!cq_enable_q[i]) begin
         state_cq_room[i] = '0;

@@ -569,7 +569,9 @@ module tb_okn_queue_arb;
   // SQs that the model finds eligible, for the strictness and class turn checks
   always @(posedge clk) begin
     bit shared_left;
-    shared_left = shared_usage() < NUM_CMD_TAGS - OWN_TAGS * reserved_count();
+    // margins of a full admission, because the DUT sees doorbells and releases
+    // a few cycles after the model does
+    shared_left = shared_usage() + 8 < NUM_CMD_TAGS - OWN_TAGS * reserved_count();
     for (int u = 0; u < NUM_QUEUES; u++) begin
       bit ready;
       ready = rst_n && ctrl_arb_wrr && ctrl_all_run && sq_enable[u] && !sq_stopped[u] &&
@@ -578,7 +580,7 @@ module tb_okn_queue_arb;
       if (reserved_queue(u)) ready = ready && (shared_left || sq_inflight[u] < OWN_TAGS);
       else ready = ready && shared_left;
       if (u != 0 && ready) begin
-        ready = (cq_owed[sq_cq[u]] < cq_size[sq_cq[u]]) && !group_blocked[sq_group[u]];
+        ready = (cq_owed[sq_cq[u]] + 8 < cq_size[sq_cq[u]]) && !group_blocked[sq_group[u]];
       end
       if (!ready) ready_since[u] = -1;
       else if (ready_since[u] < 0) ready_since[u] = longint'(cycle);
