@@ -369,8 +369,8 @@ BAR0 registers
      - RO
      - pending bit v at bit v mod 32 of dword v / 32
 
-CC, AQA, ASQ and ACQ reset to zero under ``rst_n`` and keep their values
-through a controller reset. Every MSI-X entry resets to masked with zero
+CC, AQA, ASQ, ACQ and the INTMS mask reset to zero under ``rst_n`` and keep
+their values through a controller reset. Every MSI-X entry resets to masked with zero
 address and data.
 
 Setting CC.EN
@@ -381,7 +381,7 @@ Setting CC.EN
 
 Doorbells
   A doorbell write is checked against the queue it names. If the queue does
-  not exist or is not enabled, the write is ignored and firmware gets an
+  not exist (an offset beyond the last queue included) or is not enabled, the write is ignored and firmware gets an
   invalid doorbell register event. If the value is larger than the queue's
   last index (size minus one), or a CQ head lies outside the entries the
   block has posted and the host has not yet consumed, the write is ignored
@@ -418,7 +418,8 @@ Mailbox registers
    * - 0x014
      - FWD_COUNT
      - RO
-     - forwarded tags waiting
+     - forwarded tags waiting in the mailbox's own queue of eight; further
+       tags wait behind it inside the block
    * - 0x018
      - FW_HELD
      - RO
