@@ -143,12 +143,13 @@ capturing points, buffers and inverters included.
 Results
 -------
 
-Every unit was synthesized alone at release sizes and timed before
+Each unit was synthesized alone at release sizes and timed before
 placement as described above. Units marked "area" in the table were run
 with ``ABC_AREA=1`` (``ABC_AREA=1 syn/run_flow.sh unit NAME``), because the
 flow's default speed script took over half an hour per large module on a
-shared machine. The area script maps in a single pass instead of five. Cells count every instance in the unit, macros
-included, and the area includes the macros.
+shared machine. The area script maps in a single pass instead of five.
+Cells count every instance in the unit, macros included, and the area
+includes the macros.
 
 .. list-table::
    :header-rows: 1
@@ -216,6 +217,13 @@ included, and the area includes the macros.
      - 456
      - 0
      - area
+   * - ``okn_cpl``
+     - 120,485
+     - 31,605
+     - 58
+     - -441
+     - 1,074
+     - area
    * - ``okn_intr``
      - 43,187
      - 6,891
@@ -245,12 +253,12 @@ included, and the area includes the macros.
      - 0
      - area
 
-``okn_queue_arb`` and ``okn_cpl`` did not finish synthesis in the time we
-had. ABC was still mapping the top module of ``okn_queue_state`` and of
-``okn_cpl`` after 35 minutes with the speed script, and after 20 minutes
-with the area script.
+``okn_queue_arb`` did not finish synthesis in the time we had. ABC was
+still mapping ``okn_queue_state`` after 35 minutes with the speed script and
+after 10 minutes with the area script. ``okn_cpl`` took 30 minutes in ABC with the
+area script, and its run with the speed script did not finish.
 
-The paths that miss 1739 ps fall in two groups.
+Three units miss 1739 ps.
 
 .. list-table::
    :header-rows: 1
@@ -287,6 +295,19 @@ The paths that miss 1739 ps fall in two groups.
      - 50
      - -344
      - the same lookup, then the near and far prefetch offers
+   * - ``okn_cpl``
+     - ``dm_s1`` (``dm_idx``)
+     - ``built_q`` (all 1,024 bits)
+     - 25
+     - -441
+     - ``ftl_done_q[dm_idx]`` read through a 1024-way mux, the join pick,
+       then the 1024-way decode of ``entry_tag`` into ``built_q``
+   * - ``okn_cpl``
+     - ``dm_s1``
+     - ``entry_tag_s2``
+     - 20
+     - -202
+     - the same mux and join pick
 
 A read address that drives a tiled RAM reaches every macro of the tile
 (up to 24 pins). Before placement that net is unbuffered, and in the worst
@@ -302,8 +323,9 @@ it has no margin left for wire delay.
 Whole block
 -----------
 
-``make synth`` at release sizes did not finish in the time we had, because
-ABC stalls on ``okn_cpl`` as it does in the unit run. The arrays behind the RAM wrappers at release sizes map
+``make synth`` at release sizes did not finish in the time we had. With
+the speed script it spent 35 minutes in ABC on ``okn_cpl`` before we stopped
+it, and a second run with ``ABC_AREA=1`` had not yet reached ABC. The arrays behind the RAM wrappers at release sizes map
 to 289 macros (16 ``fakeram7_2048x39`` for the staging buffer and 273
 fakeregfiles), and no array over 4,096 bits is left in flops.
 
