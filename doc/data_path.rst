@@ -132,6 +132,33 @@ posted when all its reads are issued and have landed and the previous
 chunk has been posted, so posts of one command leave in chunk order. The
 done of a Write follows the handshake of its final post.
 
+PRP lists
+---------
+
+``okn_prp`` serves both paths. A per-tag cursor RAM holds PRP1, PRP2 or the
+current list page, and the list entries themselves come from a cache of 16
+windows of eight entries, each window one 64-byte read. A lookup that hits
+offers the next two windows of the same list as prefetches, and from the
+second-last window of a list page the chain entry is followed. A list read
+takes as long as a data read, so a lookup that misses holds its path for
+the whole host latency.
+
+At dispatch a command with a list offers its first two windows. These
+offers wait in a 32-entry queue and are passed to the cache only while it
+holds fewer than eight windows that were fetched ahead and not yet read.
+With sixteen 128 KB commands queued, taking every offer at dispatch filled
+the cache with the windows of the later commands, the commands in progress
+lost theirs, and each command missed once at the host latency.
+
+Windows are replaced in this order:
+
+- free windows
+- windows whose last entry has been read
+- windows not used since the last sweep of the use bits, round the cache
+- windows fetched ahead, by a demand miss only and when nothing else is left
+
+A full offer queue drops the offer, and that command then misses once.
+
 Errors and cancel
 -----------------
 
@@ -251,6 +278,28 @@ host returns reads oldest first.
 The stream rates run from the first data beat to the last. At the top level
 the FTL's own media reads share the buffer with Write landing, and the two
 together need the whole buffer.
+
+.. list-table:: Measured in the top-level testbench (1,150-cycle host latency, FTL latency 2)
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Target
+   * - Read stream, PRP1 offset 0 and 100h
+     - 31.38 bytes/cycle
+     - 27.4
+   * - Write stream, PRP1 offset 0 and 100h
+     - 27.62 bytes/cycle
+     - 27.4
+   * - demand misses in the PRP window cache
+     - 0
+     - none
+
+The Write figure is close to what 64 read tags can carry. Each tag is busy
+for the host latency, the 16 beats of its read and about 20 cycles of our
+own, so 64 tags of 512 bytes give about 27.7 bytes per cycle. The buffer is
+not the limit here, because landing and the FTL's media reads each need
+only one access in two cycles.
 
 Known limits
 ------------

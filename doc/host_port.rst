@@ -41,6 +41,13 @@ The outstanding count rises when an AR leaves on the port and falls on each
 R beat with RLAST. ``rd_ctrl_idle`` is high when the count is zero and the
 AR queue is empty.
 
+Quiesce falls in the cycle of the ``ctrl_all_clear`` pulse. The sources
+still show the requests they held through the drain in that cycle and
+forget them at its end, so both muxes take no request in the cycle after
+quiesce was high. An AR or AW taken there would be owned by nobody after
+the clear, and its W beats would be taken from the next write of the data
+mover.
+
 Write port
 ----------
 
