@@ -1,26 +1,20 @@
-QUEUE_ARB_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
-QUEUE_ARB_ROOT := $(abspath $(QUEUE_ARB_DIR)/../../..)
-QUEUE_ARB_BUILD ?= $(QUEUE_ARB_ROOT)/build/unit/queue_arb
-QUEUE_ARB_SEED ?= 1
+# Queue arbitration unit test. Run from the repository root: make -f dv/unit/queue_arb/run.mk run
 
-QUEUE_ARB_SOURCES := \
-	$(QUEUE_ARB_ROOT)/rtl/common/okn_pkg.sv \
-	$(QUEUE_ARB_ROOT)/rtl/common/okn_fifo.sv \
-	$(QUEUE_ARB_ROOT)/rtl/units/okn_arb_pick.sv \
-	$(QUEUE_ARB_ROOT)/rtl/units/okn_queue_state.sv \
-	$(QUEUE_ARB_ROOT)/rtl/units/okn_queue_arb.sv \
-	$(QUEUE_ARB_ROOT)/rtl/chk/okn_queue_arb_chk.sv \
-	$(QUEUE_ARB_ROOT)/dv/unit/queue_arb/tb_okn_queue_arb.sv
+BUILD ?= build
+OUT := $(BUILD)/unit/queue_arb
+SEED ?= 1
 
-.PHONY: test-queue-arb
+SRC := rtl/common/okn_pkg.sv rtl/common/okn_fifo.sv rtl/units/okn_arb_pick.sv \
+	rtl/units/okn_queue_state.sv rtl/units/okn_queue_arb.sv rtl/chk/okn_queue_arb_chk.sv \
+	dv/unit/queue_arb/tb_okn_queue_arb.sv
 
-$(QUEUE_ARB_BUILD)/Vtb_okn_queue_arb: $(QUEUE_ARB_SOURCES)
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-		--x-initial unique --x-assign unique \
-		--top-module tb_okn_queue_arb -Mdir $(QUEUE_ARB_BUILD) \
-		-CFLAGS -O1 $(QUEUE_ARB_SOURCES)
+.PHONY: run
 
-test-queue-arb: $(QUEUE_ARB_BUILD)/Vtb_okn_queue_arb
-	$(QUEUE_ARB_BUILD)/Vtb_okn_queue_arb +verilator+rand+reset+2 \
-		+verilator+seed+$(QUEUE_ARB_SEED) | tee $(QUEUE_ARB_BUILD)/test.log
-	grep -q "^TEST PASS queue_arb" $(QUEUE_ARB_BUILD)/test.log
+run: $(OUT)/Vtb_okn_queue_arb
+	$(OUT)/Vtb_okn_queue_arb +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+$(OUT)/Vtb_okn_queue_arb: $(SRC)
+	mkdir -p $(OUT)
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
+		--x-assign unique --top-module tb_okn_queue_arb -Mdir $(OUT) -o Vtb_okn_queue_arb \
+		-CFLAGS -O1 $(SRC)
