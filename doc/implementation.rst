@@ -175,6 +175,13 @@ includes the macros.
      - 864
      - 0
      - speed
+   * - ``okn_queue_arb``
+     - 179,780
+     - 20,774
+     - 0
+     - -476
+     - 5,768
+     - area
    * - ``okn_regulator``
      - 171,242
      - 24,866
@@ -253,12 +260,11 @@ includes the macros.
      - 0
      - area
 
-``okn_queue_arb`` did not finish synthesis in the time we had. ABC was
-still mapping ``okn_queue_state`` after 35 minutes with the speed script and
-after 10 minutes with the area script. ``okn_cpl`` took 30 minutes in ABC with the
-area script, and its run with the speed script did not finish.
+With the speed script ABC spent over 35 minutes on ``okn_queue_state`` and
+on ``okn_cpl`` without finishing. With the area script it took about 20 and
+30 minutes.
 
-Three units miss 1739 ps.
+Four units miss 1739 ps.
 
 .. list-table::
    :header-rows: 1
@@ -269,6 +275,19 @@ Three units miss 1739 ps.
      - Levels
      - Slack (ps)
      - Logic
+   * - ``okn_queue_arb``
+     - ``chosen_index_s2``
+     - ``shared_free_q``
+     - 57
+     - -476
+     - state of the chosen queue read through a 129-way mux, the admission
+       count as a minimum of several limits, then the shared tag count update
+   * - ``okn_queue_arb``
+     - ``chosen_index_s2``
+     - ``group_state_q``, ``wrr_credit_q``, ``arb_fetch_admit``
+     - not listed
+     - -330 to -277
+     - the same admission count
    * - ``okn_data_mover``
      - ``u_to_dev/u_sched/rr_q``
      - ``u_to_dev/dev_err_prp_tag``
