@@ -344,8 +344,8 @@ Whole block
 
 ``make synth`` at release sizes did not finish in the time we had. With
 the speed script it spent 35 minutes in ABC on ``okn_cpl`` before we stopped
-it, and a second run with ``ABC_AREA=1`` had not yet reached ABC. The arrays behind the RAM wrappers at release sizes map
-to 289 macros (16 ``fakeram7_2048x39`` for the staging buffer and 273
+it, and a second run with ``ABC_AREA=1`` was still in ABC on ``okn_cpl``.
+The arrays behind the RAM wrappers at release sizes map to 289 macros (16 ``fakeram7_2048x39`` for the staging buffer and 273
 fakeregfiles), and no array over 4,096 bits is left in flops.
 
 ``make pnr`` synthesized the reduced sizes to 423,000 cells and
