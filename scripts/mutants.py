@@ -182,7 +182,13 @@ def run(args):
     passed = failed = 0
     with ThreadPoolExecutor(max_workers=int(os.environ.get("MUTANT_JOBS", "4"))) as pool:
         for mutant, verdict, reason in pool.map(lambda row: run_one(row, build), active):
-            if verdict == "KILLED":
+            if verdict == "SURVIVED" and os.path.exists(os.path.join(ROOT, "dv/mutants/eqy", mutant + ".eqy")):
+                proof = subprocess.run(["bash", os.path.join(ROOT, "dv/mutants/eqy/run_eqy.sh"), mutant],
+                                       cwd=ROOT, capture_output=True, text=True)
+                if f"EQY PASS {mutant}" in proof.stdout:
+                    verdict = "EQUIVALENT"
+                    reason = "proved equivalent by eqy"
+            if verdict in ("KILLED", "EQUIVALENT"):
                 passed += 1
             elif verdict == "SURVIVED" and mutant in waived:
                 passed += 1
@@ -191,7 +197,8 @@ def run(args):
             else:
                 failed += 1
             print(f"MUTANT {verdict} {mutant}: {reason}")
-    print(f"mutants: {skipped} rows of units not yet in CI were not run")
+    if not args.only:
+        print(f"mutants: {skipped} rows of units not yet in CI were not run")
     print(f"mutants: {passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
