@@ -519,3 +519,145 @@ Left out
 - progress from the second completion half to the CQE AW, which depends on
   host backpressure
 - CQ room accounting in ``okn_queue_arb``
+
+Coverage
+--------
+
+We measure line and branch coverage of the RTL with Verilator's own
+coverage. ``--coverage-line`` counts every statement block and also every
+arm of an ``if``, ``case`` and ``?:`` inside a procedural block, and these
+arms are the branches we report. A condition in a continuous ``assign`` is
+neither a line nor a branch to Verilator, so a corner that lives only in an
+``assign`` is checked as a cover point instead.
+
+.. code-block:: sh
+
+   make coverage                                  # bash scripts/coverage.sh
+   BUILD=/tmp/okn COV_JOBS=2 bash scripts/coverage.sh
+   COV_REPORT_ONLY=1 bash scripts/coverage.sh     # report the last run again
+
+The script builds the top-level testbench through the rule in
+``dv/top/run.mk`` with the coverage flags added, into
+``$BUILD/coverage/top``, and runs every top-level test once on seed 1, each
+writing its own coverage file. Every unit suite runs from the commands of
+its own makefile with the same flags plus ``--coverage-toggle``. Toggle
+counting is left out of the top level because it slows the release-size
+build severalfold. The files are merged with ``verilator_coverage`` and
+written as lcov data (``merged.info``). Points are counted per source line,
+so a branch in ``okn_fifo`` is hit when any instance or parameter set of it
+takes the branch.
+
+The figures cover ``rtl/units`` and ``rtl/common`` only. Checkers and
+testbenches are left out.
+
+.. list-table:: Settings
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``BUILD``
+     - ``build``
+     - outputs go to ``$BUILD/coverage``
+   * - ``SEED``
+     - 1
+     - seed of the top-level tests
+   * - ``COV_JOBS``
+     - 4
+     - tests and unit suites run side by side
+   * - ``COV_TEST_TIMEOUT``
+     - 1200
+     - seconds before a top-level test is stopped
+   * - ``COV_REPORT_ONLY``
+     - 0
+     - 1 merges and reports the data already on disk
+
+The run ends with ``COVERAGE PASS`` when lines and branches are each at
+least 90% over all files, every cover point is hit and every test run wrote
+its coverage data. Otherwise it ends with ``COVERAGE FAIL``. A failing test
+is listed but still adds its coverage. Lines and branches never run are
+written to ``$BUILD/coverage/missed.txt``.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds one exclusion a line: the file, a line
+or range of lines (``*`` for the whole file) and the reason. Excluded
+points are left out of both counts and shown per file in the report. The
+list is empty, as no file needed one to reach the target.
+
+Cover points
+~~~~~~~~~~~~
+
+``dv/coverage/cover_points.txt`` holds one cover point a line, its name
+followed by terms that must all hold:
+
+- ``test=<name>``, the top-level test passed,
+- ``line=<file>:<pattern>``, the first source line matching the pattern ran,
+  in that test's own data when the point names a test and in the merged
+  data otherwise,
+- ``toggle=<file>:<signal>``, the signal rose in a unit run.
+
+Source lines are found by pattern, so a point follows the RTL when lines
+move. A pattern that no longer matches is reported as a miss.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Hit by
+   * - ``prp_list_two_before_page_end_unaligned_prp1``
+     - ``top_prp_list``, and a PRP list page hop in that run
+   * - ``prp_chain_entry_off_page_start``
+     - chain entry with a nonzero offset in the PRP engine
+   * - ``tail_doorbell_beyond_size``
+     - ``top_tail_beyond_size``, and a doorbell error event in that run
+   * - ``queue_size_two_wrap_under_load``
+     - ``top_queue_size_two_wrap``, and CQ room returned by a head doorbell
+   * - ``cq_full_head_one_at_a_time``
+     - ``top_cq_full_one_at_a_time``, and CQ room returned by a head doorbell
+   * - ``ftl_done_and_data_done_same_cycle``
+     - ``dm_same_ftl`` rises in ``okn_cpl``
+   * - ``admin_cq_full_refuses_firmware``
+     - ``cq_join_drop`` rises in ``okn_cpl_cq``
+   * - ``cc_en_cleared_with_64_read_tags``
+     - ``top_cc_en_toggle``, and the reset acknowledge taken during drain
+   * - ``rst_n_mid_traffic``
+     - ``top_reset_mid_traffic``
+   * - ``unmask_with_pba_set``
+     - ``top_msix_mask_coalesce``, and a pending bit set in that run
+   * - ``data_read_error_to_status``
+     - ``top_axi_errors``
+   * - ``ftl_error_mid_read``
+     - ``top_ftl_error_read``
+
+The tests named here check the corner themselves (64 data reads out when
+CC.EN clears, seven CQEs held in a CQ of eight), so a pass together with
+the line in the same run is taken as a hit.
+
+Results
+~~~~~~~
+
+Measured on seed 1 with all 28 top-level tests and all unit suites passing.
+The run took about seven minutes with the top-level binary already built.
+A fresh build of that binary takes about eight minutes more.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Data
+     - Lines
+     - Branches
+   * - top level and units
+     - 3,886 of 3,904 (99.5%)
+     - 1,805 of 1,832 (98.5%)
+   * - top level alone
+     - 3,808 of 3,904 (97.5%)
+     - 1,751 of 1,832 (95.6%)
+
+All 12 cover points are hit. The lowest file is
+``okn_regulator_verdict`` at 91.5% of branches, where six arms of the
+verdict pipeline never run. No file is below 95% of lines.
+
+Not measured: expression and FSM coverage, toggle coverage at the top
+level, and cover properties, as the checkers hold none yet.
