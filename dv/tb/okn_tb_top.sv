@@ -5,7 +5,14 @@ module okn_tb_top;
   // CLOCK, RESET, CYCLE COUNT
   logic clk;
   logic rst_n;
+  logic dut_rst_n;
+  logic dut_reset_armed;
   longint unsigned cycle;
+
+  // The design's reset synchronizer can start low from random state and then
+  // gives its units no reset edge. Its input is held high for a few cycles
+  // first, so the reset that follows reaches every unit as an edge.
+  assign dut_rst_n = dut_reset_armed ? rst_n : 1'b1;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -106,7 +113,7 @@ module okn_tb_top;
       .NUM_NAMESPACES    (MAX_NAMESPACES)
   ) u_dut (
       .clk                    (clk),
-      .rst_n                  (rst_n),
+      .rst_n                  (dut_rst_n),
       .host_bar_awvalid       (host_bar_awvalid),
       .bar_host_awready       (bar_host_awready),
       .host_bar_aw            (host_bar_aw),
@@ -322,8 +329,14 @@ module okn_tb_top;
     int seed;
 
     // Give rst_n a falling edge before the first clock edge, so every asynchronous reset fires.
+    // Assertions wait until the design has seen its own reset edge.
+    $assertoff;
+    dut_reset_armed = 1'b0;
     rst_n = 1'b1;
     #0.25 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #0.25 dut_reset_armed = 1'b1;
+    #0.25 $asserton;
     pcie_intr_msix_enable   = 1'b1;
     pcie_intr_function_mask = 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke_read";
