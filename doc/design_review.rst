@@ -30,7 +30,8 @@ First review
      - Parse never stalls R. SQEs go whole into a command table indexed by
        tag, and FTL issue, forwards and direct errors pass through tag queues
        that cannot overflow.
-     - open (top_many_queues has random FTL command backpressure only)
+     - unit_fetch_parse (every consumer backpressured at random while R
+       stays ready), top_many_queues
    * - DR-02
      - A completion finds its CQ full and parks. A head doorbell in the
        cycle between the check and the park re-checks an empty list, and the
@@ -95,7 +96,7 @@ First review
      - high
      - Forwarded SQE RAM removed. Forwarded commands stay in the command
        table and reach firmware as tags.
-     - top_admin_forward
+     - top_admin_forward, unit_fetch_parse
    * - DR-10
      - A group idle for 10^6 cycles has a stale TAT_b, so several 1 MB
        writes pass at line rate. Two charges to one group two cycles apart
@@ -137,7 +138,8 @@ First review
      - Each enabled admin or urgent queue holds one fetch tag and eight
        command tags. At most eight urgent SQs. A class with an empty pool is
        masked from admission.
-     - top_lat_doorbell_urgent
+     - top_lat_doorbell_urgent, unit_fetch_parse (shared fetch tags
+       exhausted)
    * - DR-15
      - Reads split at 512-byte host boundaries and at chunk boundaries
        average 455 bytes with an unaligned PRP1, so 64 tags reach only
@@ -165,7 +167,7 @@ First review
        unmasks the vector in between leaves the PBA bit set and no message.
      - medium
      - Mask, PBA and message decisions for a vector are made at one point.
-     - open (top_msix_mask_coalesce is planned)
+     - top_msix_mask_coalesce, unit_intr
 
 Second review
 -------------
