@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# lint, test, elab and the mutants of units whose tests pass, with one closing count.
+# lint, test, elab, mutants, formal and coverage, with one closing count.
 set -u
 build="${BUILD:-build}"
 mkdir -p "$build"
@@ -34,6 +34,16 @@ cat "$build/ci_elab.log"
 
 python3 scripts/mutants.py run --ci 2>&1 | tee "$build/ci_mutants.log"
 tally "$build/ci_mutants.log"
+
+bash dv/formal/run_formal.sh 2>&1 | tee "$build/ci_formal.log"
+tally "$build/ci_formal.log"
+
+if bash scripts/coverage.sh 2>&1 | tee "$build/ci_coverage.log" | grep -q '^COVERAGE PASS'; then
+  total_pass=$((total_pass + 1))
+else
+  total_fail=$((total_fail + 1))
+fi
+grep -E '^(COVERAGE|COVER |total|cover points)' "$build/ci_coverage.log"
 
 echo "$total_pass passed, $total_fail failed"
 [ "$total_fail" -eq 0 ]
