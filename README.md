@@ -106,6 +106,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | longest burst at the peak rate | at most MBS (12) | 12 | `make test` (unit regulator) |
 | line and branch coverage of rtl/units and rtl/common | 90% each | 99.5% lines, 98.5% branches | `make coverage` |
 | formal proofs at two queues and eight tags | pass | 8 of 8 tasks pass (bounded, depth 11 to 16, except the free list) | `make formal` |
+| one-line RTL mutants | 30, at most two waived | 26 killed, 4 proved equivalent by eqy, none waived | `make mutants` |
 
 Timing before placement at the slow corner is in `doc/implementation.rst`.
 Of the 14 units, 10 meet 1739 ps and 4 do not, as listed below.
