@@ -135,8 +135,12 @@ module okn_fw_mailbox
     WR_CPL_POST = 3'd1,
     WR_CPL_WAIT = 3'd2,
     WR_QCFG     = 3'd3,
-    WR_RESP     = 3'd4
+    WR_RESP     = 3'd4,
+    WR_SETTLE   = 3'd5
   } wr_state_e;
+
+  // Queue commands are answered only once the admission pipeline has taken them in.
+  localparam int unsigned QCFG_SETTLE_CYCLES = 4;
 
   typedef enum logic [2:0] {
     RD_IDLE     = 3'd0,
@@ -169,6 +173,7 @@ module okn_fw_mailbox
   logic                        cpl_fire;
   logic                        cpl_result_ok;
   logic                        qcfg_fire;
+  logic      [            2:0] settle_q;
 
   assign mbx_fw_awready = !aw_held_q;
   assign mbx_fw_wready = !w_held_q;
@@ -230,12 +235,25 @@ module okn_fw_mailbox
           if (cpl_mbx_fw_result_valid || ctrl_all_clear) wr_state_q <= WR_RESP;
         end
         WR_QCFG: begin
-          if (qcfg_fire) wr_state_q <= WR_RESP;
+          if (qcfg_fire) wr_state_q <= WR_SETTLE;
+        end
+        WR_SETTLE: begin
+          if (settle_q == 3'(QCFG_SETTLE_CYCLES - 1)) wr_state_q <= WR_RESP;
         end
         default: begin
           if (b_fire) wr_state_q <= WR_IDLE;
         end
       endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+    end else if (wr_state_q == WR_SETTLE) begin
+      settle_q <= settle_q + 1'b1;
+    end else if (settle_q != '0) begin
+      settle_q <= '0;
     end
   end
 
