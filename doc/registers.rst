@@ -149,7 +149,9 @@ rare next to the host's, and this keeps the slow answers simple.
        ``cpl_mbx_fw_result_valid``. SLVERR when refused.
    * - Q_CMD write
      - ``mbx_ctrl_qcfg`` is held until ``okn_ctrl_fsm`` takes it, and B
-       follows the handshake.
+       comes four cycles after the handshake. By then the broadcast has
+       reached ``okn_queue_arb`` and every pick of a stopped SQ still in its
+       pipeline has been counted, so the first Q_INFLIGHT poll sees it.
    * - Q_INFLIGHT read
      - one wait cycle for ``okn_queue_arb`` to answer for Q_QID
    * - WIN_DATA read
