@@ -163,6 +163,9 @@ target and missing feature is listed here with its reason.
   host driver keeps at most size minus one commands outstanding per SQ.
 - The top-level tests inject SLVERR only. DECERR is supported by the memory
   model but not used.
+- `.ci/run` took 41 minutes on an 8-core machine that was also busy with
+  other runs, against an aim of half an hour. Most of it is the two
+  top-level builds (plain and with coverage) and the mutant rebuilds.
 - Verilator counts branches inside procedural blocks only, and the top-level
   coverage build has no toggle coverage. Expression and FSM coverage are not
   measured.
