@@ -323,6 +323,8 @@ module okn_tb_top;
   end
 
   `include "okn_tb_tests.sv"
+  `include "okn_tb_tests_model.sv"
+  `include "okn_tb_tests_review.sv"
 
   // TEST SELECTION
   initial begin

@@ -16,6 +16,13 @@ TOP_TESTS := smoke_read read_write_flush prp2_two_page unaligned_prp1 chunk_in_b
 	reset_mid_traffic cc_en_toggle shutdown two_tenants msix_mask_coalesce lat_doorbell_idle \
 	lat_doorbell_urgent lat_parse lat_cpl lat_msix bw_read bw_write
 
+# Cases found by the protocol models, and cases of the design review
+TOP_TESTS_MODEL :=
+TOP_TESTS_REVIEW :=
+TOP_TESTS += $(TOP_TESTS_MODEL) $(TOP_TESTS_REVIEW)
+
+TB_INCS := dv/tb/okn_tb_tests.sv dv/tb/okn_tb_tests_model.sv dv/tb/okn_tb_tests_review.sv
+
 TB_SRCS := dv/tb/okn_ref_model.sv dv/tb/okn_tb_host_mem.sv dv/tb/okn_tb_host_drv.sv \
 	dv/tb/okn_tb_ftl.sv dv/tb/okn_tb_fw.sv dv/tb/okn_tb_top.sv
 
@@ -33,7 +40,7 @@ run:
 
 build: $(TOP_BIN)
 
-$(TOP_BIN): $(TB_SRCS) dv/tb/okn_tb_tests.sv $(wildcard rtl/*.f rtl/*.sv rtl/common/*.sv rtl/units/*.sv rtl/chk/*.sv)
+$(TOP_BIN): $(TB_SRCS) $(TB_INCS) $(wildcard rtl/*.f rtl/*.sv rtl/common/*.sv rtl/units/*.sv rtl/chk/*.sv)
 	@mkdir -p $(TOP_OUT)
 	@$(VERILATOR) $(TOP_FLAGS) -f rtl/okn.f -f rtl/okn_chk.f $(TB_SRCS) --top-module okn_tb_top \
 		-Mdir $(TOP_OUT)/obj -o Vokn_tb_top >$(TOP_OUT)/build.log 2>&1 || \

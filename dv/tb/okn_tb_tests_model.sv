@@ -1,0 +1,1 @@
+// Top-level tests of the cases found by the protocol models.
