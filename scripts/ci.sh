@@ -6,6 +6,12 @@ mkdir -p "$build"
 total_pass=0
 total_fail=0
 
+stage_start=$SECONDS
+stage_time() {
+  echo "CI STAGE $1 took $((SECONDS - stage_start)) s"
+  stage_start=$SECONDS
+}
+
 tally() {
   local log="$1"
   local line
@@ -21,9 +27,11 @@ tally() {
 
 bash scripts/lint.sh 2>&1 | tee "$build/ci_lint.log"
 tally "$build/ci_lint.log"
+stage_time lint
 
 bash scripts/run_tests.sh 2>&1 | tee "$build/ci_test.log"
 tally "$build/ci_test.log"
+stage_time test
 
 if bash scripts/elab.sh 2>&1 | tee "$build/ci_elab.log" | grep -q '^ELAB PASS'; then
   total_pass=$((total_pass + 1))
@@ -31,12 +39,15 @@ else
   total_fail=$((total_fail + 1))
 fi
 cat "$build/ci_elab.log"
+stage_time elab
 
 python3 scripts/mutants.py run --ci 2>&1 | tee "$build/ci_mutants.log"
 tally "$build/ci_mutants.log"
+stage_time mutants
 
 bash dv/formal/run_formal.sh 2>&1 | tee "$build/ci_formal.log"
 tally "$build/ci_formal.log"
+stage_time formal
 
 if bash scripts/coverage.sh 2>&1 | tee "$build/ci_coverage.log" | grep -q '^COVERAGE PASS'; then
   total_pass=$((total_pass + 1))
@@ -44,6 +55,7 @@ else
   total_fail=$((total_fail + 1))
 fi
 grep -E '^(COVERAGE|COVER |total|cover points)' "$build/ci_coverage.log"
+stage_time coverage
 
 echo "$total_pass passed, $total_fail failed"
 [ "$total_fail" -eq 0 ]
