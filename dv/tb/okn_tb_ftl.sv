@@ -325,6 +325,9 @@ module okn_tb_ftl
     if (fill_slot < 0) begin
       if (inject_status.exists(key) && inject_chunks[key] == fill_chunk) begin
         post_rec_t marker;
+        // The completion must follow the post of the last filled chunk, which waits in the
+        // media queue until its rows are written.
+        if (media_q.size() != 0) return;
         marker.is_cpl = 1'b1;
         marker.cpl.tag = cmd_tag_t'(fill_tag);
         marker.cpl.status = inject_status[key];
