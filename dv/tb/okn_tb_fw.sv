@@ -79,6 +79,8 @@ module okn_tb_fw
   } pending_t;
 
   pending_t pending[$];
+  pending_t held[$];  // taken and never completed, as firmware keeps an AER
+  bit hold_opcode[256];
   fw_event_t events[$];
   longint unsigned cycle;
   longint unsigned reset_ack_due;
@@ -319,6 +321,18 @@ module okn_tb_fw
     config_write(MBX_VEC_COAL, (32'(ticks) << 8) | 32'(threshold));
   endtask
 
+  task automatic queue_command(input int qid, input queue_op_e op, input bit is_cq);
+    config_write(MBX_Q_QID, 32'(qid));
+    config_write(MBX_Q_CMD, (32'(is_cq) << 8) | 32'(op));
+  endtask
+
+  task automatic queue_inflight(input int qid, output int count);
+    logic [31:0] value;
+    config_write(MBX_Q_QID, 32'(qid));
+    config_read(MBX_Q_INFLIGHT, value);
+    count = int'(value);
+  endtask
+
   // FORWARDED COMMANDS
   task automatic take_tag(input int tag);
     logic [31:0] dword0;
@@ -333,7 +347,8 @@ module okn_tb_fw
     entry.status = status_for(dword0[7:0]);
     entry.dw0 = dw0_for(int'(dword0[31:16]));
     entry.due = cycle + longint'(rand_range(lat_min, lat_max));
-    pending.push_back(entry);
+    if (hold_opcode[entry.opcode]) held.push_back(entry);
+    else pending.push_back(entry);
     forwarded++;
   endtask
 
@@ -377,6 +392,7 @@ module okn_tb_fw
         if (event_entry.kind == EVT_CTRL_RESET) begin
           // Firmware drops what it holds, as the block clears the tags behind it.
           pending.delete();
+          held.delete();
           reset_ack_owed = 1'b1;
           reset_ack_due  = cycle + longint'(ack_delay);
         end

@@ -421,6 +421,26 @@ module okn_tb_host_drv
     sq_on[qid] = 1'b1;
   endtask
 
+  // After firmware has deleted an SQ, its entries that were never admitted are dropped.
+  task automatic drop_sq(input int q);
+    int gone[$];
+    foreach (cmds[key]) if (cmds[key].sqid == q) gone.push_back(key);
+    foreach (gone[i]) begin
+      release_pages(gone[i]);
+      okn_tb_top.u_mem.ord_drop(gone[i]);
+      cmds.delete(gone[i]);
+    end
+    sq_on[q] = 1'b0;
+    sq_outstanding[q] = 0;
+    okn_tb_top.u_ref.ref_sq_deleted(q);
+  endtask
+
+  task automatic drop_cq(input int q);
+    cq_on[q] = 1'b0;
+    okn_tb_top.u_mem.unregister_cq(q);
+    okn_tb_top.u_ref.ref_cq_deleted(q);
+  endtask
+
   // NAMESPACES
   task automatic namespace_now(input int nsid, input longint unsigned blocks, input bit lba_4k,
                                input bit active = 1'b1);
