@@ -29,17 +29,18 @@ quiesce is low and no higher source is asking. The AR carries:
    * - ARCACHE, ARPROT
      - 4'b0011, 0
 
-R beats go to the source named by ARID[7:6] without a register, with the
-low six ID bits as the tag and ``discard`` equal to ``ctrl_all_quiesce`` in
-the cycle of the beat. A register here would add a cycle to every SQE, so
-R and RREADY pass through, and the bridge must drive RVALID and the R
-payload from flops. RREADY is the ready of the owning source. Fetch and
-PRP readies are constant 1, so only the data mover can hold the channel. A
-beat with source code 3 is accepted and dropped; the checker flags it.
+R beats enter a two-entry buffer, so RREADY depends only on flops and no
+path runs from an R input to an output of the block. The buffer keeps full
+rate and adds one cycle to every read return. From its head a beat goes to
+the source named by ARID[7:6], with the low six ID bits as the tag and
+``discard`` equal to ``ctrl_all_quiesce`` in the cycle the beat leaves the
+buffer. Fetch and PRP readies are constant 1, so only the data mover can
+hold the buffer. A beat with source code 3 is accepted and dropped; the
+checker flags it.
 
 The outstanding count rises when an AR leaves on the port and falls on each
 R beat with RLAST. ``rd_ctrl_idle`` is high when the count is zero and the
-AR queue is empty.
+AR queue and the R buffer are empty.
 
 Quiesce falls in the cycle of the ``ctrl_all_clear`` pulse. The sources
 still show the requests they held through the drain in that cycle and

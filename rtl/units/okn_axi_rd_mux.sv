@@ -45,6 +45,7 @@ module okn_axi_rd_mux
   localparam int unsigned OUTSTANDING_W = RD_TAG_W + 3;
   localparam logic [3:0] AR_CACHE = 4'b0011;
   localparam int unsigned AR_DEPTH = 2;
+  localparam int unsigned R_DEPTH = 2;
 
   typedef logic [OUTSTANDING_W-1:0] outstanding_t;
 
@@ -137,33 +138,56 @@ module okn_axi_rd_mux
       .count     (ar_count)
   );
 
-  assign ar_fire  = dma_host_arvalid && host_dma_arready;
+  assign ar_fire = dma_host_arvalid && host_dma_arready;
+
+  // R INPUT BUFFER
+  // Two entries keep full rate and leave no path from the R channel's inputs to RREADY.
+  logic         r_head_valid;
+  logic         r_head_ready;
+  axi_r_t       r_head;
+  logic   [1:0] r_count;
+
+  okn_fifo #(
+      .WIDTH($bits(axi_r_t)),
+      .DEPTH(R_DEPTH)
+  ) u_r_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (1'b0),
+      .push_valid(host_dma_rvalid),
+      .push_ready(dma_host_rready),
+      .push_data (host_dma_r),
+      .pop_valid (r_head_valid),
+      .pop_ready (r_head_ready),
+      .pop_data  (r_head),
+      .count     (r_count)
+  );
 
   // R ROUTING
-  assign r_source = rd_src_e'(host_dma_r.id[AXI_ID_W-1-:2]);
+  assign r_source = rd_src_e'(r_head.id[AXI_ID_W-1-:2]);
 
   always_comb begin
-    rd_fetch_rsp.tag     = host_dma_r.id[RD_TAG_W-1:0];
-    rd_fetch_rsp.data    = host_dma_r.data;
-    rd_fetch_rsp.resp    = host_dma_r.resp;
-    rd_fetch_rsp.last    = host_dma_r.last;
+    rd_fetch_rsp.tag     = r_head.id[RD_TAG_W-1:0];
+    rd_fetch_rsp.data    = r_head.data;
+    rd_fetch_rsp.resp    = r_head.resp;
+    rd_fetch_rsp.last    = r_head.last;
     rd_fetch_rsp.discard = ctrl_all_quiesce;
   end
 
   assign rd_prp_rsp = rd_fetch_rsp;
   assign rd_dm_rsp = rd_fetch_rsp;
 
-  assign rd_fetch_rsp_valid = host_dma_rvalid && (r_source == RD_SRC_FETCH);
-  assign rd_prp_rsp_valid = host_dma_rvalid && (r_source == RD_SRC_PRP);
-  assign rd_dm_rsp_valid = host_dma_rvalid && (r_source == RD_SRC_DATA);
+  assign rd_fetch_rsp_valid = r_head_valid && (r_source == RD_SRC_FETCH);
+  assign rd_prp_rsp_valid = r_head_valid && (r_source == RD_SRC_PRP);
+  assign rd_dm_rsp_valid = r_head_valid && (r_source == RD_SRC_DATA);
 
-  // An R beat with the unused source code is taken and dropped so the port cannot hang.
+  // A beat with the unused source code is taken and dropped so the port cannot hang.
   always_comb begin
     case (r_source)
-      RD_SRC_FETCH: dma_host_rready = fetch_rd_rsp_ready;
-      RD_SRC_PRP:   dma_host_rready = prp_rd_rsp_ready;
-      RD_SRC_DATA:  dma_host_rready = dm_rd_rsp_ready;
-      default:      dma_host_rready = 1'b1;
+      RD_SRC_FETCH: r_head_ready = fetch_rd_rsp_ready;
+      RD_SRC_PRP:   r_head_ready = prp_rd_rsp_ready;
+      RD_SRC_DATA:  r_head_ready = dm_rd_rsp_ready;
+      default:      r_head_ready = 1'b1;
     endcase
   end
 
@@ -179,6 +203,6 @@ module okn_axi_rd_mux
     end
   end
 
-  assign rd_ctrl_idle = (outstanding_q == '0) && (ar_count == '0);
+  assign rd_ctrl_idle = (outstanding_q == '0) && (ar_count == '0) && (r_count == '0);
 
 endmodule
