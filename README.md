@@ -97,7 +97,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | --- | --- | --- | --- |
 | doorbell W accepted to first SQE AR, idle | at most 8 cycles | 8 | `make test` (top_lat_doorbell_idle) |
 | same, urgent SQ with 127 other SQs backlogged | at most 64 cycles | 26 | `make test` (top_lat_doorbell_urgent) |
-| last SQE beat to FTL issue, PRP1-only Read | at most 12 cycles | 7 | `make test` (top_lat_parse) |
+| last SQE beat to FTL issue, PRP1-only Read | at most 12 cycles | 8 | `make test` (top_lat_parse) |
 | FTL completion to CQE AW | at most 10 cycles | 7 | `make test` (top_lat_cpl) |
 | CQE AW to MSI-X AW, coalescing off | at most 4 cycles | 2 | `make test` (top_lat_msix) |
 | 128 KB Reads, PRP1 offsets 0 and 0x100 | at least 27.4 bytes/cycle | 31.4 | `make test` (top_bw_read) |
@@ -155,9 +155,9 @@ target and missing feature is listed here with its reason.
   with an Asynchronous Event Request held), DR-08, DR-13, R2-04 and R2-06
   are also open.
 - CI runs the top-level tests on seed 1. Other seeds were run by hand.
-- The read port passes R and RREADY through without a register, and the
-  BAR0 WREADY depends on AWVALID in the same cycle. Both are paths from an
-  input to an output of the block.
+- The BAR0 WREADY depends on AWVALID in the same cycle, which is a path
+  from an input to an output of the block. A register there would add a
+  cycle to the doorbell path, whose idle latency is at its limit.
 - The reference model checks SQHD by ring position, so it cannot follow a
   host that reuses a consumed SQ slot before its command completes. The
   host driver keeps at most size minus one commands outstanding per SQ.
