@@ -4,7 +4,7 @@ BUILD ?= $(CURDIR)/build
 export BUILD
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab formal coverage model mutants synth pnr clean ci
+.PHONY: all lint test elab formal coverage model mutants synth pnr unitpnr gate clean ci
 
 all: lint test elab
 
@@ -34,6 +34,12 @@ synth:
 
 pnr:
 	bash syn/run_flow.sh pnr
+
+unitpnr:
+	bash syn/run_flow.sh unitpnr $(UNIT)
+
+gate:
+	bash dv/gate/run_gate.sh $(UNIT)
 
 clean:
 	rm -rf $(BUILD)
