@@ -6,8 +6,9 @@ many of its entries. It keeps every queue's pointers and counts in flops,
 checks the doorbells, reserves CQ room and command tags for each admission,
 and applies the regulator verdicts. The unit has three pieces:
 ``okn_queue_state`` holds the per-queue state and the doorbell checks,
-``okn_arb_pick`` is the rotating find-first, and ``okn_queue_arb`` forms the
-eligibility, picks, counts and owns the shared tag pool.
+``okn_arb_pick`` is the rotating find-first, ``okn_queue_arb_count`` works
+out how many entries the picked queue gets, and ``okn_queue_arb`` forms the
+eligibility, picks and owns the shared tag pool.
 
 Ports
 -----
@@ -176,18 +177,27 @@ Pick pipeline
      - entries available updated, eligibility from the state flops, first
        request in each group of 17 queues per ring
    * - 2
-     - first group and class choice, verdicts sampled
+     - first group and class choice, verdicts sampled, CQ and group of the
+       pick looked up
    * - 3
-     - n from the current state selected by a one-hot copy of the pick,
-       cancel checks, tag pool update
+     - n from the current state selected by one-hot copies of the pick and
+       of its CQ, cancel checks, class turn update
    * - 4
-     - ``arb_fetch_admit_valid`` and ``arb_reg_admit_valid``
+     - ``arb_fetch_admit_valid`` and ``arb_reg_admit_valid``, shared pool
+       update
 
 An idle doorbell therefore reaches ``arb_fetch_admit_valid`` four cycles
 after it is presented. The verdicts used for n and for the final check are
 sampled in cycle 2, exactly ``REG_VERDICT_LEAD`` cycles before the admission.
 Cycle 1 also masks closed groups with the verdict of that cycle, but only to
 steer the pick.
+
+Every limit on n reaches the count stage as a vector of eight bits, bit k set
+when the limit allows k + 1 entries. The smallest limit is then the AND of the
+vectors and n is the number of bits set. Own and shared tags add, so their
+combined vector has bit k set when j own and k + 1 - j shared tags are free
+for some j. The class turn left after the admission is formed for every
+possible n from the stage register, and n selects one.
 
 There are four rings. In round robin mode every SQ, admin included, is on
 ring 0. In weighted mode the admin SQ is taken first, ring 0 holds the
@@ -220,6 +230,11 @@ starts at ``NUM_CMD_TAGS`` and loses 8 at each such CREATE. An admission to
 a reserved SQ takes its own tags first and the rest from the shared pool. A
 release for a reserved SQ with own tags in use returns one of them, and any
 other release returns a shared tag. A DELETE returns the unused own tags.
+
+The pool register takes an admission in cycle 4, one cycle after it is
+decided. The count stage and the eligibility check therefore see the pool
+less the shared tags of the admission in cycle 4, which is the value the
+register will hold next.
 
 The shared pool can go below zero when a reserved SQ is created while the
 pool is in use. It is then closed to every SQ without own tags until
@@ -268,8 +283,8 @@ after a random delay, completions post to the CQ and release their tag
 after a further delay, and the host rings CQ heads as it consumes. Every
 admission is checked against a model of the rung entries, unfetched count,
 CQ room, tag pools, burst, allowance two cycles earlier, stop and run. It
-runs with ``make -f dv/unit/queue_arb/run.mk test-queue-arb`` and takes about
-15 seconds after the build.
+runs with ``make -f dv/unit/queue_arb/run.mk run``, together with the
+directed cases below, and takes about 15 seconds after the build.
 
 .. list-table::
    :header-rows: 1
@@ -306,3 +321,47 @@ runs with ``make -f dv/unit/queue_arb/run.mk test-queue-arb`` and takes about
 In round robin mode an urgent SQ has no precedence, so the 64-cycle urgent
 target applies to weighted round robin. A ninth urgent CREATE is only
 flagged by an assertion and is not exercised by the testbench.
+
+Directed cases
+~~~~~~~~~~~~~~
+
+A second testbench, ``tb_queue_arb_cases``, runs the cases the protocol
+models found, one per run, chosen with ``+TEST``. It has 9 queues, 128 tags
+and 8 groups. Fetch reports come three cycles after an admission, and the
+regulator model closes a group from the cycle after each admission until a
+write-back, which starts a new grant. Every admission is checked against the
+grant read ``REG_VERDICT_LEAD`` cycles before it, and no grant may be used
+twice. We take the firmware view of a queue command from the registers note:
+B comes three cycles after the broadcast reaches the unit and the first
+Q_INFLIGHT read returns one cycle later, which is the earliest the mailbox
+allows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - ``unit_queue_arb_owed_collision``
+     - CQ of three usable entries. One admission of one entry is output in
+       the cycle a CQE of that CQ is written, first with one free entry
+       (two owed) and then with the CQ empty (one owed). Two cycles later the
+       SQ is rung with two entries more than the room, then one CQ entry is
+       consumed.
+     - Exactly free minus owed entries are admitted (none with one free
+       entry, one with the CQ empty), and exactly one more after the head
+       doorbell.
+   * - ``unit_queue_arb_stop_race``
+     - One entry rung on a new SQ, STOP broadcast 1, 0, 2, 3, 4 and 5 cycles
+       after the doorbell and once a cycle before it. Completions are held
+       until the first poll, then firmware polls until zero and deletes.
+     - The first poll equals the entries admitted, no admission at or after
+       B, nothing admitted twice, and the entry is admitted when the STOP
+       comes four or more cycles after the doorbell.
+   * - ``unit_queue_arb_group_allowance``
+     - Two SQs of one group on their own CQs of eight entries, allowance 1,
+       verdict written back two cycles after each admission (also five and
+       three cycles). Both SQs ready in one cycle, then rung one cycle apart.
+     - One entry per grant, and the second SQ admitted only from a verdict
+       read after the write-back.
+

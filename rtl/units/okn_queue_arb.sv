@@ -56,7 +56,7 @@ module okn_queue_arb
   localparam int unsigned RING_URGENT = 0;
   localparam int unsigned SHARED_W = CMD_TAG_W + 3;
   localparam int unsigned CREDIT_W = 9;
-  localparam admit_cnt_t ADMIT_MAX = admit_cnt_t'(MAX_FETCH_ENTRIES);
+  localparam int unsigned LEVELS = MAX_FETCH_ENTRIES;
   localparam admit_cnt_t OWN_TAGS = admit_cnt_t'(8);
 
   typedef enum logic [1:0] {
@@ -106,6 +106,7 @@ module okn_queue_arb
   admit_t                      admit_s3;
   logic                        reg_admit_valid_s3;
   admit_cnt_t                  take_own_s3;
+  admit_cnt_t                  take_shared_s3;
   decision_t                   decision_s3;
   logic                        regulated_s4;  // group of the admission before last
   group_t                      regulated_group_s4;
@@ -159,23 +160,28 @@ module okn_queue_arb
   );
 
   // SHARED TAG POOL
+  // The pool register takes an admission one cycle late, so the count stage
+  // sees it less the admission still in the output stage.
   logic signed [SHARED_W-1:0] shared_free_q;  // below zero while a new reservation is owed
-  admit_cnt_t                 shared_cap;
+  logic signed [SHARED_W-1:0] shared_now;
+  logic        [  LEVELS-1:0] shared_levels;  // bit k set when k + 1 tags are free
+
+  assign shared_now = shared_free_q - (admit_valid_s3 ? SHARED_W'(take_shared_s3) : '0);
 
   always_comb begin
-    if (shared_free_q <= 0) begin
-      shared_cap = '0;
-    end else if (shared_free_q >= SHARED_W'(ADMIT_MAX)) begin
-      shared_cap = ADMIT_MAX;
-    end else begin
-      shared_cap = admit_cnt_t'(shared_free_q);
+    for (int k = 0; k < LEVELS; k++) begin
+      shared_levels[k] = (shared_now > SHARED_W'(k));
     end
   end
 
   // BURST LIMIT
-  admit_cnt_t burst_cap;
+  logic [LEVELS-1:0] burst_levels;
 
-  assign burst_cap = (mbx_arb_cfg.burst < 3'd3) ? admit_cnt_t'(1 << mbx_arb_cfg.burst) : ADMIT_MAX;
+  always_comb begin
+    for (int k = 0; k < LEVELS; k++) begin
+      burst_levels[k] = (mbx_arb_cfg.burst >= 3'd3) || ((k + 1) <= (1 << mbx_arb_cfg.burst));
+    end
+  end
 
   // REGULATOR VERDICTS
   // A group is masked from its admission until the regulator has closed and
@@ -210,10 +216,10 @@ module okn_queue_arb
       logic group_open;
 
       room_ok = (i == 0) || cq_room_ok[QIDX_W'(sq_cqid[i])];
-      tags_ok = (shared_cap != '0) || (sq_reserved[i] && (sq_own_used[i] < OWN_TAGS));
+      tags_ok = shared_levels[0] || (sq_reserved[i] && (sq_own_used[i] < OWN_TAGS));
       group_open = (i == 0) || group_ok[GIDX_W'(sq_group[i])];
       eligible[i] = sq_enable[i] && !sq_stop[i] && ctrl_all_run && sq_pending[i] &&
-          (sq_unfetched[i] < ADMIT_MAX) && room_ok && tags_ok && group_open &&
+          (sq_unfetched[i] < admit_cnt_t'(LEVELS)) && room_ok && tags_ok && group_open &&
           !(chosen_valid_s2 && chosen_onehot_s2[i]);
     end
 
@@ -328,24 +334,37 @@ module okn_queue_arb
   end
 
   // The verdicts are sampled here, REG_VERDICT_LEAD cycles ahead of the admission.
+  // The CQ and group of the pick are looked up here as well, so the count stage
+  // selects room and allowance from flops instead of through a second mux.
   logic                        chosen_wrr_s2;
   logic       [           2:0] chosen_ring_s2;
   logic       [           1:0] class_pick_s2;
   logic       [  CREDIT_W-1:0] class_credit_s2;
+  qid_t                        chosen_cqid_s2;
+  group_t                      chosen_group_s2;
+  logic       [NUM_QUEUES-1:0] chosen_cq_onehot_s2;
   logic       [NUM_GROUPS-1:0] open_s2;
   admit_cnt_t [NUM_GROUPS-1:0] allow_s2;
+  qid_t                        chosen_cqid;
+  group_t                      chosen_group;
+
+  assign chosen_cqid  = sq_cqid[chosen_index];
+  assign chosen_group = sq_group[chosen_index];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chosen_valid_s2  <= 1'b0;
-      chosen_index_s2  <= '0;
-      chosen_onehot_s2 <= '0;
-      chosen_wrr_s2    <= 1'b0;
-      chosen_ring_s2   <= '0;
-      class_pick_s2    <= '0;
-      class_credit_s2  <= '0;
-      open_s2          <= '0;
-      allow_s2         <= '0;
+      chosen_valid_s2     <= 1'b0;
+      chosen_index_s2     <= '0;
+      chosen_onehot_s2    <= '0;
+      chosen_wrr_s2       <= 1'b0;
+      chosen_ring_s2      <= '0;
+      class_pick_s2       <= '0;
+      class_credit_s2     <= '0;
+      chosen_cqid_s2      <= '0;
+      chosen_group_s2     <= '0;
+      chosen_cq_onehot_s2 <= '0;
+      open_s2             <= '0;
+      allow_s2            <= '0;
     end else if (ctrl_all_clear) begin
       chosen_valid_s2 <= 1'b0;
       open_s2         <= '0;
@@ -357,53 +376,47 @@ module okn_queue_arb
       if (chosen_found) begin
         chosen_index_s2 <= chosen_index;
         for (int i = 0; i < NUM_QUEUES; i++) begin
-          chosen_onehot_s2[i] <= (chosen_index == QIDX_W'(i));
+          chosen_onehot_s2[i]    <= (chosen_index == QIDX_W'(i));
+          chosen_cq_onehot_s2[i] <= (QIDX_W'(chosen_cqid) == QIDX_W'(i));
         end
         chosen_wrr_s2   <= chosen_wrr;
         chosen_ring_s2  <= chosen_ring;
         class_pick_s2   <= class_pick;
         class_credit_s2 <= class_credit;
+        chosen_cqid_s2  <= chosen_cqid;
+        chosen_group_s2 <= chosen_group;
       end
     end
   end
 
   // PICK STAGE 3 COUNT
-  logic       chosen_io;
-  qid_t       chosen_cqid;
-  group_t     chosen_group;
-  admit_cnt_t fetch_room;
-  admit_cnt_t own_left;
-  admit_cnt_t tag_cap;
-  admit_cnt_t credit_cap;
-  admit_cnt_t room_cap;
-  admit_cnt_t allow_cap;
-  admit_cnt_t admit_count;
-  admit_cnt_t take_own;
-  admit_cnt_t take_shared;
-  logic       chosen_blocked;
-  logic       admit_go;
-
-  // The one-hot copy keeps the select fanout low ahead of the count arithmetic.
-  admit_cnt_t chosen_avail;
-  admit_cnt_t chosen_unfetched;
-  admit_cnt_t chosen_own_used;
-  logic       chosen_reserved;
-  logic       chosen_enable;
-  logic       chosen_stop;
+  // The one-hot copies keep the select fanout low ahead of the count.
+  logic                      chosen_io;
+  admit_cnt_t                chosen_avail;
+  admit_cnt_t                chosen_unfetched;
+  admit_cnt_t                chosen_own_used;
+  logic                      chosen_reserved;
+  logic                      chosen_enable;
+  logic                      chosen_stop;
+  admit_cnt_t                chosen_room;
+  logic       [  LEVELS-1:0] chosen_avail_levels;
+  logic                      admit_nonzero;
+  admit_cnt_t                admit_count;
+  admit_cnt_t                take_own;
+  logic       [CREDIT_W-1:0] credit_next;
+  logic                      chosen_blocked;
+  logic                      admit_go;
 
   always_comb begin
-    chosen_cqid      = '0;
-    chosen_group     = '0;
     chosen_avail     = '0;
     chosen_unfetched = '0;
     chosen_own_used  = '0;
     chosen_reserved  = 1'b0;
     chosen_enable    = 1'b0;
     chosen_stop      = 1'b0;
+    chosen_room      = '0;
     for (int i = 0; i < NUM_QUEUES; i++) begin
       if (chosen_onehot_s2[i]) begin
-        chosen_cqid      = chosen_cqid | sq_cqid[i];
-        chosen_group     = chosen_group | sq_group[i];
         chosen_avail     = chosen_avail | sq_avail[i];
         chosen_unfetched = chosen_unfetched | sq_unfetched[i];
         chosen_own_used  = chosen_own_used | sq_own_used[i];
@@ -411,48 +424,37 @@ module okn_queue_arb
         chosen_enable    = chosen_enable | sq_enable[i];
         chosen_stop      = chosen_stop | sq_stop[i];
       end
+      if (chosen_cq_onehot_s2[i]) begin
+        chosen_room = chosen_room | cq_room[i];
+      end
+    end
+    for (int k = 0; k < LEVELS; k++) begin
+      chosen_avail_levels[k] = (chosen_avail > admit_cnt_t'(k));
     end
   end
 
   assign chosen_io = !chosen_onehot_s2[0];
-  assign fetch_room = ADMIT_MAX - chosen_unfetched;
-  assign own_left = chosen_reserved ? OWN_TAGS - chosen_own_used : '0;
-  assign room_cap = chosen_io ? cq_room[QIDX_W'(chosen_cqid)] : ADMIT_MAX;
-  assign allow_cap = !chosen_io ? ADMIT_MAX :
-      open_s2[GIDX_W'(chosen_group)] ? allow_s2[GIDX_W'(chosen_group)] : '0;
 
-  always_comb begin
-    logic [ADMIT_W:0] tag_sum;
-    tag_sum = (ADMIT_W + 1)'(shared_cap) + (ADMIT_W + 1)'(own_left);
-    tag_cap = (tag_sum >= (ADMIT_W + 1)'(ADMIT_MAX)) ? ADMIT_MAX : admit_cnt_t'(tag_sum);
-    credit_cap = ADMIT_MAX;
-    if (chosen_wrr_s2 && (class_credit_s2 < CREDIT_W'(ADMIT_MAX))) begin
-      credit_cap = admit_cnt_t'(class_credit_s2);
-    end
-
-    admit_count = chosen_avail;
-    if (fetch_room < admit_count) begin
-      admit_count = fetch_room;
-    end
-    if (burst_cap < admit_count) begin
-      admit_count = burst_cap;
-    end
-    if (room_cap < admit_count) begin
-      admit_count = room_cap;
-    end
-    if (allow_cap < admit_count) begin
-      admit_count = allow_cap;
-    end
-    if (tag_cap < admit_count) begin
-      admit_count = tag_cap;
-    end
-    if (credit_cap < admit_count) begin
-      admit_count = credit_cap;
-    end
-
-    take_own = (own_left < admit_count) ? own_left : admit_count;
-    take_shared = admit_count - take_own;
-  end
+  okn_queue_arb_count #(
+      .CREDIT_W(CREDIT_W)
+  ) u_count (
+      .pick_avail_levels(chosen_avail_levels),
+      .pick_unfetched   (chosen_unfetched),
+      .pick_own_used    (chosen_own_used),
+      .pick_reserved    (chosen_reserved),
+      .pick_io          (chosen_io),
+      .pick_room        (chosen_room),
+      .pick_open        (open_s2[GIDX_W'(chosen_group_s2)]),
+      .pick_allow       (allow_s2[GIDX_W'(chosen_group_s2)]),
+      .pick_wrr         (chosen_wrr_s2),
+      .pick_credit      (class_credit_s2),
+      .shared_levels    (shared_levels),
+      .burst_levels     (burst_levels),
+      .count_nonzero    (admit_nonzero),
+      .count            (admit_count),
+      .count_own        (take_own),
+      .credit_next      (credit_next)
+  );
 
   // A weighted pick made while the class turn was being updated is dropped and
   // picked again from the new turn.
@@ -461,21 +463,23 @@ module okn_queue_arb
     if (decision_s3.valid && (decision_s3.qid == QID_W'(chosen_index_s2))) begin
       chosen_blocked = 1'b1;
     end
-    if (decision_s3.valid && decision_s3.io && chosen_io && (decision_s3.cqid == chosen_cqid)) begin
+    if (decision_s3.valid && decision_s3.io && chosen_io &&
+        (decision_s3.cqid == chosen_cqid_s2)) begin
       chosen_blocked = 1'b1;
     end
     if (decision_s3.valid && decision_s3.wrr && chosen_wrr_s2) begin
       chosen_blocked = 1'b1;
     end
-    if (chosen_io && decision_s3.valid && decision_s3.io && (decision_s3.group == chosen_group)) begin
+    if (chosen_io && decision_s3.valid && decision_s3.io &&
+        (decision_s3.group == chosen_group_s2)) begin
       chosen_blocked = 1'b1;
     end
-    if (chosen_io && regulated_s4 && (regulated_group_s4 == chosen_group)) begin
+    if (chosen_io && regulated_s4 && (regulated_group_s4 == chosen_group_s2)) begin
       chosen_blocked = 1'b1;
     end
   end
 
-  assign admit_go = chosen_valid_s2 && !chosen_blocked && (admit_count != '0);
+  assign admit_go = chosen_valid_s2 && !chosen_blocked && admit_nonzero;
 
   for (genvar r = 0; r < RINGS; r++) begin : g_advance
     assign ring_advance[r] = admit_go && (chosen_ring_s2 == 3'(r));
@@ -491,7 +495,7 @@ module okn_queue_arb
       wrr_credit_q <= '0;
     end else if (admit_go && chosen_wrr_s2) begin
       wrr_class_q  <= class_pick_s2;
-      wrr_credit_q <= class_credit_s2 - CREDIT_W'(admit_count);
+      wrr_credit_q <= credit_next;
     end
   end
 
@@ -502,6 +506,7 @@ module okn_queue_arb
       reg_admit_valid_s3 <= 1'b0;
       admit_s3           <= '0;
       take_own_s3        <= '0;
+      take_shared_s3     <= '0;
       decision_s3        <= '0;
       regulated_s4       <= 1'b0;
       regulated_group_s4 <= '0;
@@ -522,11 +527,12 @@ module okn_queue_arb
         admit_s3.admin    <= !chosen_io;
         admit_s3.urgent   <= chosen_io && chosen_reserved;
         take_own_s3       <= take_own;
+        take_shared_s3    <= admit_count - take_own;
         decision_s3.io    <= chosen_io;
         decision_s3.wrr   <= chosen_wrr_s2;
         decision_s3.qid   <= QID_W'(chosen_index_s2);
-        decision_s3.cqid  <= chosen_cqid;
-        decision_s3.group <= chosen_group;
+        decision_s3.cqid  <= chosen_cqid_s2;
+        decision_s3.group <= chosen_group_s2;
       end
     end
   end
@@ -543,9 +549,8 @@ module okn_queue_arb
       shared_free_q <= SHARED_W'(NUM_CMD_TAGS);
     end else if (ctrl_all_clear) begin
       shared_free_q <= SHARED_W'(NUM_CMD_TAGS);
-    end else if (admit_go || state_pool_release || state_pool_hold || state_pool_unhold) begin
-      shared_free_q <= shared_free_q
-          - (admit_go ? SHARED_W'(take_shared) : '0)
+    end else if (admit_valid_s3 || state_pool_release || state_pool_hold || state_pool_unhold) begin
+      shared_free_q <= shared_now
           + SHARED_W'(state_pool_release)
           - (state_pool_hold ? SHARED_W'(OWN_TAGS) : '0)
           + (state_pool_unhold ? SHARED_W'(state_pool_unhold_count) : '0);
@@ -564,7 +569,7 @@ module okn_queue_arb
       end
     end else begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        if (admit_go && chosen_io && (GIDX_W'(chosen_group) == GIDX_W'(g))) begin
+        if (admit_go && chosen_io && (GIDX_W'(chosen_group_s2) == GIDX_W'(g))) begin
           group_state_q[g] <= GRP_SENT;
         end else begin
           unique case (group_state_q[g])

@@ -433,6 +433,37 @@ module okn_queue_state
   assign state_pool_unhold_count = OWN_TAGS - sq_own_used_q[cfg_index];
 
   // PER-SQ COUNTS
+  admit_cnt_t [NUM_QUEUES-1:0] unfetched_next;
+  admit_cnt_t [NUM_QUEUES-1:0] own_used_next;
+  logic       [NUM_QUEUES-1:0] unfetched_load;
+  logic       [NUM_QUEUES-1:0] own_used_load;
+
+  always_comb begin
+    for (int i = 0; i < NUM_QUEUES; i++) begin
+      logic       commit_here;
+      logic       fetched_here;
+      logic       own_release_here;
+      logic       cfg_here;
+      admit_cnt_t add_count;
+      admit_cnt_t sub_count;
+      admit_cnt_t add_own;
+
+      commit_here = arb_state_commit_valid && (commit_sq_index == QIDX_W'(i));
+      fetched_here = fetch_arb_fetched_valid && (fetch_arb_fetched.qid == QID_W'(i));
+      own_release_here = release_to_own && (release_index_s1 == QIDX_W'(i));
+      cfg_here = (cfg_sq_delete || cfg_sq_create) && (cfg_index == QIDX_W'(i));
+      add_count = commit_here ? arb_state_commit_count : '0;
+      sub_count = fetched_here ? fetch_arb_fetched.count : '0;
+      add_own = commit_here ? arb_state_commit_own : '0;
+
+      unfetched_load[i] = commit_here || fetched_here;
+      unfetched_next[i] = sq_unfetched_q[i] + add_count - sub_count;
+      own_used_load[i] = cfg_here || commit_here || own_release_here;
+      own_used_next[i] = cfg_here ? '0 :
+          sq_own_used_q[i] + add_own - admit_cnt_t'(own_release_here);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < NUM_QUEUES; i++) begin
@@ -446,30 +477,8 @@ module okn_queue_state
       end
     end else begin
       for (int i = 0; i < NUM_QUEUES; i++) begin
-        logic       commit_here;
-        logic       fetched_here;
-        logic       own_release_here;
-        admit_cnt_t add_count;
-        admit_cnt_t sub_count;
-        admit_cnt_t add_own;
-
-        commit_here = arb_state_commit_valid && (commit_sq_index == QIDX_W'(i));
-        fetched_here = fetch_arb_fetched_valid && (fetch_arb_fetched.qid == QID_W'(i));
-        own_release_here = release_to_own && (release_index_s1 == QIDX_W'(i));
-        add_count = commit_here ? arb_state_commit_count : '0;
-        sub_count = fetched_here ? fetch_arb_fetched.count : '0;
-        add_own = commit_here ? arb_state_commit_own : '0;
-
-        if (commit_here || fetched_here) begin
-          sq_unfetched_q[i] <= sq_unfetched_q[i] + add_count - sub_count;
-        end
-        if (cfg_sq_delete && (cfg_index == QIDX_W'(i))) begin
-          sq_own_used_q[i] <= '0;
-        end else if (cfg_sq_create && (cfg_index == QIDX_W'(i))) begin
-          sq_own_used_q[i] <= '0;
-        end else if (commit_here || own_release_here) begin
-          sq_own_used_q[i] <= sq_own_used_q[i] + add_own - admit_cnt_t'(own_release_here);
-        end
+        if (unfetched_load[i]) sq_unfetched_q[i] <= unfetched_next[i];
+        if (own_used_load[i]) sq_own_used_q[i] <= own_used_next[i];
       end
     end
   end

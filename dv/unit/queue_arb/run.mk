@@ -1,20 +1,35 @@
-# Queue arbitration unit test. Run from the repository root: make -f dv/unit/queue_arb/run.mk run
+# Queue arbitration unit tests. Run from the repository root: make -f dv/unit/queue_arb/run.mk run
 
 BUILD ?= build
 OUT := $(BUILD)/unit/queue_arb
 SEED ?= 1
 
-SRC := rtl/common/okn_pkg.sv rtl/common/okn_fifo.sv rtl/units/okn_arb_pick.sv \
-	rtl/units/okn_queue_state.sv rtl/units/okn_queue_arb.sv rtl/chk/okn_queue_arb_chk.sv \
-	dv/unit/queue_arb/tb_okn_queue_arb.sv
+RTL := rtl/common/okn_pkg.sv rtl/common/okn_fifo.sv rtl/units/okn_arb_pick.sv \
+	rtl/units/okn_queue_state.sv rtl/units/okn_queue_arb_count.sv rtl/units/okn_queue_arb.sv \
+	rtl/chk/okn_queue_arb_chk.sv
 
-.PHONY: run
+CASES := unit_queue_arb_owed_collision unit_queue_arb_stop_race unit_queue_arb_group_allowance
 
-run: $(OUT)/Vtb_okn_queue_arb
+SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
+	--x-assign unique -CFLAGS -O1
+
+.PHONY: run cases
+
+run: $(OUT)/Vtb_okn_queue_arb cases
 	$(OUT)/Vtb_okn_queue_arb +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-$(OUT)/Vtb_okn_queue_arb: $(SRC)
+cases: $(OUT)/cases/Vtb_queue_arb_cases
+	@for test in $(CASES); do \
+		$(OUT)/cases/Vtb_queue_arb_cases +TEST=$$test +verilator+rand+reset+2 \
+			+verilator+seed+$(SEED) | grep -E '^(TEST|\[)' ; \
+	done
+
+$(OUT)/Vtb_okn_queue_arb: $(RTL) dv/unit/queue_arb/tb_okn_queue_arb.sv
 	mkdir -p $(OUT)
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
-		--x-assign unique --top-module tb_okn_queue_arb -Mdir $(OUT) -o Vtb_okn_queue_arb \
-		-CFLAGS -O1 $(SRC)
+	verilator $(SIM_FLAGS) --top-module tb_okn_queue_arb -Mdir $(OUT) -o Vtb_okn_queue_arb \
+		$(RTL) dv/unit/queue_arb/tb_okn_queue_arb.sv
+
+$(OUT)/cases/Vtb_queue_arb_cases: $(RTL) dv/unit/queue_arb/tb_queue_arb_cases.sv
+	mkdir -p $(OUT)/cases
+	verilator $(SIM_FLAGS) --top-module tb_queue_arb_cases -Mdir $(OUT)/cases \
+		-o Vtb_queue_arb_cases $(RTL) dv/unit/queue_arb/tb_queue_arb_cases.sv

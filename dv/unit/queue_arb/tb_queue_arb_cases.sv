@@ -1,0 +1,693 @@
+// Directed cases for okn_queue_arb from the protocol model runs, chosen with +TEST=<name>.
+module tb_queue_arb_cases;
+  import okn_pkg::*;
+
+  localparam int unsigned NUM_QUEUES = 9;
+  localparam int unsigned NUM_CMD_TAGS = 128;
+  localparam int unsigned NUM_GROUPS = 8;
+  localparam longint unsigned WATCHDOG_CYCLES = 20_000;
+  localparam int unsigned FETCH_DELAY = 3;
+  localparam int unsigned CPL_DELAY = 6;
+  localparam int unsigned IDLE_ADMIT_CYCLES = 4;  // idle doorbell to admission, unit note
+  // B of Q_CMD comes four cycles after the mailbox handshake, and the broadcast
+  // reaches the unit one cycle after it, so three cycles after the broadcast.
+  localparam int unsigned QCMD_RESPONSE_CYCLES = 3;
+
+  // CLOCK, RESET, WATCHDOG
+  logic            clk;
+  logic            rst_n;
+  longint unsigned cycle;
+  string           test_name;
+  int unsigned     error_count;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST FAIL %s: watchdog expired", test_name);
+      $finish;
+    end
+  end
+
+  function automatic void fail(string message);
+    error_count++;
+    if (error_count <= 20) $display("[%0d] ERROR %s", cycle, message);
+  endfunction
+
+  // DUT
+  logic                           ctrl_all_run;
+  logic                           ctrl_all_clear;
+  logic                           ctrl_arb_wrr;
+  logic                           ctrl_all_qcfg_valid;
+  queue_cfg_t                     ctrl_all_qcfg;
+  arb_cfg_t                       mbx_arb_cfg;
+  logic                           bar_arb_db_valid;
+  doorbell_t                      bar_arb_db;
+  logic                           arb_mbx_event_valid;
+  logic                           mbx_arb_event_ready;
+  fw_event_t                      arb_mbx_event;
+  qptr_t         [NUM_QUEUES-1:0] cpl_arb_cq_tail;
+  qptr_t         [NUM_QUEUES-1:0] arb_cpl_cq_head;
+  logic                           arb_fetch_admit_valid;
+  admit_t                         arb_fetch_admit;
+  logic                           fetch_arb_fetched_valid;
+  fetched_t                       fetch_arb_fetched;
+  logic                           cpl_all_release_valid;
+  tag_release_t                   cpl_all_release;
+  logic                           parse_arb_charge_valid;
+  charge_t                        parse_arb_charge;
+  logic                           arb_reg_admit_valid;
+  group_admit_t                   arb_reg_admit;
+  logic                           arb_reg_charge_valid;
+  group_charge_t                  arb_reg_charge;
+  logic          [NUM_GROUPS-1:0] reg_arb_open;
+  admit_cnt_t    [NUM_GROUPS-1:0] reg_arb_allow;
+  qid_t                           mbx_arb_stat_qid;
+  logic          [   CMD_TAG_W:0] arb_mbx_stat_inflight;
+  logic          [   CMD_TAG_W:0] arb_ctrl_inflight;
+
+  okn_queue_arb #(
+      .NUM_QUEUES  (NUM_QUEUES),
+      .NUM_CMD_TAGS(NUM_CMD_TAGS),
+      .NUM_GROUPS  (NUM_GROUPS)
+  ) u_dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ctrl_all_run           (ctrl_all_run),
+      .ctrl_all_clear         (ctrl_all_clear),
+      .ctrl_arb_wrr           (ctrl_arb_wrr),
+      .ctrl_all_qcfg_valid    (ctrl_all_qcfg_valid),
+      .ctrl_all_qcfg          (ctrl_all_qcfg),
+      .mbx_arb_cfg            (mbx_arb_cfg),
+      .bar_arb_db_valid       (bar_arb_db_valid),
+      .bar_arb_db             (bar_arb_db),
+      .arb_mbx_event_valid    (arb_mbx_event_valid),
+      .mbx_arb_event_ready    (mbx_arb_event_ready),
+      .arb_mbx_event          (arb_mbx_event),
+      .cpl_arb_cq_tail        (cpl_arb_cq_tail),
+      .arb_cpl_cq_head        (arb_cpl_cq_head),
+      .arb_fetch_admit_valid  (arb_fetch_admit_valid),
+      .arb_fetch_admit        (arb_fetch_admit),
+      .fetch_arb_fetched_valid(fetch_arb_fetched_valid),
+      .fetch_arb_fetched      (fetch_arb_fetched),
+      .cpl_all_release_valid  (cpl_all_release_valid),
+      .cpl_all_release        (cpl_all_release),
+      .parse_arb_charge_valid (parse_arb_charge_valid),
+      .parse_arb_charge       (parse_arb_charge),
+      .arb_reg_admit_valid    (arb_reg_admit_valid),
+      .arb_reg_admit          (arb_reg_admit),
+      .arb_reg_charge_valid   (arb_reg_charge_valid),
+      .arb_reg_charge         (arb_reg_charge),
+      .reg_arb_open           (reg_arb_open),
+      .reg_arb_allow          (reg_arb_allow),
+      .mbx_arb_stat_qid       (mbx_arb_stat_qid),
+      .arb_mbx_stat_inflight  (arb_mbx_stat_inflight),
+      .arb_ctrl_inflight      (arb_ctrl_inflight)
+  );
+
+  // QUEUE MODEL
+  // Inputs change and outputs are sampled at the falling edge, so a value
+  // driven and an output seen at one falling edge belong to the same cycle.
+  int unsigned sq_cq        [NUM_QUEUES];
+  int unsigned sq_group     [NUM_QUEUES];
+  int unsigned sq_size      [NUM_QUEUES];
+  int unsigned sq_tail      [NUM_QUEUES];
+  int unsigned sq_admitted  [NUM_QUEUES];  // entries, since the queue was created
+  int unsigned sq_released  [NUM_QUEUES];
+  longint      sq_last_admit[NUM_QUEUES];
+  int unsigned cq_size      [NUM_QUEUES];  // entries minus one
+  int unsigned cq_head      [NUM_QUEUES];
+  int unsigned cq_tail      [NUM_QUEUES];
+  int unsigned cq_owed      [NUM_QUEUES];  // admitted, CQE not yet written
+  bit          release_hold [NUM_QUEUES];
+  bit          auto_cqe;
+
+  typedef struct {
+    longint      due;
+    int unsigned qid;
+    int unsigned count;
+  } job_t;
+
+  job_t fetch_jobs[$];
+  job_t cqe_jobs[$];
+  job_t release_jobs[$];
+
+  function automatic int unsigned cq_posted(int unsigned c);
+    return (cq_tail[c] + cq_size[c] + 1 - cq_head[c]) % (cq_size[c] + 1);
+  endfunction
+
+  // free entries less the completions owed, from the interface rules
+  function automatic int cq_room(int unsigned c);
+    return int'(cq_size[c]) - int'(cq_posted(c)) - int'(cq_owed[c]);
+  endfunction
+
+  // ADMISSION MONITOR AND FETCH MODEL
+  always @(negedge clk) begin
+    if (rst_n) begin
+      fetch_arb_fetched_valid = 1'b0;
+      if (fetch_jobs.size() != 0 && fetch_jobs[0].due <= longint'(cycle)) begin
+        job_t job;
+        job = fetch_jobs.pop_front();
+        fetch_arb_fetched_valid = 1'b1;
+        fetch_arb_fetched.qid = qid_t'(job.qid);
+        fetch_arb_fetched.count = admit_cnt_t'(job.count);
+        job.due = longint'(cycle) + CPL_DELAY;
+        if (auto_cqe) cqe_jobs.push_back(job);
+      end
+
+      if (arb_fetch_admit_valid) begin
+        job_t        job;
+        int unsigned q;
+        q = arb_fetch_admit.qid;
+        job.due = longint'(cycle) + FETCH_DELAY;
+        job.qid = q;
+        job.count = arb_fetch_admit.count;
+        fetch_jobs.push_back(job);
+        sq_admitted[q] += arb_fetch_admit.count;
+        sq_last_admit[q] = longint'(cycle);
+        if (q != 0) cq_owed[sq_cq[q]] += arb_fetch_admit.count;
+        if (sq_admitted[q] > sq_tail[q]) begin
+          fail($sformatf("SQ %0d admitted %0d entries with %0d rung", q, sq_admitted[q], sq_tail[q]
+               ));
+        end
+        if (q != 0 && cq_room(sq_cq[q]) < 0) begin
+          fail($sformatf(
+               "SQ %0d admitted %0d past the room of CQ %0d", q, arb_fetch_admit.count, sq_cq[q]));
+        end
+      end
+      if (arb_mbx_event_valid) fail($sformatf("unexpected event kind %0d", arb_mbx_event.kind));
+    end
+  end
+
+  // COMPLETION MODEL
+  // Each fetched entry gets its CQE some cycles later and releases its tag a cycle after that.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      cpl_all_release_valid = 1'b0;
+      if (cqe_jobs.size() != 0 && cqe_jobs[0].due <= longint'(cycle)) begin
+        job_t        job;
+        int unsigned c;
+        job = cqe_jobs[0];
+        c = sq_cq[job.qid];
+        cq_tail[c] = (cq_tail[c] + 1) % (cq_size[c] + 1);
+        cpl_arb_cq_tail[c] = qptr_t'(cq_tail[c]);
+        cq_owed[c]--;
+        release_jobs.push_back('{due: longint'(cycle) + 1, qid: job.qid, count: 1});
+        if (cqe_jobs[0].count > 1) cqe_jobs[0].count--;
+        else void'(cqe_jobs.pop_front());
+      end
+      for (int k = 0; k < release_jobs.size(); k++) begin
+        if (release_jobs[k].due <= longint'(cycle) && !release_hold[release_jobs[k].qid]) begin
+          cpl_all_release_valid = 1'b1;
+          cpl_all_release.sqid  = qid_t'(release_jobs[k].qid);
+          cpl_all_release.tag   = cmd_tag_t'(k);
+          sq_released[release_jobs[k].qid]++;
+          release_jobs.delete(k);
+          break;
+        end
+      end
+    end
+  end
+
+  // REGULATOR MODEL
+  // A group reads closed from the cycle after an admission is reported and its
+  // verdict is written back close_cycles later. Every write-back is a new grant.
+  int unsigned group_allow  [NUM_GROUPS];
+  int unsigned close_cycles;
+  longint      group_reopen [NUM_GROUPS];
+  int unsigned group_grant  [NUM_GROUPS];
+  int unsigned grant_history[NUM_GROUPS] [$];  // grant read in each cycle, zero when closed
+  int unsigned grants_used  [NUM_GROUPS] [$];
+
+  // The verdict behind an admission is the one read REG_VERDICT_LEAD cycles
+  // earlier, so each admission is checked against the grant read then.
+  function automatic void check_grant(int unsigned g, int unsigned count);
+    int unsigned depth;
+    int unsigned grant;
+    depth = grant_history[g].size();
+    grant = (depth >= REG_VERDICT_LEAD) ? grant_history[g][depth-REG_VERDICT_LEAD] : 0;
+    if (grant == 0) begin
+      fail($sformatf("group %0d admitted on a closed verdict", g));
+      return;
+    end
+    foreach (grants_used[g][k]) begin
+      if (grants_used[g][k] == grant) begin
+        fail($sformatf("group %0d admitted twice on grant %0d", g, grant));
+        return;
+      end
+    end
+    grants_used[g].push_back(grant);
+    if (count > group_allow[g]) begin
+      fail($sformatf("group %0d admitted %0d past its allowance %0d", g, count, group_allow[g]));
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        bit open;
+        if (arb_reg_admit_valid && (int'(arb_reg_admit.group) == g)) begin
+          check_grant(g, arb_reg_admit.count);
+        end
+        if (longint'(cycle) == group_reopen[g]) group_grant[g]++;
+        open = longint'(cycle) >= group_reopen[g];
+        reg_arb_open[g] = open;
+        reg_arb_allow[g] = open ? admit_cnt_t'(group_allow[g]) : '0;
+        grant_history[g].push_back(open ? group_grant[g] : 0);
+        if (arb_reg_admit_valid && (int'(arb_reg_admit.group) == g)) begin
+          group_reopen[g] = longint'(cycle) + 1 + close_cycles;
+        end
+      end
+    end
+  end
+
+  // DRIVER TASKS
+  // The main thread owns doorbells and queue commands, one cycle per call of next_cycle.
+  task automatic next_cycle();
+    @(negedge clk);
+    bar_arb_db_valid = 1'b0;
+    ctrl_all_qcfg_valid = 1'b0;
+  endtask
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) next_cycle();
+  endtask
+
+  task automatic ring_sq(int unsigned q, int unsigned entries);
+    sq_tail[q] += entries;
+    bar_arb_db_valid = 1'b1;
+    bar_arb_db = '{is_cq: 1'b0, qid: qid_t'(q), value: 16'((sq_tail[q]) % (sq_size[q] + 1))};
+  endtask
+
+  task automatic ring_cq_head(int unsigned c, int unsigned entries);
+    cq_head[c] = (cq_head[c] + entries) % (cq_size[c] + 1);
+    bar_arb_db_valid = 1'b1;
+    bar_arb_db = '{is_cq: 1'b1, qid: qid_t'(c), value: 16'(cq_head[c])};
+  endtask
+
+  task automatic post_cqe(int unsigned c);
+    cq_tail[c] = (cq_tail[c] + 1) % (cq_size[c] + 1);
+    cpl_arb_cq_tail[c] = qptr_t'(cq_tail[c]);
+    cq_owed[c]--;
+  endtask
+
+  task automatic queue_cmd(int unsigned q, bit is_cq, queue_op_e op);
+    ctrl_all_qcfg_valid = 1'b1;
+    ctrl_all_qcfg = '0;
+    ctrl_all_qcfg.op = op;
+    ctrl_all_qcfg.is_cq = is_cq;
+    ctrl_all_qcfg.qid = qid_t'(q);
+    if (op == QOP_CREATE) begin
+      ctrl_all_qcfg.size  = qptr_t'(is_cq ? cq_size[q] : sq_size[q]);
+      ctrl_all_qcfg.prio  = PRIO_HIGH;
+      ctrl_all_qcfg.cqid  = qid_t'(sq_cq[q]);
+      ctrl_all_qcfg.group = group_t'(sq_group[q]);
+      ctrl_all_qcfg.ien   = 1'b1;
+    end
+  endtask
+
+  task automatic create_cq(int unsigned c, int unsigned size);
+    cq_size[c] = size;
+    cq_head[c] = 0;
+    cq_tail[c] = 0;
+    cq_owed[c] = 0;
+    cpl_arb_cq_tail[c] = '0;
+    next_cycle();
+    queue_cmd(c, 1'b1, QOP_CREATE);
+    next_cycle();
+  endtask
+
+  task automatic create_sq(int unsigned q, int unsigned size, int unsigned c, int unsigned g);
+    sq_size[q] = size;
+    sq_cq[q] = c;
+    sq_group[q] = g;
+    sq_tail[q] = 0;
+    sq_admitted[q] = 0;
+    sq_released[q] = 0;
+    sq_last_admit[q] = -1;
+    next_cycle();
+    queue_cmd(q, 1'b0, QOP_CREATE);
+    wait_cycles(3);
+  endtask
+
+  // entries admitted to an SQ within a window of cycles
+  task automatic admitted_within(int unsigned q, int unsigned window, output int unsigned entries);
+    int unsigned start_count;
+    start_count = sq_admitted[q];
+    wait_cycles(window);
+    entries = sq_admitted[q] - start_count;
+  endtask
+
+  // OWED COLLISION
+  // One case: an admission of one entry is output in the cycle a CQE of the
+  // same CQ is written, with the CQ holding the given posted and owed entries.
+  task automatic owed_pair(int unsigned q, string label);
+    int unsigned c;
+    int unsigned entries;
+    int          room_expected;
+    int unsigned spins;
+    c = sq_cq[q];
+    if (cq_owed[c] == 0) fail($sformatf("%s: no CQE owed to pair with", label));
+
+    next_cycle();
+    ring_sq(q, 1);
+    spins = 0;
+    do begin
+      next_cycle();
+      spins++;
+    end while (!arb_fetch_admit_valid && spins < 20);
+    if (!arb_fetch_admit_valid || arb_fetch_admit.qid != qid_t'(q) ||
+        arb_fetch_admit.count != admit_cnt_t'(1)) begin
+      fail($sformatf("%s: the single entry was not admitted alone", label));
+      return;
+    end
+
+    // the CQE write-back in the same cycle as the admission
+    post_cqe(c);
+
+    // two cycles later a doorbell offers more entries than the room
+    wait_cycles(2);
+    room_expected = cq_room(c);
+    $display("[%0d] %s: pair applied, %0d posted, %0d owed, room %0d", cycle, label, cq_posted(c),
+             cq_owed[c], room_expected);
+    if (room_expected < 0) fail($sformatf("%s: model room below zero", label));
+    ring_sq(q, room_expected + 2);
+    admitted_within(q, 24, entries);
+    if (int'(entries) != room_expected) begin
+      fail($sformatf("%s: %0d entries admitted against a room of %0d", label, entries, room_expected
+           ));
+    end
+
+    // one entry consumed gives exactly one more
+    next_cycle();
+    ring_cq_head(c, 1);
+    admitted_within(q, 24, entries);
+    if (entries != 1) begin
+      fail($sformatf("%s: %0d entries admitted after one CQ entry was consumed", label, entries));
+    end
+  endtask
+
+  // write every owed CQE, consume the CQ whole, and let the SQ drain
+  task automatic drain_cq(int unsigned q);
+    int unsigned c;
+    c = sq_cq[q];
+    for (
+        int round = 0; round < 8 && (sq_admitted[q] != sq_tail[q] || cq_owed[c] != 0); round++
+    ) begin
+      wait_cycles(FETCH_DELAY + 2);
+      while (cq_owed[c] != 0 && cq_posted(
+          c
+      ) < cq_size[c]) begin
+        next_cycle();
+        post_cqe(c);
+      end
+      next_cycle();
+      ring_cq_head(c, cq_posted(c));
+      wait_cycles(12);
+    end
+    if (sq_admitted[q] != sq_tail[q] || cq_owed[c] != 0) begin
+      fail($sformatf(
+           "SQ %0d did not drain: %0d of %0d admitted, %0d owed",
+           q,
+           sq_admitted[q],
+           sq_tail[q],
+           cq_owed[c]
+           ));
+    end
+  endtask
+
+  task automatic test_owed_collision();
+    int unsigned entries;
+    auto_cqe = 1'b0;
+    create_cq(1, 3);
+    create_sq(1, 31, 1, 1);
+
+    // one free entry: two admitted and owed, then the pair leaves no room
+    next_cycle();
+    ring_sq(1, 2);
+    admitted_within(1, 16, entries);
+    if (entries != 2) fail($sformatf("%0d of 2 entries admitted on an empty CQ", entries));
+    if (cq_room(1) != 1) fail("model: expected one free entry before the pair");
+    owed_pair(1, "one free entry");
+    drain_cq(1);
+
+    // CQ empty: one owed entry, and the pair leaves one free entry
+    next_cycle();
+    ring_sq(1, 1);
+    admitted_within(1, 16, entries);
+    if (entries != 1) fail($sformatf("%0d of 1 entry admitted on an empty CQ", entries));
+    if (cq_posted(1) != 0 || cq_owed[1] != 1) fail("model: expected an empty CQ with one owed");
+    owed_pair(1, "empty CQ");
+    drain_cq(1);
+  endtask
+
+  // STOP RACE
+  // Firmware's view: B of the STOP comes QCMD_RESPONSE_CYCLES after the
+  // broadcast, the first Q_INFLIGHT read returns a cycle later, and the queue is
+  // deleted once a read returns zero.
+  int unsigned stop_admitted_cases;
+
+  task automatic stop_case(int unsigned q, int stop_offset);
+    longint      stop_cycle;
+    longint      response_cycle;
+    int unsigned polled;
+    int unsigned polls;
+    int unsigned admitted_at_response;
+    bit          doorbell_done;
+    bit          stop_done;
+    string       label;
+    label = $sformatf("stop %0d cycles after the doorbell", stop_offset);
+
+    create_sq(q, 15, 8, 1);
+    release_hold[q]  = 1'b1;
+    mbx_arb_stat_qid = qid_t'(q);
+    wait_cycles(4);
+
+    doorbell_done = 1'b0;
+    stop_done = 1'b0;
+    stop_cycle = 0;
+    for (int k = 0; !(doorbell_done && stop_done); k++) begin
+      next_cycle();
+      if (k == ((stop_offset < 0) ? -stop_offset : 0)) begin
+        ring_sq(q, 1);
+        doorbell_done = 1'b1;
+      end
+      if (k == ((stop_offset < 0) ? 0 : stop_offset)) begin
+        queue_cmd(q, 1'b0, QOP_STOP);
+        stop_cycle = longint'(cycle);
+        stop_done  = 1'b1;
+      end
+    end
+
+    // B of the STOP, then the first poll
+    while (longint'(cycle) < stop_cycle + QCMD_RESPONSE_CYCLES) next_cycle();
+    response_cycle = longint'(cycle);
+    admitted_at_response = sq_admitted[q];
+    next_cycle();
+    polled = 32'(arb_mbx_stat_inflight);
+    if (polled != sq_admitted[q] - sq_released[q]) begin
+      fail($sformatf(
+           "%s: first Q_INFLIGHT poll read %0d with %0d admitted",
+           label,
+           polled,
+           sq_admitted[q] - sq_released[q]
+           ));
+    end
+    if (sq_admitted[q] > 1) fail($sformatf("%s: %0d entries admitted of 1", label, sq_admitted[q]));
+    if (stop_offset >= int'(IDLE_ADMIT_CYCLES) && sq_admitted[q] != 1) begin
+      fail($sformatf("%s: the entry picked before the stop was not admitted", label));
+    end
+    if (sq_admitted[q] != 0) stop_admitted_cases++;
+
+    // completions, then polls until zero, then delete
+    release_hold[q] = 1'b0;
+    polls = 0;
+    do begin
+      wait_cycles(2);
+      polled = 32'(arb_mbx_stat_inflight);
+      polls++;
+    end while (polled != 0 && polls < 100);
+    if (polled != 0) fail($sformatf("%s: Q_INFLIGHT never read zero", label));
+    if (sq_released[q] != sq_admitted[q]) begin
+      fail($sformatf(
+           "%s: delete with %0d of %0d admitted entries complete",
+           label,
+           sq_released[q],
+           sq_admitted[q]
+           ));
+    end
+    next_cycle();
+    queue_cmd(q, 1'b0, QOP_DELETE);
+    wait_cycles(20);
+
+    if (sq_admitted[q] != admitted_at_response) begin
+      fail($sformatf("%s: SQ admitted after the STOP response", label));
+    end
+    if (sq_last_admit[q] >= response_cycle) begin
+      fail($sformatf(
+           "%s: admission at cycle %0d, STOP response at %0d",
+           label,
+           sq_last_admit[q],
+           response_cycle
+           ));
+    end
+    $display("[%0d] %s: %0d admitted, response at %0d, deleted after %0d polls", cycle, label,
+             sq_admitted[q], response_cycle, polls);
+  endtask
+
+  task automatic test_stop_race();
+    int offsets[$];
+    auto_cqe = 1'b1;
+    create_cq(8, 63);
+    stop_admitted_cases = 0;
+    offsets = '{1, 0, 2, 3, 4, 5, -1};
+    foreach (offsets[k]) stop_case(k + 1, offsets[k]);
+    if (stop_admitted_cases == 0) fail("no case admitted its entry ahead of the stop");
+  endtask
+
+  // GROUP ALLOWANCE
+  // Two SQs of one group on their own CQs, allowance one, verdict written back
+  // close_cycles after each admission.
+  task automatic allowance_case(int unsigned gap, int unsigned writeback, string label);
+    int unsigned start_grant;
+    int unsigned first_sq;
+    int unsigned second_sq;
+    longint      first_cycle;
+    longint      first_writeback;
+    int unsigned admitted_before;
+
+    close_cycles = writeback - 1;
+    start_grant = group_grant[3];
+    admitted_before = sq_admitted[1] + sq_admitted[2];
+    wait_cycles(4);
+
+    // One doorbell port, so both SQs become ready in one cycle by ringing
+    // them while the group is closed and writing the verdict back after.
+    if (gap == 0) begin
+      group_reopen[3] = longint'(WATCHDOG_CYCLES);
+      wait_cycles(2);
+      next_cycle();
+      ring_sq(1, 1);
+      next_cycle();
+      ring_sq(2, 1);
+      wait_cycles(6);
+      group_reopen[3] = longint'(cycle) + 1;
+    end else begin
+      next_cycle();
+      ring_sq(1, 1);
+      wait_cycles(gap);
+      ring_sq(2, 1);
+    end
+
+    wait_cycles(60);
+    if (sq_admitted[1] + sq_admitted[2] != admitted_before + 2) begin
+      fail($sformatf(
+           "%s: %0d of 2 entries admitted", label, sq_admitted[1] + sq_admitted[2] - admitted_before
+           ));
+      return;
+    end
+    first_sq = (sq_last_admit[1] <= sq_last_admit[2]) ? 1 : 2;
+    second_sq = 3 - first_sq;
+    first_cycle = sq_last_admit[first_sq];
+    first_writeback = first_cycle + writeback;
+
+    // the second admission reads a verdict written back after the first
+    if (sq_last_admit[second_sq] < first_writeback + REG_VERDICT_LEAD) begin
+      fail($sformatf(
+           "%s: SQ %0d admitted at %0d, first admission at %0d, write-back at %0d",
+           label,
+           second_sq,
+           sq_last_admit[second_sq],
+           first_cycle,
+           first_writeback
+           ));
+    end
+    if (group_grant[3] - start_grant < 2) begin
+      fail($sformatf("%s: two admissions on %0d grants", label, group_grant[3] - start_grant));
+    end
+    $display("[%0d] %s: SQ %0d at %0d, SQ %0d at %0d", cycle, label, first_sq, first_cycle,
+             second_sq, sq_last_admit[second_sq]);
+  endtask
+
+  task automatic test_group_allowance();
+    auto_cqe = 1'b1;
+    group_allow[3] = 1;
+    close_cycles = 1;
+    create_cq(1, 7);
+    create_cq(2, 7);
+    create_sq(1, 15, 1, 3);
+    create_sq(2, 15, 2, 3);
+    allowance_case(0, 2, "doorbells in one cycle");
+    allowance_case(1, 2, "doorbells one cycle apart");
+    allowance_case(0, 5, "write-back after five cycles");
+    allowance_case(1, 3, "write-back after three cycles");
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "unit_queue_arb_owed_collision";
+    error_count = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    ctrl_all_run = 1'b1;
+    ctrl_all_clear = 1'b0;
+    ctrl_arb_wrr = 1'b0;
+    ctrl_all_qcfg_valid = 1'b0;
+    ctrl_all_qcfg = '0;
+    mbx_arb_cfg = '{hpw: 8'd0, mpw: 8'd0, lpw: 8'd0, burst: 3'd7};
+    bar_arb_db_valid = 1'b0;
+    bar_arb_db = '0;
+    mbx_arb_event_ready = 1'b1;
+    cpl_arb_cq_tail = '0;
+    fetch_arb_fetched_valid = 1'b0;
+    fetch_arb_fetched = '0;
+    cpl_all_release_valid = 1'b0;
+    cpl_all_release = '0;
+    parse_arb_charge_valid = 1'b0;
+    parse_arb_charge = '0;
+    mbx_arb_stat_qid = '0;
+    auto_cqe = 1'b0;
+    close_cycles = 1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      sq_cq[q] = q;
+      sq_group[q] = 0;
+      sq_size[q] = 1;
+      sq_tail[q] = 0;
+      sq_admitted[q] = 0;
+      sq_released[q] = 0;
+      sq_last_admit[q] = -1;
+      cq_size[q] = 1;
+      cq_head[q] = 0;
+      cq_tail[q] = 0;
+      cq_owed[q] = 0;
+      release_hold[q] = 1'b0;
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      group_allow[g]   = 8;
+      group_reopen[g]  = 0;
+      group_grant[g]   = 1;
+      reg_arb_open[g]  = 1'b1;
+      reg_arb_allow[g] = admit_cnt_t'(8);
+    end
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    wait_cycles(3);
+
+    case (test_name)
+      "unit_queue_arb_owed_collision": test_owed_collision();
+      "unit_queue_arb_stop_race": test_stop_race();
+      "unit_queue_arb_group_allowance": test_group_allowance();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    wait_cycles(10);
+
+    if (error_count == 0) $display("TEST PASS %s", test_name);
+    else $display("TEST FAIL %s: %0d errors", test_name, error_count);
+    $finish;
+  end
+
+endmodule
