@@ -46,6 +46,7 @@ module okn_tb_ftl
   int flush_lat = 50;
   int release_lat = 2;
   int abort_lat = 20;
+  bit cpl_hold = 1'b0;  // completions wait while set, then leave back to back
 
   // ERROR INJECTION: a command at this SLBA posts some chunks, then completes with this status
   logic [14:0] inject_status[longint unsigned];
@@ -467,7 +468,8 @@ module okn_tb_ftl
           okn_tb_top.tb_error($sformatf("FTL completed tag %0d twice", sent.cpl.tag));
         cmds.delete(int'(sent.cpl.tag));
       end
-      ftl_nvme_cpl_valid <= cpl_q.size() != 0 && cpl_q[0].due <= cycle + 1 && !aborting;
+      ftl_nvme_cpl_valid <= cpl_q.size() != 0 && cpl_q[0].due <= cycle + 1 && !aborting &&
+          (!cpl_hold || (ftl_nvme_cpl_valid && !nvme_ftl_cpl_ready));
       if (cpl_q.size() != 0) ftl_nvme_cpl <= cpl_q[0].cpl;
 
       // abort handshake: forget everything once the media port is quiet

@@ -53,6 +53,11 @@ module okn_tb_host_mem
   } err_range_t;
   err_range_t err_ranges[$];
 
+  // HELD READS: reads in a hold range wait until the test releases them
+  localparam longint unsigned HOLD_DUE = 64'hFFFF_FFFF_0000_0000;
+  longint unsigned hold_lo[$];
+  longint unsigned hold_hi[$];
+
   // REGISTERED COMPLETION QUEUES
   bit cq_valid[NUM_CQS];
   longint unsigned cq_base[NUM_CQS];
@@ -151,6 +156,37 @@ module okn_tb_host_mem
 
   function automatic void clear_errors();
     err_ranges.delete();
+  endfunction
+
+  function automatic void add_hold(longint unsigned lo, longint unsigned bytes);
+    hold_lo.push_back(lo);
+    hold_hi.push_back(lo + bytes);
+  endfunction
+
+  function automatic bit in_hold(longint unsigned addr);
+    foreach (hold_lo[i]) if (addr >= hold_lo[i] && addr < hold_hi[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int held_reads();
+    int count;
+    count = 0;
+    for (int id = 0; id < NUM_IDS; id++) begin
+      foreach (rd_q[id][i]) if (rd_q[id][i].due == HOLD_DUE) count++;
+    end
+    return count;
+  endfunction
+
+  // The ranges go, and every held read becomes due after a normal latency.
+  function automatic void release_holds();
+    hold_lo.delete();
+    hold_hi.delete();
+    for (int id = 0; id < NUM_IDS; id++) begin
+      foreach (rd_q[id][i]) begin
+        if (rd_q[id][i].due == HOLD_DUE)
+          rd_q[id][i].due = cycle + longint'(rand_range(rd_lat_min, rd_lat_max));
+      end
+    end
   endfunction
 
   function automatic void register_cq(int qid, longint unsigned base, int entries, int vector);
@@ -317,6 +353,7 @@ module okn_tb_host_mem
     burst.seq  = ar_seq++;
     burst.due  = cycle + longint'(fixed_mode ? fixed_latency : rand_range(rd_lat_min, rd_lat_max));
     if (rd_q[ar.id].size() != 0 && burst.due < rd_q[ar.id][$].due) burst.due = rd_q[ar.id][$].due;
+    if (in_hold(ar.addr)) burst.due = HOLD_DUE;
     burst.resp = range_resp(ar.addr, start + 32 * (longint'(ar.len) + 1), 1'b0);
     rd_q[ar.id].push_back(burst);
     reads_outstanding++;
