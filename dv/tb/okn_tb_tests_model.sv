@@ -130,8 +130,8 @@ end
 // BAR0 WRITES BACK TO BACK
 // Each write waits gaps[i] cycles after the one before, so a gap of 0 puts two
 // doorbells in consecutive cycles. The driver's own writes are locked out meanwhile.
-// Every valid is assigned once per time step, because two nonblocking writes from
-// here in one step do not reliably keep the last value.
+// Each valid is written once per time step. With two nonblocking writes from this
+// task in one step, the simulator kept the first and the next write never started.
 task automatic model_bar_burst(input logic [15:0] addrs[$], input logic [31:0] values[$],
                                input int gaps[$]);
   bit aw_open;
@@ -240,9 +240,10 @@ task automatic test_admit_single_entry();
             ));
 
     // four more, one doorbell each in consecutive cycles
-    for (int i = 0; i < 4; i++)
-    u_drv.submit(.sqid(1), .opcode(OPC_READ), .nsid(NS_SMALL), .slba(64'(r * 64 + 8 + i * 8)),
-                 .nlb(7), .ring(1'b0), .cid(cid));
+    for (int i = 0; i < 4; i++) begin
+      u_drv.submit(.sqid(1), .opcode(OPC_READ), .nsid(NS_SMALL), .slba(64'(r * 64 + 8 + i * 8)),
+                   .nlb(7), .ring(1'b0), .cid(cid));
+    end
     values = '{(tail + 2) % 8, (tail + 3) % 8, (tail + 4) % 8, (tail + 5) % 8};
     burst_gaps = '{0, 0, 0, 0};
     model_ring(1, values, burst_gaps);
