@@ -20,11 +20,15 @@ module okn_prp_chk
     input logic                       rd_prp_rsp_valid,
     input logic                       prp_rd_rsp_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input rd_rsp_t                    rd_prp_rsp,        // only the tag is checked
+    input rd_rsp_t                    rd_prp_rsp,            // only the tag is checked
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                       c_valid_q,
     input logic                       rsp_push_ready,
-    input logic     [NUM_WINDOWS-1:0] window_pending
+    input logic                       dispatch_valid_q,
+    input logic                       hop_write_q,
+    input logic     [NUM_WINDOWS-1:0] window_pending,
+    input logic     [NUM_WINDOWS-1:0] window_lookup_match,
+    input logic     [NUM_WINDOWS-1:0] window_prefetch_match
 );
 
   default clocking cb @(posedge clk);
@@ -82,6 +86,22 @@ module okn_prp_chk
   a_rsp_fifo_room :
   assert property (disable iff (in_reset || !checks_on_q) c_valid_q |-> rsp_push_ready);
 
+  // CURSOR WRITES
+  // A list page hop waits for the write port only while a dispatch holds it.
+  a_hop_write_waits_for_dispatch :
+  assert property (disable iff (in_reset || !checks_on_q)
+    hop_write_q && !ctrl_all_clear |=> hop_write_q == $past(
+      dispatch_valid_q
+  ));
+
+  // WINDOW KEYS
+  // The cache reads its lookup results as OR reductions, which needs unique keys.
+  a_lookup_one_window :
+  assert property (disable iff (in_reset || !checks_on_q) $onehot0(window_lookup_match));
+
+  a_prefetch_one_window :
+  assert property (disable iff (in_reset || !checks_on_q) $onehot0(window_prefetch_match));
+
   // REQUEST HANDSHAKE FROM THE DATA MOVER
   a_req_held :
   assert property (disable iff (in_reset || !checks_on_q)
@@ -120,5 +140,7 @@ endmodule
 
 bind okn_prp okn_prp_chk u_prp_chk (
     .*,
-    .window_pending(u_cache.pending_q)
+    .window_pending(u_cache.pending_q),
+    .window_lookup_match(u_cache.lookup_match),
+    .window_prefetch_match(u_cache.prefetch_match)
 );

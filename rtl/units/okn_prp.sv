@@ -53,6 +53,9 @@ module okn_prp
   // DISPATCH
   logic     [SPAN_W-1:0] xfer_span;
   cursor_t               dispatch_cursor;
+  logic                  dispatch_valid_q;
+  cmd_tag_t              dispatch_tag_q;
+  cursor_t               dispatch_cursor_q;
   logic                  dispatch_list;
 
   // CURSOR RAM
@@ -64,11 +67,16 @@ module okn_prp
   logic                  cursor_write_q;
   cmd_tag_t              cursor_write_tag_q;
   cursor_t               cursor_write_data_q;
+  cursor_t               cursor_from_ram;
   cursor_t               cursor_for_a;
+  logic                  hop_write_q;  // b_cursor_q holds a list page hop not yet written
 
   // STAGE A
   logic                  a_valid_q;
+  logic                  a_fresh_q;  // cursor comes from the RAM read of the accept cycle
   prp_req_t              a_req_q;
+  cursor_t               a_cursor_q;
+  logic                  a_accept;
   logic                  a_advance;
 
   // STAGE B
@@ -139,6 +147,11 @@ module okn_prp
 
   // STAGE C AND RESPONSES
   logic                                       c_valid_q;
+  logic                                       c_hint_q;
+  logic                                       c_near_needed_q;
+  logic                                       c_far_needed_q;
+  prefetch_t                                  c_near_offer_q;
+  prefetch_t                                  c_far_offer_q;
   logic                                       c_read_q;
   logic        [                        63:0] c_addr_q;
   prp_status_e                                c_status_q;
@@ -175,15 +188,38 @@ module okn_prp
     dispatch_cursor.status    = PRP_OK;
   end
 
-  assign dispatch_list = parse_all_xfer_valid && (dispatch_cursor.npages > page_idx_t'(2));
+  // Dispatch is registered before it writes the cursor or offers windows, so nothing from the
+  // port reaches the RAM macros or the cache.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dispatch_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      dispatch_valid_q <= 1'b0;
+    end else begin
+      dispatch_valid_q <= parse_all_xfer_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (parse_all_xfer_valid) begin
+      dispatch_tag_q    <= parse_all_xfer.tag;
+      dispatch_cursor_q <= dispatch_cursor;
+    end
+  end
+
+  assign dispatch_list  = dispatch_valid_q && (dispatch_cursor_q.npages > page_idx_t'(2));
 
   // CURSOR RAM
-  // Dispatch owns the write port when both write, and a list page hop waits a cycle.
-  assign cursor_wr_en = parse_all_xfer_valid || b_hop_done;
-  assign cursor_wr_addr = parse_all_xfer_valid ? TAG_AW'(parse_all_xfer.tag) : TAG_AW'(b_req_q.tag);
-  assign cursor_wr_data = parse_all_xfer_valid ? dispatch_cursor : b_hop_cursor;
-  assign cursor_rd_addr = (a_valid_q && !a_advance) ? TAG_AW'(a_req_q.tag) :
-                          TAG_AW'(dm_prp_req.tag);
+  // A list page hop is written from b_cursor_q in the cycle after it, so the write port and
+  // the forwarding into stage A start from flops. Dispatch owns the port when both write, and
+  // the hop then waits, holding stage B.
+  assign cursor_wr_en   = dispatch_valid_q || hop_write_q;
+  assign cursor_wr_addr = dispatch_valid_q ? TAG_AW'(dispatch_tag_q) : TAG_AW'(b_req_q.tag);
+  assign cursor_wr_data = dispatch_valid_q ? dispatch_cursor_q : b_cursor_q;
+
+  // The read follows the request port, never the stage A handshake, because the macro address
+  // would otherwise wait on the cache lookup. Stage A keeps its cursor in a_cursor_q.
+  assign cursor_rd_addr = TAG_AW'(dm_prp_req.tag);
 
   okn_ram_1r1w #(
       .WIDTH($bits(cursor_t)),
@@ -216,32 +252,55 @@ module okn_prp
   end
 
   always_comb begin
-    cursor_for_a = cursor_rd_data;
+    cursor_from_ram = cursor_rd_data;
     if (cursor_write_q && (cursor_write_tag_q == a_req_q.tag)) begin
-      cursor_for_a = cursor_write_data_q;
+      cursor_from_ram = cursor_write_data_q;
     end
-    if (cursor_wr_en && (cursor_wr_addr == TAG_AW'(a_req_q.tag))) begin
-      cursor_for_a = cursor_wr_data;
+    cursor_for_a = a_fresh_q ? cursor_from_ram : a_cursor_q;
+    if (hop_write_q && (b_req_q.tag == a_req_q.tag)) begin
+      cursor_for_a = b_cursor_q;
+    end
+    if (dispatch_valid_q && (dispatch_tag_q == a_req_q.tag)) begin
+      cursor_for_a = dispatch_cursor_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hop_write_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      hop_write_q <= 1'b0;
+    end else if (b_hop_done || !dispatch_valid_q) begin
+      hop_write_q <= b_hop_done;
     end
   end
 
   // STAGE A
   assign prp_dm_req_ready = live_q && (!a_valid_q || a_advance);
   assign a_advance = a_valid_q && (!b_valid_q || b_done);
+  assign a_accept = dm_prp_req_valid && prp_dm_req_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a_valid_q <= 1'b0;
+      a_fresh_q <= 1'b0;
     end else if (ctrl_all_clear) begin
       a_valid_q <= 1'b0;
-    end else if (prp_dm_req_ready || a_advance) begin
-      a_valid_q <= dm_prp_req_valid && prp_dm_req_ready;
+      a_fresh_q <= 1'b0;
+    end else begin
+      if (prp_dm_req_ready || a_advance) begin
+        a_valid_q <= a_accept;
+      end
+      a_fresh_q <= a_accept;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (dm_prp_req_valid && prp_dm_req_ready) begin
+    if (a_accept) begin
       a_req_q <= dm_prp_req;
+    end
+    if (a_valid_q) begin
+      a_cursor_q <= cursor_for_a;
     end
   end
 
@@ -300,10 +359,10 @@ module okn_prp
                                        {b_cursor_q.ptr[AXI_ADDR_W-1:PAGE_SHIFT], b_window};
   assign fetch_valid = lookup_valid && !lookup_hit;
   assign rsp_room = (32'(rsp_count) + 32'(c_valid_q)) < RSP_DEPTH;
-  assign b_done = b_valid_q && b_located_q && rsp_room &&
+  assign b_done = b_valid_q && b_located_q && rsp_room && !hop_write_q &&
                   (b_where_q.direct || (!b_where_q.hop && lookup_ready));
   assign read_en = b_done && !b_where_q.direct;
-  assign b_hop_done = lookup_valid && b_where_q.hop && lookup_ready && !parse_all_xfer_valid;
+  assign b_hop_done = lookup_valid && b_where_q.hop && lookup_ready && !hop_write_q;
 
   // next list page from the chain entry
   always_comb begin
@@ -378,24 +437,45 @@ module okn_prp
     end
   end
 
-  assign near_seen = (offer_seen_q[0] && (offer_history_q[0] == near_offer)) ||
-                     (offer_seen_q[1] && (offer_history_q[1] == near_offer));
-  assign far_seen = (offer_seen_q[0] && (offer_history_q[0] == far_offer)) ||
-                    (offer_seen_q[1] && (offer_history_q[1] == far_offer));
+  // Offers are compared with the last two pushed in the cycle after the read, so the
+  // comparison starts from flops and not from the cache lookup.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_hint_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      c_hint_q <= 1'b0;
+    end else begin
+      c_hint_q <= read_en && (near_needed || far_needed);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_en) begin
+      c_near_needed_q <= near_needed;
+      c_far_needed_q  <= far_needed;
+      c_near_offer_q  <= near_offer;
+      c_far_offer_q   <= far_offer;
+    end
+  end
+
+  assign near_seen = (offer_seen_q[0] && (offer_history_q[0] == c_near_offer_q)) ||
+                     (offer_seen_q[1] && (offer_history_q[1] == c_near_offer_q));
+  assign far_seen = (offer_seen_q[0] && (offer_history_q[0] == c_far_offer_q)) ||
+                    (offer_seen_q[1] && (offer_history_q[1] == c_far_offer_q));
 
   // Dispatch offers the first two windows of its list, the second one a cycle later. Offers
   // wait in their own queue and go to the cache while it holds few windows ahead, so the
   // windows of the commands in progress are never pushed out by those of queued commands.
   always_comb begin
-    dispatch_offer.tag = parse_all_xfer.tag;
-    dispatch_offer.addr = parse_all_xfer.xfer.prp2[AXI_ADDR_W-1:6];
+    dispatch_offer.tag = dispatch_tag_q;
+    dispatch_offer.addr = dispatch_cursor_q.ptr[AXI_ADDR_W-1:6];
     dispatch_offer.follow = 1'b0;
     dispatch_offer.ahead = 1'b1;
     dispatch_second = dispatch_offer;
-    dispatch_entries = dispatch_cursor.npages - page_idx_t'(1);
+    dispatch_entries = dispatch_cursor_q.npages - page_idx_t'(1);
     dispatch_second_needed = dispatch_list &&
-        (dispatch_entries > (page_idx_t'(8) - page_idx_t'(parse_all_xfer.xfer.prp2[5:3])));
-    if (parse_all_xfer.xfer.prp2[11:6] == '1) begin
+        (dispatch_entries > (page_idx_t'(8) - page_idx_t'(dispatch_cursor_q.ptr[5:3])));
+    if (dispatch_cursor_q.ptr[11:6] == '1) begin
       dispatch_second.follow = 1'b1;
     end else begin
       dispatch_second.addr = dispatch_offer.addr + WADDR_W'(1);
@@ -430,15 +510,15 @@ module okn_prp
       .count     (ahead_count)
   );
 
-  assign hint_push = read_en && !ctrl_all_quiesce &&
-      ((near_needed && !near_seen) || (far_needed && !far_seen));
+  assign hint_push = c_hint_q && !ctrl_all_quiesce &&
+      ((c_near_needed_q && !near_seen) || (c_far_needed_q && !far_seen));
 
   always_comb begin
     prefetch_push = 1'b0;
     prefetch_push_data = ahead_pop_data;
     if (hint_push) begin
       prefetch_push = 1'b1;
-      prefetch_push_data = (near_needed && !near_seen) ? near_offer : far_offer;
+      prefetch_push_data = (c_near_needed_q && !near_seen) ? c_near_offer_q : c_far_offer_q;
     end else if (ahead_direct) begin
       prefetch_push = 1'b1;
       prefetch_push_data = ahead_push_data;
@@ -519,8 +599,8 @@ module okn_prp
       .prefetch_follow (prefetch_pop_data.follow),
       .prefetch_ahead  (prefetch_pop_data.ahead),
       .ahead_room      (ahead_room),
-      .inval_valid     (parse_all_xfer_valid),
-      .inval_tag       (parse_all_xfer.tag),
+      .inval_valid     (dispatch_valid_q),
+      .inval_tag       (dispatch_tag_q),
       .prp_rd_req_valid(prp_rd_req_valid),
       .rd_prp_req_ready(rd_prp_req_ready),
       .prp_rd_req      (prp_rd_req),

@@ -86,12 +86,17 @@ module okn_prp_cache
   logic     [NUM_WINDOWS-1:0] inval_match;
 
   logic     [NUM_WINDOWS-1:0] victim_free;
-  logic     [NUM_WINDOWS-1:0] victim_keep;
+  logic     [NUM_WINDOWS-1:0] victim_keep_q;  // lookup match of the cycle before
   logic     [NUM_WINDOWS-1:0] victim_evictable;
   logic     [NUM_WINDOWS-1:0] victim_done;
   logic     [NUM_WINDOWS-1:0] victim_old;
   logic     [NUM_WINDOWS-1:0] victim_late;
-  logic     [NUM_WINDOWS-1:0] victim_rotated;
+  logic     [NUM_WINDOWS-1:0] victim_early;
+  logic                       early_found;
+  logic     [      WIN_W-1:0] early_window;
+  logic     [      WIN_W-1:0] late_window;
+  logic                       late_allowed;
+  logic                       victim_clash;
   logic                       victim_found;
   logic     [      WIN_W-1:0] victim_window;
   logic     [      WIN_W-1:0] victim_start_q;
@@ -141,19 +146,22 @@ module okn_prp_cache
     end
   end
 
+  // A key is allocated only on a miss, so at most one window matches, and the lookup results
+  // are OR reductions over the match vector rather than a priority mux.
   always_comb begin
     lookup_window   = '0;
     prefetch_window = '0;
+    lookup_chain    = '0;
     for (int w = 0; w < NUM_WINDOWS; w++) begin
-      if (lookup_match[w]) lookup_window = WIN_W'(w);
-      if (prefetch_match[w]) prefetch_window = WIN_W'(w);
+      lookup_window   = lookup_window | (lookup_match[w] ? WIN_W'(w) : '0);
+      prefetch_window = prefetch_window | (prefetch_match[w] ? WIN_W'(w) : '0);
+      lookup_chain    = lookup_chain | (lookup_match[w] ? chain_q[w] : '0);
     end
   end
 
   assign lookup_hit   = |lookup_match;
-  assign lookup_ready = lookup_hit && filled_q[lookup_window];
-  assign lookup_error = error_q[lookup_window];
-  assign lookup_chain = chain_q[lookup_window];
+  assign lookup_ready = |(lookup_match & filled_q);
+  assign lookup_error = |(lookup_match & error_q);
 
   // CHAIN FOLLOWING
   // A follow offer marks its window, and once that window has arrived its chain entry names
@@ -184,34 +192,56 @@ module okn_prp_cache
   // VICTIM CHOICE
   // Free windows go first, then windows whose last entry was read, then windows not used since
   // the last sweep of the use bits, searched from a rotating start so that replacement runs
-  // round the cache. The window the demand lookup hits is kept, as its request may be waiting
-  // for response room. Windows fetched ahead for commands that have not started yet are only
+  // round the cache. Windows fetched ahead for commands that have not started yet are only
   // taken by a demand miss when nothing else is left, because with many long commands queued
   // their first windows would otherwise push each other out before use.
+  //
+  // The window a lookup hits is kept, as its request may be waiting for response room. The
+  // choice is made from flops, with last cycle's match as the kept set, and an allocation that
+  // lands on this cycle's match waits a cycle. This keeps the lookup compare off the search.
+  function automatic logic [WIN_W-1:0] first_from(input logic [NUM_WINDOWS-1:0] set,
+                                                  input logic [WIN_W-1:0] start);
+    logic [WIN_W-1:0] window;
+    window = '0;
+    for (int k = NUM_WINDOWS - 1; k >= 0; k--) begin
+      if (set[start+WIN_W'(k)]) window = start + WIN_W'(k);
+    end
+    return window;
+  endfunction
+
   always_comb begin
     victim_free = ~valid_q & ~pending_q;
-    victim_keep = lookup_valid ? lookup_match : '0;
-    victim_evictable = valid_q & ~pending_q & ~victim_keep;
+    victim_evictable = valid_q & ~pending_q & ~victim_keep_q;
     victim_done = victim_evictable & done_q;
     victim_old = victim_evictable & ~used_q & ~ahead_q;
     victim_late = victim_evictable & ahead_q;
     if (victim_free != '0) begin
-      victim_rotated = victim_free;
+      victim_early = victim_free;
     end else if (victim_done != '0) begin
-      victim_rotated = victim_done;
-    end else if (victim_old != '0) begin
-      victim_rotated = victim_old;
-    end else if (demand_wanted && ((victim_evictable & ~ahead_q) == '0)) begin
-      victim_rotated = victim_late;
+      victim_early = victim_done;
     end else begin
-      victim_rotated = '0;
+      victim_early = victim_old;
     end
-    victim_found  = (victim_rotated != '0);
-    victim_window = '0;
-    for (int k = NUM_WINDOWS - 1; k >= 0; k--) begin
-      if (victim_rotated[(int'(victim_start_q)+k)%NUM_WINDOWS]) begin
-        victim_window = WIN_W'((int'(victim_start_q) + k) % NUM_WINDOWS);
-      end
+  end
+
+  assign early_found = (victim_early != '0);
+  assign early_window = first_from(victim_early, victim_start_q);
+  assign late_window = first_from(victim_late, victim_start_q);
+
+  // a demand lookup misses, so it never clashes and may take a late window
+  assign late_allowed = demand_wanted && !early_found && (victim_late != '0) &&
+                        ((victim_evictable & ~ahead_q) == '0);
+  assign victim_clash = lookup_valid && lookup_match[early_window];
+  assign victim_found = (early_found && !victim_clash) || late_allowed;
+  assign victim_window = early_found ? early_window : late_window;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      victim_keep_q <= '0;
+    end else if (ctrl_all_clear) begin
+      victim_keep_q <= '0;
+    end else begin
+      victim_keep_q <= lookup_valid ? lookup_match : '0;
     end
   end
 
@@ -235,7 +265,7 @@ module okn_prp_cache
       alloc_addr = prefetch_addr;
     end
   end
-  assign ages_clear = !victim_found && ((victim_evictable & ~ahead_q) != '0) &&
+  assign ages_clear = !early_found && ((victim_evictable & ~ahead_q) != '0) &&
                       (demand_wanted || prefetch_wanted || follow_wanted);
 
   // AR ISSUE
@@ -320,10 +350,14 @@ module okn_prp_cache
       if (ages_clear) begin
         used_q <= '0;
       end
-      if (lookup_valid && lookup_hit && read_en) begin
-        used_q[lookup_window]  <= 1'b1;
-        ahead_q[lookup_window] <= 1'b0;
-        if (read_qword == LAST_QWORD_IN_WINDOW) done_q[lookup_window] <= 1'b1;
+      if (lookup_valid && read_en) begin
+        for (int w = 0; w < NUM_WINDOWS; w++) begin
+          if (lookup_match[w]) begin
+            used_q[w]  <= 1'b1;
+            ahead_q[w] <= 1'b0;
+            if (read_qword == LAST_QWORD_IN_WINDOW) done_q[w] <= 1'b1;
+          end
+        end
       end
 
       // invalidation of a reused command tag
