@@ -6,7 +6,7 @@ PRP_OUT := $(BUILD)/unit/prp
 PRP_SRCS := rtl/common/okn_pkg.sv rtl/common/okn_ram_1r1w.sv rtl/common/okn_fifo.sv rtl/common/okn_fifo_ram.sv \
 	rtl/units/okn_prp_cache.sv rtl/units/okn_prp.sv rtl/chk/okn_prp_chk.sv dv/unit/prp/tb_prp.sv
 
-.PHONY: run prp_run
+.PHONY: run prp_run prp_ahead_after_finish
 
 run: prp_run
 
@@ -16,3 +16,7 @@ prp_run:
 		$(PRP_SRCS) >$(PRP_OUT)/build.log 2>&1 || \
 		{ tail -n 20 $(PRP_OUT)/build.log; echo "TEST FAIL prp: build failed"; exit 1; }
 	@$(PRP_OUT)/obj/tb_prp +verilator+rand+reset+2 +verilator+seed+7
+
+# A known issue, kept out of run because a test that always fails would kill every mutant.
+prp_ahead_after_finish: prp_run
+	@$(PRP_OUT)/obj/tb_prp +verilator+rand+reset+2 +verilator+seed+7 +ahead_after_finish

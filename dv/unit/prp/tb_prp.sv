@@ -53,6 +53,7 @@ module tb_prp;
   // CLOCK AND WATCHDOG
   longint unsigned cycle;
   int unsigned     errors;
+  string           test_name = "prp";
 
   // the run's seed also seeds $urandom
   initial begin
@@ -78,7 +79,7 @@ module tb_prp;
       @(posedge clk);
       cycle++;
       if (cycle > WATCHDOG_CYCLES) begin
-        $display("TEST FAIL prp: watchdog after %0d cycles", cycle);
+        $display("TEST FAIL %s: watchdog after %0d cycles", test_name, cycle);
         $finish;
       end
     end
@@ -258,8 +259,7 @@ module tb_prp;
     end
   endfunction
 
-  task automatic dispatch(ref command_t cmd);
-    @(negedge clk);
+  task automatic drive_dispatch(ref command_t cmd);
     parse_all_xfer_valid = 1'b1;
     parse_all_xfer.tag = cmd.tag;
     parse_all_xfer.xfer.dir = DIR_TO_HOST;
@@ -267,6 +267,11 @@ module tb_prp;
     parse_all_xfer.xfer.prp1 = cmd.prp1;
     parse_all_xfer.xfer.prp2 = cmd.prp2;
     parse_all_xfer.xfer.awid = '0;
+  endtask
+
+  task automatic dispatch(ref command_t cmd);
+    @(negedge clk);
+    drive_dispatch(cmd);
     @(negedge clk);
     parse_all_xfer_valid = 1'b0;
     parse_all_xfer = 'x;
@@ -557,6 +562,60 @@ module tb_prp;
     run_requests(4);
   endtask
 
+  // Two-page commands are dispatched every other cycle while lists that chain after one or
+  // two entries are read, so list page hops meet dispatches on the cursor write port. Then
+  // requests arrive in the cycle of their command's dispatch and in the cycle after it.
+  task automatic dispatch_during_hops();
+    command_t c;
+    bit       stop;
+    for (int k = 0; k < 24; k++) begin
+      build_command(c, cmd_tag_t'(300 + k), longint'(k) * 8, 4096 * $urandom_range(4, 12),
+                    $urandom_range(509, 511), -1, -1);
+      add_command(c);
+    end
+    stop = 1'b0;
+    fork
+      begin
+        run_requests(8);
+        stop = 1'b1;
+      end
+      begin
+        command_t filler;
+        int unsigned n;
+        n = 0;
+        while (!stop) begin
+          build_command(filler, cmd_tag_t'(700 + n % 64), 0, 8192, 0, -1, -1);
+          by_tag[filler.tag] = filler;
+          dispatch(filler);
+          n++;
+        end
+      end
+    join
+
+    for (int k = 0; k < 2; k++) begin
+      bit accepted;
+      build_command(c, cmd_tag_t'(330 + k), 0, 4096 * 6, 3, -1, -1);
+      by_tag[c.tag] = c;
+      @(negedge clk);
+      drive_dispatch(c);
+      dm_prp_req.tag = c.tag;
+      dm_prp_req.index = page_idx_t'(2);
+      dm_prp_req_valid = (k == 0);
+      accepted = prp_dm_req_ready;
+      @(negedge clk);
+      parse_all_xfer_valid = 1'b0;
+      parse_all_xfer = 'x;
+      if (k == 0 && accepted) begin
+        dm_prp_req_valid = 1'b0;
+      end else begin
+        dm_prp_req_valid = 1'b1;
+        wait_accept();
+        dm_prp_req_valid = 1'b0;
+      end
+      while (expected_req.size() > 0) @(negedge clk);
+    end
+  endtask
+
   initial begin
     errors = 0;
     list_reads = 0;
@@ -577,27 +636,42 @@ module tb_prp;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    directed_commands();
-    random_commands(40, 6);
-    rsp_ready_pct = 100;
-    req_gap_max   = 0;
-    random_commands(10, 6);
-
-    // more lists in flight than the cache holds windows for
-    rsp_ready_pct = 30;
-    random_commands(6, 14);
-    rsp_ready_pct = 100;
-    reset_drain();
-    reused_tag_list();
-    ar_ready_pct = 100;
-    paced_command();
-    cached_burst();
-
-    $display("MEASURE prp_list_reads count=%0d", list_reads);
-    if (errors == 0) begin
-      $display("TEST PASS prp");
+    // Commands that finish before their dispatch offers reach the cache leave windows marked
+    // as fetched ahead that are never read. Eight of them close the cache to dispatch offers,
+    // and the paced list then starts without its first windows.
+    if ($test$plusargs("ahead_after_finish")) begin
+      test_name = "prp_ahead_after_finish";
+      dispatch_during_hops();
+      ar_ready_pct = 100;
+      paced_command();
     end else begin
-      $display("TEST FAIL prp: %0d mismatches", errors);
+      directed_commands();
+      random_commands(40, 6);
+      rsp_ready_pct = 100;
+      req_gap_max   = 0;
+      random_commands(10, 6);
+
+      // more lists in flight than the cache holds windows for
+      rsp_ready_pct = 30;
+      random_commands(6, 14);
+      rsp_ready_pct = 100;
+      reset_drain();
+      reused_tag_list();
+      ar_ready_pct = 100;
+      paced_command();
+      cached_burst();
+
+      latency_min  = 20;
+      latency_max  = 300;
+      ar_ready_pct = 70;
+      dispatch_during_hops();
+    end
+
+    $display("MEASURE %s_list_reads count=%0d", test_name, list_reads);
+    if (errors == 0) begin
+      $display("TEST PASS %s", test_name);
+    end else begin
+      $display("TEST FAIL %s: %0d mismatches", test_name, errors);
     end
     $finish;
   end
