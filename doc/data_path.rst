@@ -159,6 +159,22 @@ Windows are replaced in this order:
 
 A full offer queue drops the offer, and that command then misses once.
 
+A request takes four cycles when its entry is cached, and a list page hop
+adds two. Four choices in the pipeline keep it at 575 MHz:
+
+- The cursor is read at the address on the request port, and stage A keeps
+  the result in a register while the request waits. The read address
+  therefore never waits on the cache lookup.
+- Dispatch is registered for one cycle before it writes the cursor, offers
+  windows or invalidates the windows of a reused tag. A list page hop is
+  written back from stage B's own cursor register in the cycle after the
+  hop. Stage A takes both writes through forwarding.
+- The prefetch offers of a hit are compared with the last two offers in the
+  cycle after the read.
+- The victim is chosen from flops, and the windows that the lookup hit in
+  the cycle before are kept out of the choice. An allocation that would
+  take the window the lookup hits in the current cycle waits one cycle.
+
 Errors and cancel
 -----------------
 
