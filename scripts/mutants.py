@@ -120,6 +120,18 @@ def draw(args):
     print(f"{len(rows)} rows in the table")
 
 
+def known_failures():
+    """Tests listed in dv/known_issues.txt fail on the product too, so they kill nothing."""
+    names = set()
+    path = os.path.join(ROOT, "dv/known_issues.txt")
+    if os.path.exists(path):
+        with open(path) as handle:
+            for raw in handle:
+                if raw.strip() and not raw.startswith("#"):
+                    names.add(raw.split()[0])
+    return names
+
+
 def run_one(row, build):
     work = os.path.join(build, "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
@@ -151,7 +163,8 @@ def run_one(row, build):
     output = result.stdout + result.stderr
     with open(os.path.join(work, "run.log"), "w") as handle:
         handle.write(output)
-    if "TEST FAIL" in output:
+    failed_tests = re.findall(r"^TEST FAIL ([^:\s]+)", output, re.MULTILINE)
+    if any(name not in known_failures() for name in failed_tests):
         return row["id"], "KILLED", "a test failed"
     if "Assertion failed" in output or "%Fatal" in output:
         return row["id"], "KILLED", "an assertion fired"

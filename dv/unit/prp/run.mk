@@ -8,7 +8,7 @@ PRP_SRCS := rtl/common/okn_pkg.sv rtl/common/okn_ram_1r1w.sv rtl/common/okn_fifo
 
 .PHONY: run prp_run prp_ahead_after_finish
 
-run: prp_run
+run: prp_run prp_ahead_after_finish
 
 prp_run:
 	@mkdir -p $(PRP_OUT)
@@ -17,6 +17,6 @@ prp_run:
 		{ tail -n 20 $(PRP_OUT)/build.log; echo "TEST FAIL prp: build failed"; exit 1; }
 	@$(PRP_OUT)/obj/tb_prp +verilator+rand+reset+2 +verilator+seed+7
 
-# A known issue, kept out of run because a test that always fails would kill every mutant.
+# Listed in dv/known_issues.txt while it fails.
 prp_ahead_after_finish: prp_run
 	@$(PRP_OUT)/obj/tb_prp +verilator+rand+reset+2 +verilator+seed+7 +ahead_after_finish
