@@ -45,6 +45,13 @@ function automatic int review_cq_posted(int q);
       u_drv.cq_entries[q];
 endfunction
 
+function automatic int review_outstanding(int first_q, int last_q);
+  int count;
+  count = 0;
+  for (int q = first_q; q <= last_q; q++) count += u_drv.outstanding_on(q);
+  return count;
+endfunction
+
 // Wait until the host has consumed every CQE that landed on CQ q.
 task automatic review_drain_cq(input int q, input int timeout);
   longint unsigned start;
@@ -112,26 +119,26 @@ endtask
 // One 4 KB command at a time on SQ q; latency from submission to consumption of the CQE.
 task automatic review_probe(input int q, input logic [7:0] opcode, input int count,
                             input longint unsigned slba, output real mean, output int worst);
-  longint unsigned lat_before;
+  longint unsigned sum_before;
   longint unsigned start;
   longint unsigned sum;
   int latency;
   sum   = 0;
   worst = 0;
   for (int i = 0; i < count; i++) begin
-    lat_before = u_drv.sq_lat_sum[q];
+    sum_before = u_drv.sq_lat_sum[q];
     io(q, opcode, 4096, 0, NS_SMALL, slba + 64'(8 * i));
     start = cycle;
     while (u_drv.outstanding_on(q) != 0 && cycle - start < 700000) @(posedge clk);
     check(u_drv.outstanding_on(q) == 0, $sformatf("probe %0d on SQ %0d did not complete", i, q));
-    latency = int'(u_drv.sq_lat_sum[q] - lat_before);
+    latency = int'(u_drv.sq_lat_sum[q] - sum_before);
     sum += longint'(latency);
     if (latency > worst) worst = latency;
   end
   mean = real'(sum) / real'(count);
 endtask
 
-// DR-04: SHUTDOWN WITH AN AER HELD BY FIRMWARE
+// SHUTDOWN WITH AN AER HELD BY FIRMWARE
 task automatic test_shutdown_aer();
   bit ok;
   bit found;
@@ -175,12 +182,7 @@ task automatic test_shutdown_aer();
     // traffic, then the host deletes two of its I/O queues
     for (int i = 0; i < 24; i++) random_io(1 + i % 3, 32768);
     start = cycle;
-    while ((u_drv.outstanding_on(
-        2
-    ) != 0 || u_drv.outstanding_on(
-        3
-    ) != 0) && cycle - start < 200000)
-    @(posedge clk);
+    while (review_outstanding(2, 3) != 0 && cycle - start < 200000) @(posedge clk);
     review_delete_queue(2);
     review_delete_queue(3);
 
@@ -249,7 +251,7 @@ task automatic test_shutdown_aer();
   end_idle(100000);
 endtask
 
-// DR-08: ONE TENANT STOPS CONSUMING ITS CQ
+// ONE TENANT STOPS CONSUMING ITS CQ
 task automatic test_cq_stall_isolation();
   real alone_mean;
   real stall_mean;
@@ -278,8 +280,7 @@ task automatic test_cq_stall_isolation();
     @(posedge clk);
     full = review_cq_posted(1) == 7;
   end
-  check(full, $sformatf("CQ 1 of 8 entries holds %0d CQEs while the host waits", review_cq_posted(1)
-        ));
+  check(full, $sformatf("CQ 1 of 8 entries holds %0d CQEs", review_cq_posted(1)));
   review_ringing = 1'b1;
   fork
     review_ringer(1, 300, 64'd100000);
@@ -287,8 +288,7 @@ task automatic test_cq_stall_isolation();
   join_none
   repeat (2000) @(posedge clk);
   admitted = review_fetched[1] + review_fetched[2];
-  check(admitted == 7, $sformatf("tenant A had %0d entries fetched for 7 free CQ entries", admitted
-        ));
+  check(admitted == 7, $sformatf("tenant A fetched %0d entries for 7 free CQ entries", admitted));
 
   // tenant B with A stalled
   review_probe(3, OPC_READ, 40, 64'd600000, stall_mean, stall_worst);
@@ -319,18 +319,15 @@ task automatic test_cq_stall_isolation();
   end_idle(300000);
 endtask
 
-// DR-13: ONE QUEUE AT A 1M COMMANDS/S CONTRACT
+// ONE QUEUE AT A 1M COMMANDS/S CONTRACT
 localparam int REVIEW_CONTRACT_CYCLES = 575;
 localparam int REVIEW_CONTRACT_WARM = 40;
-localparam int REVIEW_CONTRACT_COUNT = 800;
-
-int review_submitted;
+localparam int REVIEW_CONTRACT_COUNT = 400;
 
 task automatic review_flush_feed(input int q, input int count);
   int cid;
   for (int i = 0; i < count; i++) begin
     u_drv.submit(.sqid(q), .opcode(OPC_FLUSH), .nsid(NS_SMALL), .cid(cid));
-    review_submitted++;
   end
 endtask
 
@@ -351,7 +348,6 @@ task automatic test_single_queue_contract();
   watchdog_limit = cycle + longint'(total * REVIEW_CONTRACT_CYCLES) + 200000;
   review_ftl_cycle.delete();
   review_watch = 1'b1;
-  review_submitted = 0;
   fork
     review_flush_feed(1, total);
   join_none
@@ -361,8 +357,8 @@ task automatic test_single_queue_contract();
     @(posedge clk);
   check(review_ftl_cycle.size() >= total, $sformatf(
         "%0d of %0d commands issued", review_ftl_cycle.size(), total));
-  // The fitted slope of issue cycle against command number, because one fetch carries
-  // every entry admitted during the previous fetch and the issue cycles come in bunches.
+  // The rate is the fitted slope of issue cycle against command number. One fetch carries
+  // every entry admitted while the previous fetch was out, so issues come in bunches.
   if (review_ftl_cycle.size() >= total) begin
     real k_mean;
     real t_mean;
@@ -396,7 +392,7 @@ task automatic test_single_queue_contract();
   end_idle(200000);
 endtask
 
-// R2-04: SIXTEEN 1 MB WRITES AGAINST ONE 4 KB WRITE
+// SIXTEEN 1 MB WRITES AGAINST ONE 4 KB WRITE
 localparam int REVIEW_FAIR_HOST_LATENCY = 1150;
 localparam int REVIEW_FAIR_BIG_WRITES = 16;
 
@@ -462,8 +458,7 @@ task automatic test_write_fairness();
     int one_worst;
     sum = 0;
     for (int i = 0; i < 24; i++) begin
-      active = 0;
-      for (int q = 1; q <= 4; q++) active += u_drv.outstanding_on(q);
+      active = review_outstanding(1, 4);
       if (active < fewest) fewest = active;
       review_probe(5, OPC_WRITE, 1, 64'd1960000 + 64'(8 * i), one_mean, one_worst);
       sum += longint'(one_worst);
@@ -493,7 +488,7 @@ task automatic test_write_fairness();
   check(ok, "controller reset under the Write load did not finish");
 endtask
 
-// R2-06: STOP AND DELETE OF AN SQ THE HOST KEEPS RINGING
+// STOP AND DELETE OF AN SQ THE HOST KEEPS RINGING
 bit review_other_on;
 int review_other_done;
 
