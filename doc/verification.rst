@@ -316,6 +316,201 @@ Cases where the design and the specification disagree are kept in
 ``dv/tests/cases/failures.txt`` with their stimulus, expected and seen
 behaviour, and the failing tests stay in the suite.
 
+Regulator behind the arbiter
+----------------------------
+
+The testbench in ``dv/unit/reg_arb`` runs ``okn_regulator`` behind the real
+``okn_queue_arb`` at release sizes (129 queues, 1024 tags, 64 groups), wired
+to each other as in ``okn_top``, with ``okn_queue_arb_chk``,
+``okn_regulator_chk`` and ``okn_gcra_chk`` bound in. Models stand for the
+rest of ``okn_top``:
+
+- The host creates one CQ of 4096 entries for each SQ through
+  ``ctrl_all_qcfg`` and writes the group parameters through
+  ``mbx_reg_cfg``. A backlogged queue is rung up to 64 entries past its
+  admitted count, and never more than 4095 past its SQ head. Other tests
+  submit bursts.
+- Fetch takes each admission and issues one read a cycle, three cycles after
+  the admission, for a queue with no read outstanding. A read covers the
+  pending entries up to 8 and up to the end of the 4 KB page, and it is
+  reported on ``fetch_arb_fetched`` in its issue cycle. Data comes back
+  after the queue's host latency, two cycles an SQE.
+- Parse finishes each SQE 6 cycles after its beats and charges its length.
+  Lengths are fixed per queue, or drawn from 0, 1, 8, 16, 64, 256, 1024 and
+  2048 units by a hash of queue and entry index. The read stays outstanding
+  until its last SQE is parsed.
+- Completion posts the CQE 20 cycles after parse, advances the CQ tail and
+  releases the tag. The host consumes every CQE at once and rings the CQ
+  head, so CQ room never limits.
+
+Checks
+~~~~~~
+
+The admission time of an entry is ``reg_all_time`` in the cycle
+``arb_reg_admit_valid`` is high. Every entry of every admission is checked
+against our own model of its group's three GCRAs in the virtual scheduling
+form ("Verkehrslastregelung in ATM-Netzen", section 6.2.3.2), in exact fixed
+point of 1/256 cycle. The byte model counts an uncharged command as 2048
+units and applies each charge at the time it reaches the regulator's port,
+ahead of an admission in the same cycle. That is the earliest the design can
+apply it, so the model never refuses an admission the specification allows.
+
+- Window bound: with x_k = t_k - k T, a GCRA(T, tau) holds in every window
+  exactly when x_j >= max over i < j of x_i - tau for every j. We check this
+  for the peak and sustained contracts. For bytes, k T becomes the units
+  admitted before entry k times T_b, and the whole window, last entry
+  included, must stay within the byte bound plus one maximum transfer per
+  queue of the group.
+- Rate: from entry 1,000 (20 in the short runs) to the last, within 0.5% of
+  the rate that a source on whole cycles gets from the model. That is 1/T,
+  except for a zero limit with a fractional T, where it is 1/ceil(T).
+- Burst: the longest run at the peak spacing, rounded up to a whole cycle,
+  is at most MBS = 1 + floor(tau_s / (T_s - T_p)) (same text, section 6.1,
+  equation (5)). The longest run with gaps below the midpoint of T_p and
+  T_s is held to 1 + (w + tau_s) / T_s over its own span w, which is MBS
+  when the run keeps the peak spacing exactly.
+- Ports: the regulator sees the same admission as fetch, for I/O queues
+  only, and every charge one cycle after parse with its queue's group.
+- Deferred, never dropped: every test ends by draining, and every rung entry
+  must have been admitted, fetched, parsed, charged once and completed, with
+  ``arb_ctrl_inflight`` at zero.
+
+.. code-block:: sh
+
+   make -f dv/unit/reg_arb/run.mk BUILD=build run
+
+Each test is a run of one binary chosen by ``+TEST=<name>`` and prints
+``TEST PASS reg_arb_<name>`` or ``TEST FAIL reg_arb_<name>: reason``, with
+its figures on ``MEASURE`` lines. ``+TRACE_GROUP=<g>`` prints every
+admission of one group with its model TATs.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``rate``
+     - three backlogged groups for 100,000 commands each, with (T_p, tau_p,
+       T_s, tau_s) of (12, 24, 20.5, 400) on one queue, (8, 64, 25.75, 2000)
+       on four queues and (0, 0, 22.25, 100) on two queues
+   * - ``rate_tau0``
+     - zero limit for 100,000 commands, T_s 47 and T_s 40.5
+   * - ``rate_tau0_short``
+     - zero limit, T_s 24, 20,000 commands
+   * - ``limit_sweep``
+     - T_s 24 to 48 with tau_s 0 and with tau_s one cycle, 1,500 commands
+       each, measured only
+   * - ``burst``
+     - on/off sources, 12 rounds of two to three MBS after an idle gap:
+       (T_p, T_s, tau_s) of (50, 200, 1500), (60, 150, 900), (48, 120, 1000)
+       on two queues, and (50, 200, 1500) with tau_p one cycle
+   * - ``window``
+     - random bursts of 1 to 200 entries on eight queues of four groups,
+       host latency 50 to 1,500 cycles, one group with a byte contract
+   * - ``dr13``
+     - one queue at 1,150 cycles host latency with T_s 575 and tau_s 0,
+       another with (T_p, tau_p, T_s, tau_s) of (150, 50, 200, 400), and an
+       open queue for reference
+   * - ``bytes``
+     - mixed lengths on four queues (T_b 0.25, tau_b 5000), 1 MB commands
+       (T_b 0.5, tau_b 300), and sixteen 1 MB commands on two queues of a
+       group idle for a million cycles (T_b 1, tau_b 1000, strict bound)
+   * - ``idle``
+     - three groups idle past 2^39 cycles by two forced jumps of 2^38 in
+       ``reg_all_time`` with a full scrub sweep after the first, one with
+       tau_s 0, one with (T_p 40, T_s 100, tau_s 600) and one with tau_s
+       one cycle
+   * - ``deferred``
+     - 24 queues in six groups offered a third more than their contracts in
+       random bursts, then drained
+
+Results
+~~~~~~~
+
+Measured on seed 3. Rates are given as a fraction of the contract rate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Verdict
+   * - ``rate``
+     - 1.00000 over 125,853 commands (T_s 20.5), 0.99999 over 100,257
+       (four queues), 1.00000 over 115,929 (two queues), smallest window
+       margin 3 cycles
+     - pass
+   * - ``rate_tau0``
+     - 0.97917 at T_s 47 (one admission every 48 cycles), 0.96116 at
+       T_s 40.5, which is 0.97302 of the model's 1/41
+     - fail
+   * - ``rate_tau0_short``
+     - 0.76154 at T_s 24, mean gap 31.5 cycles
+     - fail
+   * - ``limit_sweep``
+     - with tau_s 0 the mean gap is T + 1 from T 40 up and 31.4 to 37.5
+       cycles below, with tau_s one cycle the rate is 0.9942 at T 40,
+       0.9985 at T 44 and 1.00000 at T 48
+     - measured
+   * - ``burst``
+     - longest runs 11, 11, 15 and 11 entries, each within the bound for
+       its span. With tau_p one cycle, 11 entries in 501 cycles, equal to
+       MBS
+     - pass
+   * - ``window``
+     - 42,103 entries, every window within its bound
+     - pass
+   * - ``dr13``
+     - 0.99826 at T_s 575, 0.99471 at T_s 200 (1.00000 when a read may
+       cross a page, ``+NO_PAGE_SPLIT``), open queue 7.84 commands per
+       1,150 cycles
+     - fail
+   * - ``bytes``
+     - mixed lengths 0.732 of the byte contract with a margin of 2,114
+       cycles, 1 MB commands 0.987. After the idle stretch at most two 1 MB
+       commands in any 2,048 cycles, the second 1,425 cycles after the
+       first
+     - pass
+   * - ``idle``
+     - first admission 4 cycles after the doorbell in all three groups,
+       dual contract 1.00000 with a run of 11, one-cycle limit 0.99986,
+       zero limit 0.98996
+     - fail
+   * - ``deferred``
+     - 20,669 entries on 24 queues, all admitted and completed
+     - pass
+
+Every admission conformed to the reference GCRAs and no window bound was
+broken in any test. The failures are rate shortfalls:
+
+- With tau_p or tau_s zero, every admission lands one cycle after the
+  earliest conforming cycle, so the spacing is T + 1 and the rate misses
+  0.5% for T below about 200. A limit of one cycle absorbs the late cycle.
+  The arbiter's first pick stage masks closed groups with the verdict of
+  its own cycle, which looks ``REG_VERDICT_LEAD`` cycles ahead, while a
+  pick made there is admitted three cycles later. This is our reading of
+  the documents and has not been traced in the RTL. It also fails the zero
+  limit group of ``idle``.
+- A single queue at 1,150 cycles host latency is held up every 64 entries.
+  The read at a page end covers only the entries up to it, the rest wait a
+  round trip, and admission stops at 8 unfetched entries. The delay grows
+  from page to page until it exceeds tau_s and the credit is lost.
+- Below T of about 40 the regulator turnaround (23 cycles, up to 44 with a
+  charge in flight) sets the spacing, as documented for the regulator.
+
+Because of the late cycle, a group with tau_p zero never admits at exactly
+T_p. Its bursts run at T_p + 1, where the sustained GCRA allows
+1 + floor(tau_s / (T_s - T_p - 1)) entries. That is one more than MBS for
+(48, 120, 1000).
+
+The tests run side by side. On a shared machine with a load of 40 to 60 on
+8 cores the whole run took 16 minutes. The binary builds in about two minutes, and the longest
+test, ``rate_tau0``, simulates 4.9 million cycles at about 25,000 cycles per
+second of CPU time.
+
 Formal
 ------
 
