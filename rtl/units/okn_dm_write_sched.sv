@@ -33,6 +33,14 @@ module okn_dm_write_sched
 
   localparam int unsigned TAG_IDX_W = $clog2(NUM_CMD_TAGS);
   localparam int unsigned GROUP_IDX_W = $clog2(NUM_GROUPS);
+  localparam int unsigned BLOCK_SIZE = 8;
+  localparam int unsigned NUM_BLOCKS = (NUM_GROUPS + BLOCK_SIZE - 1) / BLOCK_SIZE;
+  localparam int unsigned PADDED_GROUPS = NUM_BLOCKS * BLOCK_SIZE;
+  localparam int unsigned BLOCK_IDX_W = (NUM_BLOCKS > 1) ? $clog2(NUM_BLOCKS) : 1;
+  localparam int unsigned IN_BLOCK_W = $clog2(BLOCK_SIZE);
+
+  typedef logic [GROUP_IDX_W-1:0] group_idx_t;
+  typedef logic [NUM_GROUPS-1:0] group_vec_t;
 
   typedef struct packed {
     cmd_tag_t tag;
@@ -40,44 +48,76 @@ module okn_dm_write_sched
   } link_t;
 
   // LIST STATE
-  logic     [ NUM_GROUPS-1:0] busy_q;
-  cmd_tag_t [ NUM_GROUPS-1:0] head_q;
-  logic     [ NUM_GROUPS-1:0] head_first_q;
-  cmd_tag_t [ NUM_GROUPS-1:0] tail_q;
-  logic     [GROUP_IDX_W-1:0] rr_q;
-  logic                       pop_s1;
-  logic     [GROUP_IDX_W-1:0] pop_group_s1;
+  group_vec_t                  busy_q;
+  cmd_tag_t   [NUM_GROUPS-1:0] head_q;
+  group_vec_t                  head_first_q;
+  cmd_tag_t   [NUM_GROUPS-1:0] tail_q;
+  group_vec_t                  ahead_q;  // groups at or after the round robin pointer
+  logic                        pop_s1;
+  group_idx_t                  pop_group_s1;
 
-  // ROUND ROBIN PICK
-  logic     [GROUP_IDX_W-1:0] pick;
-  logic                       pick_found;
-
-  always_comb begin
-    pick = '0;
-    pick_found = 1'b0;
-    for (int i = NUM_GROUPS - 1; i >= 0; i--) begin
-      logic [GROUP_IDX_W-1:0] group;
-      group = rr_q + GROUP_IDX_W'(i);
-      if (busy_q[group]) begin
-        pick = group;
-        pick_found = 1'b1;
-      end
+  // PICK
+  // Lowest busy group inside each block of eight, then the lowest block. Both searches run
+  // twice, once over the groups at or after the pointer and once over all of them.
+  function automatic logic [IN_BLOCK_W-1:0] first_in_block(input logic [BLOCK_SIZE-1:0] bits);
+    first_in_block = '0;
+    for (int i = BLOCK_SIZE - 1; i >= 0; i--) begin
+      if (bits[i]) first_in_block = IN_BLOCK_W'(i);
     end
-  end
+  endfunction
+
+  function automatic logic [BLOCK_IDX_W-1:0] first_block(input logic [NUM_BLOCKS-1:0] bits);
+    first_block = '0;
+    for (int i = NUM_BLOCKS - 1; i >= 0; i--) begin
+      if (bits[i]) first_block = BLOCK_IDX_W'(i);
+    end
+  endfunction
+
+  function automatic group_idx_t first_group(input logic [PADDED_GROUPS-1:0] bits);
+    logic [ NUM_BLOCKS-1:0]                 block_any;
+    logic [ NUM_BLOCKS-1:0][IN_BLOCK_W-1:0] block_first;
+    logic [BLOCK_IDX_W-1:0]                 block;
+    for (int b = 0; b < NUM_BLOCKS; b++) begin
+      block_any[b]   = |bits[b*BLOCK_SIZE+:BLOCK_SIZE];
+      block_first[b] = first_in_block(bits[b*BLOCK_SIZE+:BLOCK_SIZE]);
+    end
+    block = first_block(block_any);
+    first_group = group_idx_t'({block, block_first[block]});
+  endfunction
+
+  logic       [PADDED_GROUPS-1:0] busy_padded;
+  logic       [PADDED_GROUPS-1:0] ahead_padded;
+  logic                           any_ahead;
+  group_idx_t                     pick_ahead;
+  group_idx_t                     pick_wrap;
+  group_idx_t                     pick_next;
+  logic                           pick_found_next;
+
+  assign busy_padded  = PADDED_GROUPS'(busy_q);
+  assign ahead_padded = PADDED_GROUPS'(busy_q & ahead_q);
+  assign any_ahead    = |ahead_padded;
+  assign pick_ahead   = first_group(ahead_padded);
+  assign pick_wrap    = first_group(busy_padded);
 
   // OPERATIONS
   // A pop reads the next pointer and writes the head a cycle later. Pushes wait through both
   // cycles, so a push never meets a half-updated list.
-  logic push_valid;
-  link_t push_link;
-  logic [GROUP_IDX_W-1:0] push_group;
-  link_t next_rdata;
+  logic       push_valid;
+  link_t      push_link;
+  group_idx_t push_group;
+  logic       push_new_group;
+  link_t      next_rdata;
+  group_idx_t pick_q;
+  logic       pick_found_q;
+  logic       pick_ok_q;
+  cmd_tag_t   pick_tag_q;  // head of the picked group
+  logic       pick_first_q;
 
   assign sched_any = |busy_q;
-  assign pop_fire = pop_req && pick_found && !pop_s1;
-  assign pop_tag = head_q[pick];
-  assign pop_group = group_t'(pick);
-  assign pop_first = head_first_q[pick];
+  assign pop_fire = pop_req && pick_found_q && pick_ok_q && !pop_s1;
+  assign pop_tag = pick_tag_q;
+  assign pop_group = group_t'(pick_q);
+  assign pop_first = pick_first_q;
 
   assign requeue_ready = !pop_fire && !pop_s1;
   assign enq_ready = !pop_fire && !pop_s1 && !requeue_valid;
@@ -85,6 +125,36 @@ module okn_dm_write_sched
   assign push_link.tag = requeue_valid ? requeue_tag : enq_tag;
   assign push_link.first = requeue_valid ? requeue_first : 1'b1;
   assign push_group = GROUP_IDX_W'(requeue_valid ? requeue_group : enq_group);
+  assign push_new_group = push_valid && !busy_q[push_group];
+
+  // The pick and the head tag of its group are registered a cycle ahead of their use, so the
+  // RAM addresses come straight from flops. A requeued Write belongs to the group served last,
+  // which the pointer has just passed, so that group only wins when nothing else waits, and the
+  // requeued tag becomes its head. A new group from an enqueue can sit anywhere in the order,
+  // so the pick is not used in the cycle after one, nor in the cycle after a pop, whose list
+  // update lands late.
+  cmd_tag_t pick_tag_next;
+  logic     pick_first_next;
+  logic     pick_ok_next;
+  logic     requeue_push;
+
+  assign requeue_push = requeue_valid && requeue_ready;
+  assign pick_ok_next = !pop_fire && !pop_s1 && !(push_new_group && !requeue_valid);
+
+  always_comb begin
+    pick_next = any_ahead ? pick_ahead : pick_wrap;
+    pick_found_next = |busy_q;
+    if (requeue_push && !busy_q[push_group] && !(|busy_q)) begin
+      pick_next = push_group;
+      pick_found_next = 1'b1;
+    end
+    pick_tag_next   = head_q[pick_next];
+    pick_first_next = head_first_q[pick_next];
+    if (requeue_push && (push_group == pick_next)) begin
+      pick_tag_next   = requeue_tag;
+      pick_first_next = requeue_first;
+    end
+  end
 
   // A requeued Write goes in front of its group's head, a new one behind its tail.
   logic     next_wr;
@@ -105,9 +175,17 @@ module okn_dm_write_sched
       .wr_addr(next_wr_addr[TAG_IDX_W-1:0]),
       .wr_data(next_wr_data),
       .rd_en  (pop_fire),
-      .rd_addr(head_q[pick][TAG_IDX_W-1:0]),
+      .rd_addr(pop_tag[TAG_IDX_W-1:0]),
       .rd_data(next_rdata)
   );
+
+  group_vec_t ahead_after_pop;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      ahead_after_pop[g] = group_idx_t'(g) > pick_q;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,22 +193,40 @@ module okn_dm_write_sched
       head_q       <= '0;
       head_first_q <= '0;
       tail_q       <= '0;
-      rr_q         <= '0;
+      ahead_q      <= '1;
       pop_s1       <= 1'b0;
       pop_group_s1 <= '0;
+      pick_q       <= '0;
+      pick_found_q <= 1'b0;
+      pick_ok_q    <= 1'b0;
+      pick_tag_q   <= '0;
+      pick_first_q <= 1'b0;
     end else if (ctrl_all_clear) begin
       busy_q       <= '0;
       head_q       <= '0;
       head_first_q <= '0;
       tail_q       <= '0;
-      rr_q         <= '0;
+      ahead_q      <= '1;
       pop_s1       <= 1'b0;
       pop_group_s1 <= '0;
+      pick_q       <= '0;
+      pick_found_q <= 1'b0;
+      pick_ok_q    <= 1'b0;
+      pick_tag_q   <= '0;
+      pick_first_q <= 1'b0;
     end else begin
+      if (!pop_fire) begin
+        pick_q       <= pick_next;
+        pick_found_q <= pick_found_next;
+        pick_tag_q   <= pick_tag_next;
+        pick_first_q <= pick_first_next;
+      end
+      if (pick_ok_q != pick_ok_next) pick_ok_q <= pick_ok_next;
+
       if (pop_fire || pop_s1) pop_s1 <= pop_fire;
       if (pop_fire) begin
-        pop_group_s1 <= pick;
-        rr_q <= pick + 1'b1;
+        pop_group_s1 <= pick_q;
+        ahead_q <= ahead_after_pop;
       end
 
       if (pop_s1) begin
