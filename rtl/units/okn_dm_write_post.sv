@@ -80,10 +80,28 @@ module okn_dm_write_post
 
   // RECORD UPDATES
   logic         [NUM_RECORDS-1:0]                postable;
+  logic         [NUM_RECORDS-1:0]                pending_change;
+  logic         [NUM_RECORDS-1:0][PENDING_W-1:0] pending_next;
 
   always_comb begin
     for (int r = 0; r < NUM_RECORDS; r++) begin
       postable[r] = rec_busy_q[r] && rec_issued_q[r] && (rec_pending_q[r] == '0) && !rec_wait_q[r];
+    end
+  end
+
+  // Reads issued into and landed from each slot this cycle, each 0, 1 or 2
+  always_comb begin
+    for (int r = 0; r < NUM_RECORDS; r++) begin
+      logic [1:0] inc;
+      logic [1:0] dec;
+      inc = '0;
+      dec = '0;
+      if (issue_valid && (issue_slot_first == slot_t'(r))) inc = inc + 1'b1;
+      if (issue_valid && issue_cross && (issue_slot_next == slot_t'(r))) inc = inc + 1'b1;
+      if (land_valid && (land_slot_first == slot_t'(r))) dec = dec + 1'b1;
+      if (land_valid && land_cross && (land_slot_next == slot_t'(r))) dec = dec + 1'b1;
+      pending_change[r] = inc != dec;
+      pending_next[r]   = rec_pending_q[r] + PENDING_W'(inc) - PENDING_W'(dec);
     end
   end
 
@@ -102,15 +120,7 @@ module okn_dm_write_post
       rec_wait_q <= '0;
     end else begin
       for (int r = 0; r < NUM_RECORDS; r++) begin
-        logic [1:0] inc;
-        logic [1:0] dec;
-        inc = '0;
-        dec = '0;
-        if (issue_valid && (issue_slot_first == slot_t'(r))) inc = inc + 1'b1;
-        if (issue_valid && issue_cross && (issue_slot_next == slot_t'(r))) inc = inc + 1'b1;
-        if (land_valid && (land_slot_first == slot_t'(r))) dec = dec + 1'b1;
-        if (land_valid && land_cross && (land_slot_next == slot_t'(r))) dec = dec + 1'b1;
-        if (inc != dec) rec_pending_q[r] <= rec_pending_q[r] + PENDING_W'(inc) - PENDING_W'(dec);
+        if (pending_change[r]) rec_pending_q[r] <= pending_next[r];
 
         if (retire_fire && (retire_slot == slot_t'(r))) rec_busy_q[r] <= 1'b0;
         if (retire_fire && rec_wait_q[r] && (rec_prev_q[r] == retire_slot)) rec_wait_q[r] <= 1'b0;
