@@ -3,7 +3,8 @@ module okn_data_mover_chk
   import okn_pkg::*;
 #(
     parameter int unsigned NUM_CMD_TAGS = 1024,
-    parameter int unsigned NUM_DATA_READ_TAGS = 64
+    parameter int unsigned NUM_DATA_READ_TAGS = 64,
+    parameter int unsigned NUM_GROUPS = 64
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
@@ -48,7 +49,18 @@ module okn_data_mover_chk
     input logic                                        land_push,
     input logic                                        land_push_ready,
     input logic                                        prp_rsp_valid,
-    input logic                                        prp_side_valid
+    input logic                                        prp_side_valid,
+    input logic                                        ftl_nvme_rd_post_valid,
+    input logic                                        nvme_ftl_rd_post_ready,
+    input cmd_tag_t                                    rd_post_tag,
+    input logic          [      NUM_CMD_TAGS-1:0]      tag_cancel_q,
+    input logic                                        cancel_accept,
+    input cmd_tag_t                                    cpl_dm_cancel,
+    input logic          [        NUM_GROUPS-1:0]      sched_busy_q,
+    input logic                                        sched_pop_fire,
+    input group_t                                      sched_pop_group,
+    input cmd_tag_t                                    sched_pop_tag,
+    input cmd_tag_t      [        NUM_GROUPS-1:0]      sched_head_q
 );
 
   localparam int unsigned TAG_IDX_W = $clog2(NUM_CMD_TAGS);
@@ -149,11 +161,54 @@ module okn_data_mover_chk
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
       done_load |-> tag_active_q[done_load_tag[TAG_IDX_W-1:0]]);
 
+  // An FTL error completion ends a Read, so no chunk of it may be posted after the cancel.
+  // Such a post would be planned again and give the tag a second done.
+  a_no_post_after_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      ftl_nvme_rd_post_valid && nvme_ftl_rd_post_ready |->
+      !tag_cancel_q[rd_post_tag[TAG_IDX_W-1:0]] &&
+      !(cancel_accept && (cpl_dm_cancel == rd_post_tag)));
+
+  // WRITE TURNS IN ROUND ROBIN ORDER
+  // The expected group is searched from the group after the last one served, as a plain loop.
+  localparam int unsigned GROUP_IDX_W = $clog2(NUM_GROUPS);
+
+  logic [GROUP_IDX_W-1:0] turn_from_q;
+  logic [GROUP_IDX_W-1:0] turn_expected;
+  logic                   turn_expected_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) turn_from_q <= '0;
+    else if (ctrl_all_clear) turn_from_q <= '0;
+    else if (sched_pop_fire) turn_from_q <= GROUP_IDX_W'(sched_pop_group) + 1'b1;
+  end
+
+  always_comb begin
+    turn_expected = '0;
+    turn_expected_busy = 1'b0;
+    for (int i = NUM_GROUPS - 1; i >= 0; i--) begin
+      if (sched_busy_q[GROUP_IDX_W'(turn_from_q+GROUP_IDX_W'(i))]) begin
+        turn_expected = GROUP_IDX_W'(turn_from_q + GROUP_IDX_W'(i));
+        turn_expected_busy = 1'b1;
+      end
+    end
+  end
+
+  a_turn_order :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      sched_pop_fire |-> turn_expected_busy &&
+      (GROUP_IDX_W'(sched_pop_group) == turn_expected));
+
+  a_turn_head :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      sched_pop_fire |-> sched_pop_tag == sched_head_q[GROUP_IDX_W'(sched_pop_group)]);
+
 endmodule
 
 bind okn_data_mover okn_data_mover_chk #(
     .NUM_CMD_TAGS      (NUM_CMD_TAGS),
-    .NUM_DATA_READ_TAGS(NUM_DATA_READ_TAGS)
+    .NUM_DATA_READ_TAGS(NUM_DATA_READ_TAGS),
+    .NUM_GROUPS        (NUM_GROUPS)
 ) u_data_mover_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -198,5 +253,16 @@ bind okn_data_mover okn_data_mover_chk #(
     .land_push             (u_to_dev.u_land.entry_push),
     .land_push_ready       (u_to_dev.u_land.land_push_ready),
     .prp_rsp_valid         (prp_dm_rsp_valid),
-    .prp_side_valid        (prp_side_valid)
+    .prp_side_valid        (prp_side_valid),
+    .ftl_nvme_rd_post_valid(ftl_nvme_rd_post_valid),
+    .nvme_ftl_rd_post_ready(nvme_ftl_rd_post_ready),
+    .rd_post_tag           (ftl_nvme_rd_post.tag),
+    .tag_cancel_q          (tag_cancel_q),
+    .cancel_accept         (cancel_accept),
+    .cpl_dm_cancel         (cpl_dm_cancel),
+    .sched_busy_q          (u_to_dev.u_sched.busy_q),
+    .sched_pop_fire        (u_to_dev.u_sched.pop_fire),
+    .sched_pop_group       (u_to_dev.u_sched.pop_group),
+    .sched_pop_tag         (u_to_dev.u_sched.pop_tag),
+    .sched_head_q          (u_to_dev.u_sched.head_q)
 );
