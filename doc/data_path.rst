@@ -113,7 +113,27 @@ A new chunk is only asked for when the buffer can grant it at once.
 Otherwise the Write gives up its turn and stays at the head of its group.
 Waiting in the turn would hold the engine that the other Writes need in
 order to fill the slots their crossing reads already took, and sixteen
-unaligned 8 KB Writes then deadlock.
+unaligned 8 KB Writes then deadlock. A Write that gives up its turn waits
+a further round, so while the write slots are all held the bound of one
+chunk per other tenant can be exceeded.
+
+The pick is made a cycle ahead of the turn. Each cycle the scheduler
+searches the busy groups at or after the round robin pointer, and all busy
+groups for the wrap. Each search finds the first busy group in every block
+of eight and then the first block. The picked group and the head tag of
+its list are registered, so the RAM reads of a turn are addressed from
+flops. Two cases need care:
+
+- A requeued Write belongs to the group served last, which the pointer has
+  just passed. Its group is picked only when no other group waits, and the
+  requeued tag becomes the registered head.
+- An enqueue that makes a group busy can land anywhere in the order, and a
+  pop updates its list a cycle late. The registered pick is not used in the
+  cycle after such an enqueue, nor in the two cycles after a pop.
+
+A turn lasts at least five cycles, so the unused cycles cost no throughput.
+A Write that arrives at an idle scheduler starts one cycle later than it
+would with a pick in the same cycle.
 
 Each read tag has a record in a 64-entry RAM (command tag, both slots,
 window start, first and last dword) and a beat count and start parity in
@@ -285,7 +305,7 @@ host returns reads oldest first.
      - 64
      - 64
    * - other tenant's turns ahead of a 4 KB Write
-     - 0 or 1
+     - 0 to 3 (3 at seed 4)
      - at most 1
    * - buffer accesses, both sides always asking
      - 2001 host and 2000 media in 4000 cycles
@@ -324,8 +344,17 @@ Known limits
   each tenant holds one carried slot between its turns, so more than about
   five such tenants exhaust the 16 write slots and Write bandwidth falls.
   Nothing deadlocks.
+- A freed write slot goes to whichever Write reaches its allocation first,
+  not to the Write that gave up its turn for lack of one. In the fairness
+  test at seed 4 the other tenant took three chunks before the 4 KB Write
+  got its slot, and the test fails. Which tenant wins depends only on the
+  phase of the turns against the slot releases, so the result changes
+  with any shift of a cycle.
 - A cancelled Read drops chunks that were posted but not yet planned
   instead of writing them, which the FTL's error status makes harmless.
-- The units have not been synthesized. The per-tag status bits are read
-  through 1024-to-1 multiplexers in the turn engine, the planner and the
-  done path, and those paths are the first to check for timing.
+- Before placement at the slow corner ``okn_data_mover`` meets 1739 ps with
+  199 ps of slack (``syn/run_flow.sh unit okn_data_mover``). The worst
+  paths read the per-tag cancel bits through a 1024-to-1 multiplexer, from
+  the chunk record picked for posting to ``dm_buf_free_valid``, and from
+  ``cpl_dm_cancel`` to the cancel of a Read with nothing in flight. No
+  layout of the unit has been run.
