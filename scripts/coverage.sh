@@ -67,7 +67,10 @@ collect() {
   }
   export -f unit_suite
   export out unit_cov_flags
-  ls dv/unit/*/run.mk | xargs -P "$jobs" -I{} bash -c 'unit_suite {}' >"$out/unit/verdicts.txt" &
+  # reg_arb is left out: its rate runs take millions of cycles at release sizes, which coverage
+  # counting would slow severalfold, and both of its units have suites of their own.
+  ls dv/unit/*/run.mk | grep -v '^dv/unit/reg_arb/' |
+    xargs -P "$jobs" -I{} bash -c 'unit_suite {}' >"$out/unit/verdicts.txt" &
   unit_runs=$!
 
   # A failed build can leave an older binary behind, so no test runs then.
