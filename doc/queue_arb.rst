@@ -106,7 +106,7 @@ doorbell moves the tail and shrink by each admission. The room of a CQ
 starts at its size, shrinks by each admission to one of its SQs and grows
 by the distance a head doorbell moves the head. Each count has one adder
 per write port, shared by all queues. The distance a doorbell moved its
-pointer is added in the cycle after the check, so the doorbell cycle holds
+pointer is added in the cycle after the check, so the check cycle holds
 one adder. In that cycle a one-hot bypass marks the SQ as having entries,
 and a CQ shows the room from before the doorbell, which only delays room.
 
@@ -123,7 +123,13 @@ and on CQ 0.
 Doorbells
 ---------
 
-A doorbell is checked and applied in the cycle it is presented.
+A doorbell is registered in the cycle it is presented, together with the
+tail of its CQ from ``cpl_arb_cq_tail``, and is checked and applied in the
+next cycle. The port arrives late in the cycle and the check reads the
+queue state through 129-way muxes, so the two do not fit in one cycle. The
+registered doorbell marks its SQ pending in the check cycle, ahead of the
+check, so the pick starts at once. A doorbell that the check ignores then
+costs one pick that counts zero entries.
 
 .. list-table::
    :header-rows: 1
@@ -172,13 +178,14 @@ Pick pipeline
    * - Cycle
      - Work
    * - 0
-     - doorbell checked, SQ tail written
+     - doorbell registered
    * - 1
-     - entries available updated, eligibility from the state flops, first
-       request in each group of 17 queues per ring
+     - doorbell checked, SQ tail written, eligibility from the state flops
+       and the registered doorbell, first request in each group of 17 queues
+       per ring
    * - 2
-     - first group and class choice, verdicts sampled, CQ and group of the
-       pick looked up
+     - entries available updated, first group and class choice, verdicts
+       sampled, CQ and group of the pick looked up
    * - 3
      - n from the current state selected by one-hot copies of the pick and
        of its CQ, cancel checks, class turn update
@@ -264,7 +271,7 @@ Requests that meet
    * - CQ head doorbell and an admission reserving room on that CQ
      - both apply
    * - CQ head doorbell and a new tail from completion
-     - the check uses the tail presented in that cycle
+     - the check uses the tail presented with the doorbell
    * - STOP of an SQ and an admission decided on it
      - the admission goes ahead and is counted in flight
    * - release and admission on one reserved SQ

@@ -111,6 +111,39 @@ module okn_queue_arb
   logic                        regulated_s4;  // group of the admission before last
   group_t                      regulated_group_s4;
 
+  // DOORBELL REGISTER
+  // The doorbell port arrives late in the cycle and its check reads the queue
+  // state through 129-way muxes, so the doorbell is registered first and checked
+  // in the next cycle. A decoded copy marks the SQ pending in that cycle, ahead
+  // of the check, so the idle admission latency does not grow. A doorbell the
+  // check refuses then only costs a pick that counts zero entries.
+  logic                        db_valid_s1;
+  doorbell_t                   db_s1;
+  qptr_t                       db_cq_tail_s1;  // tail seen in the cycle of the doorbell
+  logic       [NUM_QUEUES-1:0] db_sq_early_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      db_valid_s1    <= 1'b0;
+      db_s1          <= '0;
+      db_cq_tail_s1  <= '0;
+      db_sq_early_s1 <= '0;
+    end else if (ctrl_all_clear) begin
+      db_valid_s1    <= 1'b0;
+      db_sq_early_s1 <= '0;
+    end else begin
+      db_valid_s1 <= bar_arb_db_valid;
+      for (int i = 0; i < NUM_QUEUES; i++) begin
+        db_sq_early_s1[i] <= bar_arb_db_valid && !bar_arb_db.is_cq && (bar_arb_db.qid == QID_W'(i));
+      end
+      if (bar_arb_db_valid) begin
+        db_s1 <= bar_arb_db;
+        db_cq_tail_s1 <= (bar_arb_db.qid < QID_W'(NUM_QUEUES)) ?
+            cpl_arb_cq_tail[QIDX_W'(bar_arb_db.qid)] : '0;
+      end
+    end
+  end
+
   okn_queue_state #(
       .NUM_QUEUES(NUM_QUEUES)
   ) u_state (
@@ -119,12 +152,12 @@ module okn_queue_arb
       .ctrl_all_clear         (ctrl_all_clear),
       .ctrl_all_qcfg_valid    (ctrl_all_qcfg_valid),
       .ctrl_all_qcfg          (ctrl_all_qcfg),
-      .bar_arb_db_valid       (bar_arb_db_valid),
-      .bar_arb_db             (bar_arb_db),
+      .arb_state_db_valid     (db_valid_s1),
+      .arb_state_db           (db_s1),
       .arb_mbx_event_valid    (arb_mbx_event_valid),
       .mbx_arb_event_ready    (mbx_arb_event_ready),
       .arb_mbx_event          (arb_mbx_event),
-      .cpl_arb_cq_tail        (cpl_arb_cq_tail),
+      .arb_state_db_cq_tail   (db_cq_tail_s1),
       .arb_cpl_cq_head        (arb_cpl_cq_head),
       .state_event_drops      (state_event_drops),
       .arb_state_commit_valid (admit_valid_s3),
@@ -218,7 +251,8 @@ module okn_queue_arb
       room_ok = (i == 0) || cq_room_ok[QIDX_W'(sq_cqid[i])];
       tags_ok = shared_levels[0] || (sq_reserved[i] && (sq_own_used[i] < OWN_TAGS));
       group_open = (i == 0) || group_ok[GIDX_W'(sq_group[i])];
-      eligible[i] = sq_enable[i] && !sq_stop[i] && ctrl_all_run && sq_pending[i] &&
+      eligible[i] = sq_enable[i] && !sq_stop[i] && ctrl_all_run &&
+          (sq_pending[i] || db_sq_early_s1[i]) &&
           (sq_unfetched[i] < admit_cnt_t'(LEVELS)) && room_ok && tags_ok && group_open &&
           !(chosen_valid_s2 && chosen_onehot_s2[i]);
     end

@@ -15,12 +15,12 @@ module okn_queue_state
     /* verilator lint_off UNUSEDSIGNAL */
     input  queue_cfg_t                  ctrl_all_qcfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                        bar_arb_db_valid,
-    input  doorbell_t                   bar_arb_db,
+    input  logic                        arb_state_db_valid,
+    input  doorbell_t                   arb_state_db,
     output logic                        arb_mbx_event_valid,
     input  logic                        mbx_arb_event_ready,
     output fw_event_t                   arb_mbx_event,
-    input  qptr_t      [NUM_QUEUES-1:0] cpl_arb_cq_tail,
+    input  qptr_t                       arb_state_db_cq_tail,  // CQ tail when the doorbell came
     output qptr_t      [NUM_QUEUES-1:0] arb_cpl_cq_head,
     output logic       [          15:0] state_event_drops,
 
@@ -165,15 +165,15 @@ module okn_queue_state
   logic               db_sq_write;
   logic               db_cq_write;
 
-  assign db_in_range = (bar_arb_db.qid < QID_W'(NUM_QUEUES));
-  assign db_index = db_in_range ? QIDX_W'(bar_arb_db.qid) : '0;
+  assign db_in_range = (arb_state_db.qid < QID_W'(NUM_QUEUES));
+  assign db_index = db_in_range ? QIDX_W'(arb_state_db.qid) : '0;
   assign db_enabled = db_in_range &&
-      (bar_arb_db.is_cq ? cq_enable_q[db_index] : sq_enable_q[db_index]);
-  assign db_size = bar_arb_db.is_cq ? cq_size_q[db_index] : sq_size_q[db_index];
+      (arb_state_db.is_cq ? cq_enable_q[db_index] : sq_enable_q[db_index]);
+  assign db_size = arb_state_db.is_cq ? cq_size_q[db_index] : sq_size_q[db_index];
   assign db_head = cq_head_q[db_index];
-  assign db_tail = cpl_arb_cq_tail[db_index];
-  assign db_value = bar_arb_db.value[QPTR_W-1:0];
-  assign db_value_fits = (bar_arb_db.value <= DB_VALUE_W'(db_size));
+  assign db_tail = arb_state_db_cq_tail;
+  assign db_value = arb_state_db.value[QPTR_W-1:0];
+  assign db_value_fits = (arb_state_db.value <= DB_VALUE_W'(db_size));
 
   // the posted region runs from the head forward to the tail, tail included
   always_comb begin
@@ -184,11 +184,11 @@ module okn_queue_state
     end
   end
 
-  assign db_register_error = bar_arb_db_valid && !db_enabled;
-  assign db_value_error = bar_arb_db_valid && db_enabled &&
-      (!db_value_fits || (bar_arb_db.is_cq && !db_in_posted));
-  assign db_sq_write = bar_arb_db_valid && db_enabled && !bar_arb_db.is_cq && db_value_fits;
-  assign db_cq_write = bar_arb_db_valid && db_enabled && bar_arb_db.is_cq && db_value_fits &&
+  assign db_register_error = arb_state_db_valid && !db_enabled;
+  assign db_value_error = arb_state_db_valid && db_enabled &&
+      (!db_value_fits || (arb_state_db.is_cq && !db_in_posted));
+  assign db_sq_write = arb_state_db_valid && db_enabled && !arb_state_db.is_cq && db_value_fits;
+  assign db_cq_write = arb_state_db_valid && db_enabled && arb_state_db.is_cq && db_value_fits &&
       db_in_posted;
 
   // EVENTS
@@ -212,8 +212,8 @@ module okn_queue_state
       if (db_register_error || db_value_error) begin
         event_data                 <= '0;
         event_data.kind            <= db_register_error ? EVT_DB_REGISTER : EVT_DB_VALUE;
-        event_data.data[QID_W-1:0] <= bar_arb_db.qid;
-        event_data.data[QID_W]     <= bar_arb_db.is_cq;
+        event_data.data[QID_W-1:0] <= arb_state_db.qid;
+        event_data.data[QID_W]     <= arb_state_db.is_cq;
       end
     end
   end
@@ -340,7 +340,7 @@ module okn_queue_state
       end
       if (db_sq_write || db_cq_write) begin
         db_index_s1 <= db_index;
-        db_delta_s1 <= bar_arb_db.is_cq ? db_cq_delta : db_sq_delta;
+        db_delta_s1 <= arb_state_db.is_cq ? db_cq_delta : db_sq_delta;
       end
     end
   end
