@@ -280,6 +280,55 @@ Requests that meet
    * - CREATE of a reserved SQ and an admission from the shared pool
      - both apply to the pool
 
+Timing
+------
+
+We time the unit alone with ``syn/run_flow.sh unit okn_queue_arb``, before
+placement at the slow corner against 1739 ps. The table gives the worst
+setup slack.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Sizes
+     - ABC script
+     - Worst slack (ps)
+     - Worst path
+   * - one-hot count stage, doorbell checked at the port
+     - 129 queues, 64 groups
+     - speed
+     - -319.4
+     - ``sq_avail_q`` through the count and its chain of minimums to
+       ``shared_free_q``, 39 levels (3,435 failing endpoints)
+   * - level-vector count, doorbell checked at the port
+     - 33 queues, 16 groups
+     - speed
+     - -38.1
+     - ``bar_arb_db`` through the doorbell check to ``db_sq_onehot_s1``
+   * - level-vector count, doorbell registered (as shipped)
+     - 33 queues, 16 groups
+     - speed
+     - +193.7
+     - ``ctrl_all_qcfg`` through the own tags of the queue it names to
+       ``shared_free_q``, 20 levels
+   * - as shipped
+     - 129 queues, 64 groups
+     - area
+     - +120.4
+     - ``ctrl_all_qcfg`` through the own tags of the queue it names (129-way)
+       to ``shared_free_q``, 28 levels. The count stage has 260 ps left,
+       pick stage 1 265 ps
+
+At release size the speed script spends over 1.5 hours in ABC on
+``okn_queue_state`` on a shared machine. Its netlist holds about 115,000
+generic cells, more than half of them muxes, for about 14,000 flops of
+per-queue state with some twenty 129-way read ports and per-queue write
+selects. None of these arrays fits a RAM, because each has two or three
+reads and writes in one cycle. We therefore looked for the failing paths at
+33 queues with the speed script and checked the release size with the
+single-pass area script, which maps to slower logic than the speed script.
+
 Verification
 ------------
 

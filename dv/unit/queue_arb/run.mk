@@ -18,10 +18,14 @@ SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-init
 run: $(OUT)/Vtb_okn_queue_arb cases
 	$(OUT)/Vtb_okn_queue_arb +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# A run that ends without its own verdict, for instance on an assertion, is a failure.
 cases: $(OUT)/cases/Vtb_queue_arb_cases
 	@for test in $(CASES); do \
+		log=$(OUT)/cases/$$test.log; \
 		$(OUT)/cases/Vtb_queue_arb_cases +TEST=$$test +verilator+rand+reset+2 \
-			+verilator+seed+$(SEED) | grep -E '^(TEST|\[)' ; \
+			+verilator+seed+$(SEED) >$$log 2>&1; \
+		grep -E '^(TEST|\[)' $$log; \
+		grep -qE "^TEST (PASS|FAIL) $$test" $$log || echo "TEST FAIL $$test: no verdict, see $$log"; \
 	done
 
 $(OUT)/Vtb_okn_queue_arb: $(RTL) dv/unit/queue_arb/tb_okn_queue_arb.sv
