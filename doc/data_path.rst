@@ -165,10 +165,22 @@ the whole host latency.
 
 At dispatch a command with a list offers its first two windows. These
 offers wait in a 32-entry queue and are passed to the cache only while it
-holds fewer than eight windows that were fetched ahead and not yet read.
-With sixteen 128 KB commands queued, taking every offer at dispatch filled
-the cache with the windows of the later commands, the commands in progress
-lost theirs, and each command missed once at the host latency.
+holds fewer than eight windows that were fetched ahead and not yet looked
+up. With sixteen 128 KB commands queued, taking every offer at dispatch
+filled the cache with the windows of the later commands, the commands in
+progress lost theirs, and each command missed once at the host latency.
+
+A window fetched ahead must lose its mark, or eight such windows close the
+cache to dispatch offers for good. Two rules see to it:
+
+- The first lookup of the window clears the mark, whether it reads an
+  entry or takes a list page hop. A list that starts on the last entry of
+  its page uses its first window only for the hop.
+- An offer that leaves the queue after its command has sent a request is
+  dropped. A short command can finish while its offers wait, and its own
+  lookups have already fetched what it needed. A bit per tag in flops
+  records that a request has arrived. A request sets it, a dispatch clears
+  it, and a request in the cycle of its own dispatch wins.
 
 Windows are replaced in this order:
 
@@ -337,6 +349,32 @@ own, so 64 tags of 512 bytes give about 27.7 bytes per cycle. The buffer is
 not the limit here, because landing and the FTL's media reads each need
 only one access in two cycles.
 
+``okn_prp`` has a testbench of its own as well, run the same way. A host
+memory model holds the lists and answers list reads after 20 to 300
+cycles, interleaved and with SLVERR on chosen windows. Expected addresses
+and statuses are computed from the PRP rules as each command is built. The
+cases are PRP1 and PRP2 commands, lists of 3 to 257 entries that start
+anywhere in their page, bad offsets, list read errors, more lists in
+flight than the cache has windows, a clear with list reads out, a tag
+reused while its list is still being read, and dispatches that meet list
+page hops. A second run (``prp_ahead_after_finish``) first runs lists that
+start on a chain entry and short lists that finish before their offers
+reach the cache, and then the paced list.
+
+.. list-table:: Measured in the PRP testbench (seeds 1 to 7)
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Limit
+   * - longest wait of a 1 MB list asked one page every 147 cycles, host
+       latency 1,150 cycles, in both runs
+     - 6 cycles
+     - 6
+   * - 16 cached entries asked back to back
+     - 20 cycles
+     - 21
+
 Known limits
 ------------
 
@@ -352,6 +390,9 @@ Known limits
   with any shift of a cycle.
 - A cancelled Read drops chunks that were posted but not yet planned
   instead of writing them, which the FTL's error status makes harmless.
+- A command that stops asking for pages before it looks up a window
+  fetched ahead for it, such as a cancelled Read or a command with a bad
+  list entry, leaves that window marked until its tag is dispatched again.
 - Before placement at the slow corner ``okn_data_mover`` meets 1739 ps with
   199 ps of slack (``syn/run_flow.sh unit okn_data_mover``). The worst
   paths read the per-tag cancel bits through a 1024-to-1 multiplexer, from

@@ -113,7 +113,7 @@ module okn_prp
   logic                                       near_seen;
   logic                                       far_seen;
   logic        [                         1:0] offer_seen_q;
-  prefetch_t                                  offer_history_q        [2];
+  prefetch_t                                  offer_history_q            [2];
   prefetch_t                                  dispatch_offer;
   prefetch_t                                  dispatch_second;
   logic                                       dispatch_second_needed;
@@ -133,6 +133,10 @@ module okn_prp
   prefetch_t                                  ahead_pop_data;
   logic                                       ahead_pop;
   logic                                       ahead_room;
+  logic        [            NUM_CMD_TAGS-1:0] started_q;  // request seen
+  logic        [            NUM_CMD_TAGS-1:0] started_set;
+  logic        [            NUM_CMD_TAGS-1:0] started_clear;
+  logic                                       ahead_stale;
 
   // CACHE PORT
   logic                                       lookup_valid;
@@ -482,6 +486,33 @@ module okn_prp
     end
   end
 
+  // COMMANDS STARTED
+  // A request sets its tag's bit a cycle after the accept and a dispatch clears it. A request
+  // can arrive in the cycle of its own dispatch, so the set wins.
+  always_comb begin
+    for (int t = 0; t < NUM_CMD_TAGS; t++) begin
+      started_set[t]   = a_fresh_q && (TAG_AW'(a_req_q.tag) == TAG_AW'(t));
+      started_clear[t] = dispatch_valid_q && (TAG_AW'(dispatch_tag_q) == TAG_AW'(t));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= '0;
+    end else if (ctrl_all_clear) begin
+      started_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_CMD_TAGS; t++) begin
+        if (started_set[t] || started_clear[t]) started_q[t] <= started_set[t];
+      end
+    end
+  end
+
+  // A queued offer whose command has sent a request is dropped. The command's own lookups and
+  // their offers fetch what it still needs, and a window taken for a command that has already
+  // passed it, or finished, would stay marked as ahead and close the cache to dispatch offers.
+  assign ahead_stale = ahead_pop_valid && started_q[TAG_AW'(ahead_pop_data.tag)];
+
   // An offer goes straight to the cache when nothing waits ahead of it.
   logic ahead_offer;
   logic ahead_open;
@@ -522,12 +553,13 @@ module okn_prp
     end else if (ahead_direct) begin
       prefetch_push = 1'b1;
       prefetch_push_data = ahead_push_data;
-    end else if (ahead_pop_valid && ahead_open) begin
+    end else if (ahead_pop_valid && ahead_open && !ahead_stale) begin
       prefetch_push = 1'b1;
     end
   end
 
-  assign ahead_pop = !ahead_direct && ahead_pop_valid && ahead_open && prefetch_push_ready;
+  assign ahead_pop = !ahead_direct && ahead_pop_valid &&
+                     (ahead_stale || (ahead_open && prefetch_push_ready));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -58,12 +58,12 @@ module okn_prp_cache
   logic     [NUM_WINDOWS-1:0] stale_q;  // invalidated while its read is out
   logic     [NUM_WINDOWS-1:0] used_q;
   logic     [NUM_WINDOWS-1:0] second_beat_q;
-  logic     [NUM_WINDOWS-1:0] ahead_q;  // fetched ahead of its command, not read yet
+  logic     [NUM_WINDOWS-1:0] ahead_q;  // fetched ahead, not looked up yet
   logic     [NUM_WINDOWS-1:0] done_q;  // last entry read
   logic                       ahead_room_q;
-  cmd_tag_t                   tag_q                                                  [NUM_WINDOWS];
-  logic     [    WADDR_W-1:0] addr_q                                                 [NUM_WINDOWS];
-  logic     [    QWORD_W-1:0] chain_q                                                [NUM_WINDOWS];
+  cmd_tag_t                   tag_q                                              [NUM_WINDOWS];
+  logic     [    WADDR_W-1:0] addr_q                                             [NUM_WINDOWS];
+  logic     [    QWORD_W-1:0] chain_q                                            [NUM_WINDOWS];
 
   logic                       live_q;
 
@@ -350,11 +350,18 @@ module okn_prp_cache
       if (ages_clear) begin
         used_q <= '0;
       end
+
+      // Any lookup clears the ahead mark, because a list that starts on the chain entry only
+      // looks its first window up for the hop and never reads from it.
+      if (lookup_valid) begin
+        for (int w = 0; w < NUM_WINDOWS; w++) begin
+          if (lookup_match[w]) ahead_q[w] <= 1'b0;
+        end
+      end
       if (lookup_valid && read_en) begin
         for (int w = 0; w < NUM_WINDOWS; w++) begin
           if (lookup_match[w]) begin
-            used_q[w]  <= 1'b1;
-            ahead_q[w] <= 1'b0;
+            used_q[w] <= 1'b1;
             if (read_qword == LAST_QWORD_IN_WINDOW) done_q[w] <= 1'b1;
           end
         end

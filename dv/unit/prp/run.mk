@@ -17,6 +17,5 @@ prp_run:
 		{ tail -n 20 $(PRP_OUT)/build.log; echo "TEST FAIL prp: build failed"; exit 1; }
 	@$(PRP_OUT)/obj/tb_prp +verilator+rand+reset+2 +verilator+seed+7
 
-# Listed in dv/known_issues.txt while it fails.
 prp_ahead_after_finish: prp_run
 	@$(PRP_OUT)/obj/tb_prp +verilator+rand+reset+2 +verilator+seed+7 +ahead_after_finish

@@ -616,6 +616,31 @@ module tb_prp;
     end
   endtask
 
+  // Four long lists take the eight places for windows fetched ahead before any of them starts,
+  // so the offers of sixteen short lists queue behind them. The short lists run to the end on
+  // demand misses, and their offers reach the cache only after the long lists have started.
+  task automatic offers_after_finish();
+    command_t c;
+    for (int k = 0; k < 4; k++) begin
+      build_command(c, cmd_tag_t'(400 + k), 0, 4096 * 40, 0, -1, -1);
+      by_tag[c.tag] = c;
+      dispatch(c);
+    end
+    repeat (400) @(negedge clk);
+
+    for (int k = 0; k < 16; k++) begin
+      build_command(c, cmd_tag_t'(410 + k), 0, 4096 * 3, 0, -1, -1);
+      add_command(c);
+    end
+    run_requests(8);
+
+    for (int k = 0; k < 4; k++) begin
+      active.push_back(by_tag[cmd_tag_t'(400 + k)]);
+      next_index.push_back(0);
+    end
+    run_requests(8);
+  endtask
+
   initial begin
     errors = 0;
     list_reads = 0;
@@ -636,13 +661,16 @@ module tb_prp;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    // Commands that finish before their dispatch offers reach the cache leave windows marked
-    // as fetched ahead that are never read. Eight of them close the cache to dispatch offers,
-    // and the paced list then starts without its first windows.
+    // Commands that finish before their dispatch offers reach the cache, and lists that start
+    // on a chain entry, must leave no window marked as fetched ahead. Eight such windows would
+    // close the cache to dispatch offers, and the paced list would start without its first
+    // windows. The paced list measures latency alone, so the responses are never held.
     if ($test$plusargs("ahead_after_finish")) begin
       test_name = "prp_ahead_after_finish";
       dispatch_during_hops();
-      ar_ready_pct = 100;
+      offers_after_finish();
+      ar_ready_pct  = 100;
+      rsp_ready_pct = 100;
       paced_command();
     end else begin
       directed_commands();
