@@ -8,41 +8,62 @@ module okn_cpl_chk
     parameter int unsigned NUM_CMD_TAGS = 1024,
     parameter int unsigned OUT_DEPTH    = 8
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         ctrl_all_clear,
-    input logic                         ftl_nvme_cpl_valid,
-    input logic                         nvme_ftl_cpl_ready,
-    input ftl_cpl_t                     ftl_nvme_cpl,
-    input logic                         mbx_cpl_fw_valid,
-    input logic                         cpl_mbx_fw_ready,
-    input logic                         cpl_mbx_fw_result_valid,
-    input logic                         cpl_wr_req_valid,
-    input logic                         wr_cpl_req_ready,
-    input wr_req_t                      cpl_wr_req,
-    input logic                         cpl_wr_beat_valid,
-    input logic                         wr_cpl_beat_ready,
-    input wr_beat_t                     cpl_wr_beat,
-    input logic                         cpl_mbx_event_valid,
-    input logic                         mbx_cpl_event_ready,
-    input fw_event_t                    cpl_mbx_event,
-    input logic      [NUM_CMD_TAGS-1:0] ftl_done_q,
-    input logic      [NUM_CMD_TAGS-1:0] built_q,
-    input logic                         entry_valid,
-    input logic                         entry_fw,
-    input cmd_tag_t                     entry_tag,
-    input logic                         join_push,
-    input logic                         join_push_ready,
-    input logic                         late_valid_s2,
-    input logic                         late_push_ready,
-    input logic      [             3:0] occupancy_q,
-    input logic                         build_push,
-    input logic                         build_push_ready,
-    input logic                         alloc_valid,
-    input logic                         alloc_firmware,
-    input qid_t                         alloc_cqid,
-    input logic                         alloc_full,
-    input logic                         alloc_enabled
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             ctrl_all_clear,
+    input logic                             ftl_nvme_cpl_valid,
+    input logic                             nvme_ftl_cpl_ready,
+    input ftl_cpl_t                         ftl_nvme_cpl,
+    input logic                             parse_cpl_ctx_valid,
+    input cpl_dispatch_t                    parse_cpl_ctx,
+    input logic                             dm_cpl_done_valid,
+    input tag_status_t                      dm_cpl_done,
+    input logic                             wr_cpl_data_rsp_valid,
+    input wr_rsp_t                          wr_cpl_data_rsp,
+    input logic                             mbx_cpl_fw_valid,
+    input logic                             cpl_mbx_fw_ready,
+    input logic                             cpl_mbx_fw_result_valid,
+    input logic                             cpl_wr_req_valid,
+    input logic                             wr_cpl_req_ready,
+    input wr_req_t                          cpl_wr_req,
+    input logic                             cpl_wr_beat_valid,
+    input logic                             wr_cpl_beat_ready,
+    input wr_beat_t                         cpl_wr_beat,
+    input logic                             cpl_mbx_event_valid,
+    input logic                             mbx_cpl_event_ready,
+    input fw_event_t                        cpl_mbx_event,
+    input logic          [NUM_CMD_TAGS-1:0] ftl_done_q,
+    input logic          [NUM_CMD_TAGS-1:0] built_q,
+    input logic          [NUM_CMD_TAGS-1:0] data_done_q,
+    input logic          [NUM_CMD_TAGS-1:0] late_q,
+    input logic                             ftl_valid_s1,
+    input cmd_tag_t                         ftl_tag_s1,
+    input logic                             ftl_data_done_s1,
+    input logic                             dm_valid_s1,
+    input cmd_tag_t                         dm_tag_s1,
+    input logic                             dm_ftl_done_s1,
+    input logic                             bdata_valid_s1,
+    input cmd_tag_t                         bdata_tag_s1,
+    input logic                             bdata_built_s1,
+    input logic                             bdata_reported_s1,
+    input logic                             entry_valid,
+    input logic                             entry_fw,
+    input cmd_tag_t                         entry_tag,
+    input logic                             entry_valid_s2,
+    input logic                             entry_fw_s2,
+    input cmd_tag_t                         entry_tag_s2,
+    input logic                             join_push,
+    input logic                             join_push_ready,
+    input logic                             late_valid_s2,
+    input logic                             late_push_ready,
+    input logic          [             3:0] occupancy_q,
+    input logic                             build_push,
+    input logic                             build_push_ready,
+    input logic                             alloc_valid,
+    input logic                             alloc_firmware,
+    input qid_t                             alloc_cqid,
+    input logic                             alloc_full,
+    input logic                             alloc_enabled
 );
 
   default clocking cb @(posedge clk);
@@ -66,8 +87,34 @@ module okn_cpl_chk
   // JOIN
   a_ftl_once :
   assert property (ftl_nvme_cpl_valid && nvme_ftl_cpl_ready |-> !ftl_done_q[ftl_nvme_cpl.tag]);
+  // The built bit is written a cycle after entry, so the entry stage behind counts as built.
+  logic [NUM_CMD_TAGS-1:0] built_seen;
+  always_comb begin
+    built_seen = built_q;
+    if (entry_valid_s2 && !entry_fw_s2) built_seen[entry_tag_s2] = 1'b1;
+  end
+
   a_build_once :
-  assert property (entry_valid && !entry_fw |-> !built_q[entry_tag]);
+  assert property (entry_valid && !entry_fw |-> !built_seen[entry_tag]);
+
+  // The read-ahead merges only the join's own writes, so no event may meet its tag's dispatch.
+  a_dispatch_apart_ftl :
+  assert property (parse_cpl_ctx_valid && ftl_nvme_cpl_valid |-> parse_cpl_ctx.tag != ftl_nvme_cpl.tag);
+  a_dispatch_apart_dm :
+  assert property (parse_cpl_ctx_valid && dm_cpl_done_valid |-> parse_cpl_ctx.tag != dm_cpl_done.tag);
+  a_dispatch_apart_bdata :
+  assert property (parse_cpl_ctx_valid && wr_cpl_data_rsp_valid && !wr_cpl_data_rsp.discard
+      |-> parse_cpl_ctx.tag != wr_cpl_data_rsp.tag);
+
+  // Bits read ahead agree with the flops in the join stage.
+  a_ahead_data_done :
+  assert property (ftl_valid_s1 |-> ftl_data_done_s1 == data_done_q[ftl_tag_s1]);
+  a_ahead_ftl_done :
+  assert property (dm_valid_s1 |-> dm_ftl_done_s1 == ftl_done_q[dm_tag_s1]);
+  a_ahead_built :
+  assert property (bdata_valid_s1 |-> bdata_built_s1 == built_seen[bdata_tag_s1]);
+  a_ahead_reported :
+  assert property (bdata_valid_s1 |-> bdata_reported_s1 == late_q[bdata_tag_s1]);
 
   // QUEUES THAT MUST NOT FILL
   a_join_fifo_room :
@@ -110,6 +157,12 @@ bind okn_cpl okn_cpl_chk #(
     .ftl_nvme_cpl_valid     (ftl_nvme_cpl_valid),
     .nvme_ftl_cpl_ready     (nvme_ftl_cpl_ready),
     .ftl_nvme_cpl           (ftl_nvme_cpl),
+    .parse_cpl_ctx_valid    (parse_cpl_ctx_valid),
+    .parse_cpl_ctx          (parse_cpl_ctx),
+    .dm_cpl_done_valid      (dm_cpl_done_valid),
+    .dm_cpl_done            (dm_cpl_done),
+    .wr_cpl_data_rsp_valid  (wr_cpl_data_rsp_valid),
+    .wr_cpl_data_rsp        (wr_cpl_data_rsp),
     .mbx_cpl_fw_valid       (mbx_cpl_fw_valid),
     .cpl_mbx_fw_ready       (cpl_mbx_fw_ready),
     .cpl_mbx_fw_result_valid(cpl_mbx_fw_result_valid),
@@ -124,9 +177,24 @@ bind okn_cpl okn_cpl_chk #(
     .cpl_mbx_event          (cpl_mbx_event),
     .ftl_done_q             (ftl_done_q),
     .built_q                (built_q),
+    .data_done_q            (data_done_q),
+    .late_q                 (late_q),
+    .ftl_valid_s1           (ftl_valid_s1),
+    .ftl_tag_s1             (ftl_s1.tag),
+    .ftl_data_done_s1       (ftl_data_done_s1),
+    .dm_valid_s1            (dm_valid_s1),
+    .dm_tag_s1              (dm_s1.tag),
+    .dm_ftl_done_s1         (dm_ftl_done_s1),
+    .bdata_valid_s1         (bdata_valid_s1),
+    .bdata_tag_s1           (bdata_tag_s1),
+    .bdata_built_s1         (bdata_built_s1),
+    .bdata_reported_s1      (bdata_reported_s1),
     .entry_valid            (entry_valid),
     .entry_fw               (entry_fw),
     .entry_tag              (entry_tag),
+    .entry_valid_s2         (entry_valid_s2),
+    .entry_fw_s2            (entry_fw_s2),
+    .entry_tag_s2           (entry_tag_s2),
     .join_push              (join_push),
     .join_push_ready        (join_push_ready),
     .late_valid_s2          (late_valid_s2),

@@ -152,6 +152,19 @@ module okn_cpl
   logic          [            31:0] direct_dw0_s1;
   logic                             bdata_valid_s1;
   cmd_tag_t                         bdata_tag_s1;
+  tag_idx_t                         ftl_in_idx;
+  tag_idx_t                         dm_in_idx;
+  tag_idx_t                         bdata_in_idx;
+  logic                             ftl_data_done_read;
+  logic                             ftl_dm_match_read;
+  logic                             dm_ftl_done_read;
+  logic                             bdata_built_read;
+  logic                             bdata_reported_read;
+  logic                             ftl_data_done_s1;
+  logic                             ftl_dm_match_s1;
+  logic                             dm_ftl_done_s1;
+  logic                             bdata_built_s1;
+  logic                             bdata_reported_s1;
 
   // JOIN STATE
   logic          [NUM_CMD_TAGS-1:0] ftl_done_q;
@@ -193,7 +206,6 @@ module okn_cpl
   status_pick_t                     ftl_pick;
   status_pick_t                     dm_pick;
   status_pick_t                     pop_pick;
-  logic                             bdata_late;
   logic                             bdata_late_new;
 
   // STATUS AND CONTEXT READ
@@ -275,6 +287,37 @@ module okn_cpl
     end
   end
 
+  // JOIN BITS READ AHEAD
+  // The join bits of each arriving tag are read here, a cycle before the join uses them, so the
+  // 1024-way read is off the join's path. The join's own writes of this cycle are merged in.
+  assign ftl_in_idx = tag_index(ftl_nvme_cpl.tag);
+  assign dm_in_idx = tag_index(dm_cpl_done.tag);
+  assign bdata_in_idx = tag_index(wr_cpl_data_rsp.tag);
+  assign ftl_data_done_read = data_done_q[ftl_in_idx]
+      || (dm_valid_s1 && (dm_s1.tag == ftl_nvme_cpl.tag));
+  assign ftl_dm_match_read = (ftl_nvme_cpl.tag == dm_cpl_done.tag);
+  assign dm_ftl_done_read = ftl_done_q[dm_in_idx]
+      || (ftl_valid_s1 && (ftl_s1.tag == dm_cpl_done.tag));
+  assign bdata_built_read = built_q[bdata_in_idx]
+      || (entry_valid_s2 && !entry_fw_s2 && (entry_tag_s2 == wr_cpl_data_rsp.tag))
+      || (entry_valid && !entry_fw && (entry_tag == wr_cpl_data_rsp.tag));
+  assign bdata_reported_read = late_q[bdata_in_idx]
+      || (bdata_late_new && (bdata_tag_s1 == wr_cpl_data_rsp.tag));
+
+  always_ff @(posedge clk) begin
+    if (ftl_accept) begin
+      ftl_data_done_s1 <= ftl_data_done_read;
+      ftl_dm_match_s1  <= ftl_dm_match_read;
+    end
+    if (dm_cpl_done_valid) begin
+      dm_ftl_done_s1 <= dm_ftl_done_read;
+    end
+    if (wr_cpl_data_rsp_valid) begin
+      bdata_built_s1    <= bdata_built_read;
+      bdata_reported_s1 <= bdata_reported_read;
+    end
+  end
+
   // JOIN
   assign ftl_idx = tag_index(ftl_s1.tag);
   assign dm_idx = tag_index(dm_s1.tag);
@@ -282,36 +325,29 @@ module okn_cpl
   assign dispatch_idx = tag_index(parse_cpl_ctx.tag);
   assign ftl_error = is_error(ftl_s1.status);
   assign dm_error = is_error(dm_s1.status);
-  assign dm_same_ftl = dm_valid_s1 && ftl_valid_s1 && (dm_s1.tag == ftl_s1.tag);
-  assign ftl_data_done = data_done_q[ftl_idx] || dm_same_ftl;
+  assign dm_same_ftl = dm_valid_s1 && ftl_valid_s1 && ftl_dm_match_s1;
+  assign ftl_data_done = ftl_data_done_s1 || dm_same_ftl;
   assign ftl_fire = ftl_valid_s1 && ftl_data_done;
-  assign dm_fire = dm_valid_s1 && ftl_done_q[dm_idx];
+  assign dm_fire = dm_valid_s1 && dm_ftl_done_s1;
   assign ftl_cancel = ftl_valid_s1 && ftl_error && !ftl_data_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ftl_done_q  <= '0;
       data_done_q <= '0;
-      err_src_q   <= '0;
       built_q     <= '0;
       late_q      <= '0;
     end else if (ctrl_all_clear) begin
       ftl_done_q  <= '0;
       data_done_q <= '0;
-      err_src_q   <= '0;
       built_q     <= '0;
       late_q      <= '0;
     end else begin
       if (parse_cpl_ctx_valid) begin
         ftl_done_q[dispatch_idx]  <= 1'b0;
         data_done_q[dispatch_idx] <= parse_cpl_ctx.ctx.data_done_preset;
-        err_src_q[dispatch_idx]   <= ERR_NONE;
         built_q[dispatch_idx]     <= 1'b0;
         late_q[dispatch_idx]      <= 1'b0;
-      end
-      if (bdata_valid_s1 && !bdata_late && !built_q[bdata_idx]
-          && (err_src_q[bdata_idx] == ERR_NONE)) begin
-        err_src_q[bdata_idx] <= ERR_XFER;
       end
       if (bdata_late_new) begin
         late_q[bdata_idx] <= 1'b1;
@@ -319,17 +355,36 @@ module okn_cpl
       if (dm_valid_s1) begin
         data_done_q[dm_idx] <= 1'b1;
       end
-      if (dm_valid_s1 && dm_error && (err_src_q[dm_idx] == ERR_NONE)) begin
-        err_src_q[dm_idx] <= ERR_DM;
-      end
       if (ftl_valid_s1) begin
         ftl_done_q[ftl_idx] <= 1'b1;
       end
-      if (ftl_valid_s1 && ftl_error && (err_src_q[ftl_idx] == ERR_NONE)) begin
-        err_src_q[ftl_idx] <= ERR_FTL;
+      // Set a cycle after entry, from a registered tag, to keep the decode off the entry path.
+      if (entry_valid_s2 && !entry_fw_s2) begin
+        built_q[tag_index(entry_tag_s2)] <= 1'b1;
       end
-      if (entry_valid && !entry_fw) begin
-        built_q[tag_index(entry_tag)] <= 1'b1;
+    end
+  end
+
+  // FIRST ERROR SOURCE
+  // Each tag tests its own source bits, so no 1024-way read feeds these writes.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_src_q <= '0;
+    end else if (ctrl_all_clear) begin
+      err_src_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_CMD_TAGS; t++) begin
+        if (parse_cpl_ctx_valid && (dispatch_idx == tag_idx_t'(t))) begin
+          err_src_q[t] <= ERR_NONE;
+        end else if (err_src_q[t] == ERR_NONE) begin
+          if (ftl_valid_s1 && ftl_error && (ftl_idx == tag_idx_t'(t))) begin
+            err_src_q[t] <= ERR_FTL;
+          end else if (dm_valid_s1 && dm_error && (dm_idx == tag_idx_t'(t))) begin
+            err_src_q[t] <= ERR_DM;
+          end else if (bdata_valid_s1 && !bdata_built_s1 && (bdata_idx == tag_idx_t'(t))) begin
+            err_src_q[t] <= ERR_XFER;
+          end
+        end
       end
     end
   end
@@ -406,8 +461,7 @@ module okn_cpl
   end
 
   // A data-write error on a tag whose CQE is already built becomes a late-error event.
-  assign bdata_late = built_q[bdata_idx] && !(entry_valid && (entry_tag == bdata_tag_s1));
-  assign bdata_late_new = bdata_valid_s1 && bdata_late && !late_q[bdata_idx];
+  assign bdata_late_new = bdata_valid_s1 && bdata_built_s1 && !bdata_reported_s1;
 
   // CONTEXT AND STATUS RAMS
   assign context_write.sqid = parse_cpl_ctx.ctx.sqid;
