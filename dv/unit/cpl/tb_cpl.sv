@@ -33,6 +33,7 @@ module tb_cpl #(
     int           cid;
     int           dispatch_cycle;
     int           aw_cycle;
+    int           close_cycle;     // FTL handshake that closed the join, -1 before
     bit           ftl_done;
     bit           dm_done;
     first_e       first;
@@ -362,6 +363,7 @@ module tb_cpl #(
         if (is_error(ftl_nvme_cpl.status) && !cmd[t].dm_done && !dm_same)
           cmd[t].expect_cancel = 1'b1;
         cmd[t].ftl_done = 1'b1;
+        if (cmd[t].dm_done || dm_same) cmd[t].close_cycle = cycle;
         if (t == measure_tag) measure_start = cycle;
         ftl_nvme_cpl_valid <= 1'b0;
       end
@@ -390,7 +392,8 @@ module tb_cpl #(
 
       if (wr_cpl_data_rsp_valid) begin
         automatic int t = int'(wr_cpl_data_rsp.tag);
-        if (cmd[t].cqe_seen) begin
+        // A B handshake after the one that closed the join meets a command already built.
+        if (cmd[t].cqe_seen || (cmd[t].close_cycle >= 0 && cycle > cmd[t].close_cycle)) begin
           if (!cmd[t].late_sent) late_events_expected.push_back((cmd[t].sqid << 16) | cmd[t].cid);
           cmd[t].late_sent = 1'b1;
         end else begin
@@ -719,6 +722,7 @@ module tb_cpl #(
     cmd[t].cqid = sq;
     cmd[t].cid = next_cid;
     cmd[t].aw_cycle = -1;
+    cmd[t].close_cycle = -1;
     cmd[t].status = STATUS_SUCCESS;
     cmd[t].dw0 = '0;
     cid_tag[next_cid] = t;
@@ -851,6 +855,37 @@ module tb_cpl #(
     push_tag(dm_q, t, STATUS_SUCCESS);
     push_tag(ftl_q, t, STATUS_SUCCESS);
     wait_idle();
+  endtask
+
+  // A data-write B error from one cycle before to three cycles after the FTL completion that
+  // closes the join. At offset 1 a second error follows at once and must not raise a second event.
+  task automatic directed_b_window();
+    for (int offset = -1; offset <= 3; offset++) begin
+      automatic int t = new_command(KIND_READ, 4);
+      automatic action_t b;
+      b.tag = t;
+      dispatch_and_wait(t);
+      repeat (2) @(posedge clk);
+      push_tag(dm_q, t, STATUS_SUCCESS);
+      repeat (3) @(posedge clk);
+      if (offset < 0) begin
+        bdata_q.push_back(b);
+        @(posedge clk);
+        push_tag(ftl_q, t, STATUS_SUCCESS);
+      end else begin
+        push_tag(ftl_q, t, STATUS_SUCCESS);
+        repeat (offset) @(posedge clk);
+        bdata_q.push_back(b);
+        if (offset == 1) begin
+          @(posedge clk);
+          bdata_q.push_back(b);
+        end
+      end
+      wait_idle();
+      if (offset < 1 && cmd[t].late_sent) fail($sformatf("B at offset %0d counted late", offset));
+      if (offset >= 1 && !cmd[t].late_sent)
+        fail($sformatf("B at offset %0d not counted late", offset));
+    end
   endtask
 
   task automatic directed_back_to_back();
@@ -1037,6 +1072,7 @@ module tb_cpl #(
 
     directed_latency();
     directed_status();
+    directed_b_window();
     directed_back_to_back();
     directed_admin_full();
     random_traffic(RANDOM_COMMANDS);
