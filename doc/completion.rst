@@ -89,14 +89,15 @@ completion handshake.
      - Work
    * - 0
      - input
-     - one of FTL, firmware or parse completion is accepted (FTL first)
+     - one of FTL, firmware or parse completion is accepted (FTL first),
+       join bits of the arriving tags read ahead
    * - 1
      - join
      - join bits and first-error source updated, entry chosen, context and
        status RAMs read
    * - 2
      - status
-     - status picked from the carried value or a status RAM
+     - status picked from the carried value or a status RAM, built bit set
    * - 3
      - slot
      - CQ slot taken, full check, firmware refusal, SQHD sampled, base RAM
@@ -116,6 +117,16 @@ completion handshake.
 
 The stated limit is 10 cycles. We measure 7.
 
+Timing
+~~~~~~
+
+The unit synthesized alone at release sizes and timed at the slow corner
+before placement meets the 1739 ps clock with 281 ps of slack. The worst
+path runs from the join FIFO's output pointer through the entry tag into the
+read-ahead of the built bit. Before placement the entry tag nets, which drive
+the address pins of 24 RAM macros, exceed the maximum slew, and we leave
+them to the buffering done during placement.
+
 Join
 ~~~~
 
@@ -125,6 +136,17 @@ late-reported bit. The context write at dispatch clears them and sets
 data-done from ``data_done_preset``. All events are registered once and
 applied in the join stage, so an FTL completion and data-done of one tag in
 the same cycle see each other there and produce exactly one entry.
+
+The join bits are read one cycle ahead, in the input stage. An arriving FTL
+completion reads its tag's data-done bit, a data-done reads the FTL-done
+bit, and a data-write B reads the built and late-reported bits. Each read
+also takes in the write that the join stage makes to the same tag in that
+cycle, so the registered bit equals the flop as the join stage sees it. The
+tags of an FTL completion and a data-done that arrive together are compared
+there as well. This keeps the 1024-way read and the tag compare off the path
+from the join decision to the RAM addresses and the built bits. A context write never meets a completion event
+of its own tag in one cycle, and the checker asserts this because the
+read-ahead does not merge the context write.
 
 An FTL completion closes the join when data-done is already set or arrives
 in the same cycle, and enters the pipeline at once. Data-done closes it when
@@ -144,12 +166,15 @@ Status
 The first non-success status wins. The FTL and data mover statuses are kept
 in two tag-indexed RAMs, and only the source of the first error is kept in
 flops. Same-cycle arrivals rank FTL, then data mover, then data-write B.
-Statuses that arrive in the cycle a command enters the pipeline travel with
+Each tag tests its own source bits when an error arrives, so no 1024-way
+read sits in front of the write. Statuses that arrive in the cycle a command enters the pipeline travel with
 it instead of through the RAM. A data-write B with SLVERR or DECERR gives
 Data Transfer Error (04h, SCT 0).
 
-The status is sampled when the command enters the pipeline, and the built
-bit is set then. A data-write B error after that point is a late error. The
+The status is sampled when the command enters the pipeline. The built bit
+is written one cycle later from the registered tag, and the read-ahead of a
+data-write B counts a command in either of those two cycles as built. A
+data-write B error after the sampling point is a late error. The
 first one per command reads ``{sqid, cid}`` from a copy of the context RAM
 and queues an ``EVT_LATE_ERROR`` event with data ``{sqid[23:16],
 cid[15:0]}``. The late FIFO has ``NUM_CMD_TAGS`` entries. It cannot fill
@@ -233,6 +258,9 @@ Directed parts:
 - status priority: data mover error before FTL error, FTL error first with
   the cancel, data-write B error before both halves, FTL and data mover
   errors in one cycle, and a late B error after the CQE
+- sampling point: a data-write B error from one cycle before to three cycles
+  after the FTL completion that closes the join, with a second error right
+  behind the one at one cycle after
 - back-to-back completions on a five-entry CQ across several wraps
 - admin CQ full: the host stops reading CQ0 and firmware completions past
   its room are refused and retried
@@ -261,15 +289,15 @@ released only after its CQE's B.
      - Same-cycle joins
    * - cpl
      - 7 cycles
-     - 2231
-     - 161
-     - 93
-     - 239
+     - 2229
+     - 130
+     - 110
+     - 240
    * - cpl_full
      - 7 cycles
-     - 2114
-     - 153
-     - 96
-     - 228
+     - 2183
+     - 134
+     - 91
+     - 219
 
 ``cpl`` also passes at seeds 1 to 5.
