@@ -2,34 +2,40 @@
 module okn_prp_chk
   import okn_pkg::*;
 #(
-    parameter int unsigned NUM_WINDOWS = 16
+    parameter int unsigned NUM_WINDOWS  = 16,
+    parameter int unsigned NUM_CMD_TAGS = 1024
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       ctrl_all_quiesce,
-    input logic                       ctrl_all_clear,
-    input logic                       dm_prp_req_valid,
-    input logic                       prp_dm_req_ready,
-    input prp_req_t                   dm_prp_req,
-    input logic                       prp_dm_rsp_valid,
-    input logic                       dm_prp_rsp_ready,
-    input prp_rsp_t                   prp_dm_rsp,
-    input logic                       prp_rd_req_valid,
-    input logic                       rd_prp_req_ready,
-    input rd_req_t                    prp_rd_req,
-    input logic                       rd_prp_rsp_valid,
-    input logic                       prp_rd_rsp_ready,
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        ctrl_all_quiesce,
+    input logic                        ctrl_all_clear,
+    input logic                        dm_prp_req_valid,
+    input logic                        prp_dm_req_ready,
+    input prp_req_t                    dm_prp_req,
+    input logic                        prp_dm_rsp_valid,
+    input logic                        dm_prp_rsp_ready,
+    input prp_rsp_t                    prp_dm_rsp,
+    input logic                        prp_rd_req_valid,
+    input logic                        rd_prp_req_ready,
+    input rd_req_t                     prp_rd_req,
+    input logic                        rd_prp_rsp_valid,
+    input logic                        prp_rd_rsp_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input rd_rsp_t                    rd_prp_rsp,            // only the tag is checked
+    input rd_rsp_t                     rd_prp_rsp,            // only the tag is checked
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                       c_valid_q,
-    input logic                       rsp_push_ready,
-    input logic                       dispatch_valid_q,
-    input logic                       hop_write_q,
-    input logic     [NUM_WINDOWS-1:0] window_pending,
-    input logic     [NUM_WINDOWS-1:0] window_lookup_match,
-    input logic     [NUM_WINDOWS-1:0] window_prefetch_match
+    input logic                        c_valid_q,
+    input logic                        rsp_push_ready,
+    input logic                        dispatch_valid_q,
+    input logic                        hop_write_q,
+    input logic                        b_valid_q,
+    input cmd_tag_t                    stage_b_tag,
+    input logic     [NUM_CMD_TAGS-1:0] started_q,
+    input logic     [ NUM_WINDOWS-1:0] window_pending,
+    input logic     [ NUM_WINDOWS-1:0] window_lookup_match,
+    input logic     [ NUM_WINDOWS-1:0] window_prefetch_match
 );
+
+  localparam int unsigned TAG_AW = $clog2(NUM_CMD_TAGS);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -94,6 +100,13 @@ module okn_prp_chk
       dispatch_valid_q
   ));
 
+  // STARTED BITS
+  // A request in stage B has set its tag's bit, which a dispatch in the cycle of the accept
+  // must not have cleared.
+  a_started_in_stage_b :
+  assert property (disable iff (in_reset || !checks_on_q)
+    b_valid_q |-> started_q[TAG_AW'(stage_b_tag)]);
+
   // WINDOW KEYS
   // The cache reads its lookup results as OR reductions, which needs unique keys.
   a_lookup_one_window :
@@ -138,8 +151,11 @@ module okn_prp_chk
 
 endmodule
 
-bind okn_prp okn_prp_chk u_prp_chk (
+bind okn_prp okn_prp_chk #(
+    .NUM_CMD_TAGS(NUM_CMD_TAGS)
+) u_prp_chk (
     .*,
+    .stage_b_tag(b_req_q.tag),
     .window_pending(u_cache.pending_q),
     .window_lookup_match(u_cache.lookup_match),
     .window_prefetch_match(u_cache.prefetch_match)
