@@ -180,12 +180,12 @@ Pick pipeline
    * - 0
      - doorbell registered
    * - 1
-     - doorbell checked, SQ tail written, eligibility from the state flops
-       and the registered doorbell, first request in each group of 17 queues
+     - doorbell checked, SQ tail written, eligibility from the state flops,
+       the registered doorbell and the regulator verdicts, first request in each group of 17 queues
        per ring
    * - 2
-     - entries available updated, first group and class choice, verdicts
-       sampled, CQ and group of the pick looked up
+     - entries available updated, first group and class choice, CQ and
+       group of the pick looked up
    * - 3
      - n from the current state selected by one-hot copies of the pick and
        of its CQ, cancel checks, class turn update
@@ -194,10 +194,11 @@ Pick pipeline
        update
 
 An idle doorbell therefore reaches ``arb_fetch_admit_valid`` four cycles
-after it is presented. The verdicts used for n and for the final check are
-sampled in cycle 2, exactly ``REG_VERDICT_LEAD`` cycles before the admission.
-Cycle 1 also masks closed groups with the verdict of that cycle, but only to
-steer the pick.
+after it is presented. Cycle 1 masks closed groups with the verdict of that
+cycle, exactly ``REG_VERDICT_LEAD`` cycles before the admission, and that
+same verdict is carried to the count stage for n and the final check. A
+verdict sampled a cycle later would describe a time after the admission, so
+it could grant more than conforms.
 
 Every limit on n reaches the count stage as a vector of eight bits, bit k set
 when the limit allows k + 1 entries. The smallest limit is then the AND of the

@@ -96,15 +96,15 @@ Verdict and lookahead
 ---------------------
 
 The arbiter samples ``reg_arb_open`` and ``reg_arb_allow``
-``REG_VERDICT_LEAD`` (2) cycles before it raises ``arb_reg_admit_valid``,
+``REG_VERDICT_LEAD`` (3) cycles before it raises ``arb_reg_admit_valid``,
 and the admission time is ``reg_all_time`` in the cycle the admission is
-valid. The verdict therefore describes conformance two cycles ahead:
+valid. The verdict therefore describes conformance three cycles ahead:
 
 - The release time of a group is the latest of TAT_p - tau_p, TAT_s - tau_s
   and the byte release below, over the contracts that are on. It is
   rewritten whenever the group's TATs change.
 - Every cycle, each group compares its release time with the counter plus
-  7, which is the two cycles of lead and five cycles of adder, compare and
+  8, which is the three cycles of lead and five cycles of adder, compare and
   port flops. The compare is split at bit 20 over two stages.
 - The allowance is 1 + floor(slack / T) per contract, at most 8, where
   slack is the time left before the next increment would break the limit,

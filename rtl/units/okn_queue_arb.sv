@@ -271,16 +271,27 @@ module okn_queue_arb
     end
   end
 
+  // The verdicts are sampled with the eligibility that used them, REG_VERDICT_LEAD cycles
+  // ahead of the admission. A later sample could grant more than the pick was based on.
+  logic       [NUM_GROUPS-1:0] open_s1;
+  admit_cnt_t [NUM_GROUPS-1:0] allow_s1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       admin_s1 <= 1'b0;
       wrr_s1   <= 1'b0;
+      open_s1  <= '0;
+      allow_s1 <= '0;
     end else if (ctrl_all_clear) begin
       admin_s1 <= 1'b0;
       wrr_s1   <= 1'b0;
+      open_s1  <= '0;
+      allow_s1 <= '0;
     end else begin
       admin_s1 <= admin_request;
       wrr_s1   <= ctrl_arb_wrr;
+      open_s1  <= reg_arb_open;
+      allow_s1 <= reg_arb_allow;
     end
   end
 
@@ -367,7 +378,6 @@ module okn_queue_arb
     end
   end
 
-  // The verdicts are sampled here, REG_VERDICT_LEAD cycles ahead of the admission.
   // The CQ and group of the pick are looked up here as well, so the count stage
   // selects room and allowance from flops instead of through a second mux.
   logic                        chosen_wrr_s2;
@@ -405,8 +415,8 @@ module okn_queue_arb
       allow_s2        <= '0;
     end else begin
       chosen_valid_s2 <= chosen_found;
-      open_s2         <= reg_arb_open;
-      allow_s2        <= reg_arb_allow;
+      open_s2         <= open_s1;
+      allow_s2        <= allow_s1;
       if (chosen_found) begin
         chosen_index_s2 <= chosen_index;
         for (int i = 0; i < NUM_QUEUES; i++) begin
