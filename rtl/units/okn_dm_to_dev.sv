@@ -358,11 +358,24 @@ module okn_dm_to_dev
   assign dev_err_prp_tag = turn_tag_q;
   assign dev_err_prp_offs = turn_prp_offs_q;
 
+  // Slot claim
+  // A Write that gives up its turn for lack of a slot claims the next new-chunk slot for its
+  // group, and other groups give up their turns too until it has one. Without the claim a freed
+  // slot goes to whichever turn reaches it first, and a 4 KB Write can lose several rounds.
+  logic   claim_q;
+  group_t claim_group_q;
+  logic   claim_other;
+  logic   claim_own;
+
+  assign claim_other = claim_q && (claim_group_q != turn_group_q);
+  assign claim_own = claim_q && (claim_group_q == turn_group_q);
+
   // Slot allocation
   // A new chunk is only asked for when the buffer can grant it, and otherwise the Write gives
   // up its turn. Waiting here would hold the turn that other Writes need to fill the slots
   // their crossing reads already took.
-  assign dm_buf_alloc_valid = ((turn_q == TURN_ALLOC) && buf_dm_alloc_ready) || (turn_q == TURN_CONT);
+  assign dm_buf_alloc_valid = ((turn_q == TURN_ALLOC) && buf_dm_alloc_ready && !claim_other) ||
+      (turn_q == TURN_CONT);
   assign dm_buf_alloc_cont = turn_q == TURN_CONT;
 
   logic alloc_fire;
@@ -451,6 +464,8 @@ module okn_dm_to_dev
       turn_prp_bad_q <= 1'b0;
       turn_prp_offs_q <= 1'b0;
       turn_cross_valid_q <= 1'b0;
+      claim_q <= 1'b0;
+      claim_group_q <= '0;
     end else if (ctrl_all_clear) begin
       turn_q <= TURN_IDLE;
       turn_prp_sent_q <= '0;
@@ -458,7 +473,17 @@ module okn_dm_to_dev
       turn_prp_bad_q <= 1'b0;
       turn_prp_offs_q <= 1'b0;
       turn_cross_valid_q <= 1'b0;
+      claim_q <= 1'b0;
+      claim_group_q <= '0;
     end else begin
+      if ((turn_q == TURN_ALLOC) && !alloc_fire && !claim_q) begin
+        claim_q <= 1'b1;
+        claim_group_q <= turn_group_q;
+      end
+      if (claim_own && (((turn_q == TURN_ALLOC) && alloc_fire) || (turn_q == TURN_CANCEL))) begin
+        claim_q <= 1'b0;
+      end
+
       case (turn_q)
         TURN_IDLE: begin
           if (pop_fire) turn_q <= TURN_LOAD;
