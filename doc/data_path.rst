@@ -113,9 +113,15 @@ A new chunk is only asked for when the buffer can grant it at once.
 Otherwise the Write gives up its turn and stays at the head of its group.
 Waiting in the turn would hold the engine that the other Writes need in
 order to fill the slots their crossing reads already took, and sixteen
-unaligned 8 KB Writes then deadlock. A Write that gives up its turn waits
-a further round, so while the write slots are all held the bound of one
-chunk per other tenant can be exceeded.
+unaligned 8 KB Writes then deadlock.
+
+A Write that gives up its turn for lack of a slot claims the next new-chunk
+slot for its group. Until that group has taken one, turns of other groups
+that need a new slot are given up too, while turns that go on in a carried
+slot still run. Without the claim a freed slot went to whichever turn
+reached its allocation first, and in the fairness test a 4 KB Write lost
+up to three rounds that way. Carried slots are taken with
+``dm_buf_alloc_cont`` = 1 and are never held back by a claim.
 
 The pick is made a cycle ahead of the turn. Each cycle the scheduler
 searches the busy groups at or after the round robin pointer, and all busy
@@ -317,7 +323,7 @@ host returns reads oldest first.
      - 64
      - 64
    * - other tenant's turns ahead of a 4 KB Write
-     - 0 to 3 (3 at seed 4)
+     - 0
      - at most 1
    * - buffer accesses, both sides always asking
      - 2001 host and 2000 media in 4000 cycles
@@ -382,20 +388,12 @@ Known limits
   each tenant holds one carried slot between its turns, so more than about
   five such tenants exhaust the 16 write slots and Write bandwidth falls.
   Nothing deadlocks.
-- A freed write slot goes to whichever Write reaches its allocation first,
-  not to the Write that gave up its turn for lack of one. In the fairness
-  test at seed 4 the other tenant took three chunks before the 4 KB Write
-  got its slot, and the test fails. Which tenant wins depends only on the
-  phase of the turns against the slot releases, so the result changes
-  with any shift of a cycle.
 - A cancelled Read drops chunks that were posted but not yet planned
   instead of writing them, which the FTL's error status makes harmless.
 - A command that stops asking for pages before it looks up a window
   fetched ahead for it, such as a cancelled Read or a command with a bad
   list entry, leaves that window marked until its tag is dispatched again.
 - Before placement at the slow corner ``okn_data_mover`` meets 1739 ps with
-  199 ps of slack (``syn/run_flow.sh unit okn_data_mover``). The worst
-  paths read the per-tag cancel bits through a 1024-to-1 multiplexer, from
-  the chunk record picked for posting to ``dm_buf_free_valid``, and from
-  ``cpl_dm_cancel`` to the cancel of a Read with nothing in flight. No
-  layout of the unit has been run.
+  172 ps of slack (``syn/run_flow.sh unit okn_data_mover``). The worst
+  path runs from ``rd_dm_req_ready`` through the read issue to the pending
+  read counts of the chunk records. No layout of the unit has been run.
