@@ -55,7 +55,7 @@ First review
      - high
      - Firmware gets the shutdown request at once. SHST waits only for
        fast-path commands, write responses and firmware's acknowledge.
-     - top_shutdown without a held AER, so the AER case is open
+     - top_shutdown, top_shutdown_aer
    * - DR-05
      - A byte-limited group with slack for eight maximum transfers admits
        eight entries on each of 16 queues before any charge lands, 128 MB
@@ -88,7 +88,7 @@ First review
      - high
      - As DR-02. CQ room limits admission, so a stalled CQ stops only its
        own SQs.
-     - model_queue_msg_sq3, top level open
+     - model_queue_msg_sq3, top_cq_stall_isolation
    * - DR-09
      - The forwarded SQE RAM is nearly full. An I/O fetch of Dataset
        Management commands fills it, and the admin SQEs of a later fetch find
@@ -129,7 +129,8 @@ First review
      - Admission separated from fetch. A queue is admitted at its contract
        spacing while its fetch is outstanding, and one fetch reads every
        admitted entry.
-     - unit_regulator for the rate, top level open
+     - unit_regulator, reg_arb_dr13 (one command per 575 cycles),
+       top_single_queue_contract
    * - DR-14
      - Shared reserved fetch and command tags run out when the admin queue
        and some urgent queues are busy, and other grants wait ahead of the
@@ -210,7 +211,7 @@ Second review
      - high
      - The write scheduler gives turns by group, one chunk per turn, and a
        Write can give up its active place after a chunk.
-     - unit_data_mover with eight 256 KB Writes, top level open
+     - unit_data_mover with eight 256 KB Writes, top_write_fairness
    * - R2-05
      - A byte-regulated queue may hold only one uncharged command, so it is
        admitted once per fetch round trip whatever its contract.
@@ -226,4 +227,5 @@ Second review
      - A per-SQ stop blocks admission. Firmware stops the queue, waits for
        its in-flight count (admitted but unfetched entries included) to read
        zero, then deletes it.
-     - model_pipe_stop, unit_queue_arb, top level open
+     - model_pipe_stop, unit_queue_arb, unit_queue_arb_stop_race,
+       top_stop_delete_race
