@@ -273,6 +273,31 @@ Tests
      - Flush latency of an open tenant while a regulated tenant floods
    * - ``top_msix_mask_coalesce``
      - entry mask and PBA, function mask, one message per threshold + 1 CQEs
+   * - ``top_axi_decerr``
+     - DECERR on a data read, a data write and an SQE fetch
+   * - ``top_admit_single_entry``
+     - one doorbell of one entry, then four in consecutive cycles
+   * - ``top_cq_room_consecutive_doorbells``
+     - CQ of three entries held by the host, SQ rung twice in a row
+   * - ``top_cq_room_shared_cq``
+     - two SQs on one CQ of three entries, rung close together
+   * - ``top_cqe_back_to_back``
+     - completions in consecutive cycles across the CQ wrap
+   * - ``top_reset_admitted_unfetched``
+     - CC.EN cleared with an entry admitted but not fetched and a fetch
+       read held back, then all command tags and the full CQ room
+   * - ``top_sq2_cq2_wrap``
+     - 200 Reads on an SQ and CQ of two entries, CC.EN cleared midway
+   * - ``top_shutdown_aer``
+     - shutdown while firmware holds an Asynchronous Event Request
+   * - ``top_cq_stall_isolation``
+     - one tenant stops consuming its CQ, the other's latency is kept
+   * - ``top_single_queue_contract``
+     - one queue at one command per 575 cycles with 2 us host latency
+   * - ``top_write_fairness``
+     - sixteen 1 MB Writes of one tenant, 4 KB Writes of another
+   * - ``top_stop_delete_race``
+     - firmware stops, polls and deletes an SQ the host keeps ringing
    * - ``top_lat_*``, ``top_bw_*``
      - the latency and bandwidth targets, host memory in fixed mode
 
@@ -298,7 +323,7 @@ of the two PRP1 offsets, each over twelve 128 KB commands on four SQs.
      - 26
    * - last SQE beat to FTL command, PRP1-only Read
      - 12 cycles
-     - 7
+     - 8
    * - FTL completion to CQE AW
      - 10 cycles
      - 7
@@ -444,16 +469,16 @@ Measured on seed 3. Rates are given as a fraction of the contract rate.
        margin 3 cycles
      - pass
    * - ``rate_tau0``
-     - 0.97917 at T_s 47 (one admission every 48 cycles), 0.96116 at
-       T_s 40.5, which is 0.97302 of the model's 1/41
+     - 1.00000 at T_s 47, 0.98184 at T_s 40.5, which is 0.99396 of the
+       model's 1/41
      - fail
    * - ``rate_tau0_short``
-     - 0.76154 at T_s 24, mean gap 31.5 cycles
+     - 0.76154 at T_s 24, mean gap 31.4 cycles
      - fail
    * - ``limit_sweep``
-     - with tau_s 0 the mean gap is T + 1 from T 40 up and 31.4 to 37.5
-       cycles below, with tau_s one cycle the rate is 0.9942 at T 40,
-       0.9985 at T 44 and 1.00000 at T 48
+     - with tau_s 0 the rate is 0.99554 at T 40, 0.99819 at T 44 and
+       1.00000 at T 48, with mean gaps of 31.4 to 36.6 cycles below T 40.
+       With tau_s one cycle it is 0.99547 at T 40 and 1.00000 at T 48
      - measured
    * - ``burst``
      - longest runs 11, 11, 15 and 11 entries, each within the bound for
@@ -464,7 +489,7 @@ Measured on seed 3. Rates are given as a fraction of the contract rate.
      - 42,103 entries, every window within its bound
      - pass
    * - ``dr13``
-     - 0.99826 at T_s 575, 0.99471 at T_s 200 (1.00000 when a read may
+     - 1.00000 at T_s 575, 0.99470 at T_s 200 (1.00000 when a read may
        cross a page, ``+NO_PAGE_SPLIT``), open queue 7.84 commands per
        1,150 cycles
      - fail
@@ -476,9 +501,9 @@ Measured on seed 3. Rates are given as a fraction of the contract rate.
      - pass
    * - ``idle``
      - first admission 4 cycles after the doorbell in all three groups,
-       dual contract 1.00000 with a run of 11, one-cycle limit 0.99986,
-       zero limit 0.98996
-     - fail
+       zero limit, dual contract and one-cycle limit each 1.00000, dual
+       contract run of 11
+     - pass
    * - ``deferred``
      - 20,669 entries on 24 queues, all admitted and completed
      - pass
@@ -486,25 +511,21 @@ Measured on seed 3. Rates are given as a fraction of the contract rate.
 Every admission conformed to the reference GCRAs and no window bound was
 broken in any test. The failures are rate shortfalls:
 
-- With tau_p or tau_s zero, every admission lands one cycle after the
-  earliest conforming cycle, so the spacing is T + 1 and the rate misses
-  0.5% for T below about 200. A limit of one cycle absorbs the late cycle.
-  The arbiter's first pick stage masks closed groups with the verdict of
-  its own cycle, which looks ``REG_VERDICT_LEAD`` cycles ahead, while a
-  pick made there is admitted three cycles later. This is our reading of
-  the documents and has not been traced in the RTL. It also fails the zero
-  limit group of ``idle``.
+- Below T of about 44 the regulator turnaround sets the spacing. A group is
+  admitted again at the earliest about 31 cycles after an admission, and
+  operations of other groups in the regulator pipeline delay its reopening
+  further, so a zero-limit contract near 40 cycles loses up to 0.6%.
 - A single queue at 1,150 cycles host latency is held up every 64 entries.
   The read at a page end covers only the entries up to it, the rest wait a
   round trip, and admission stops at 8 unfetched entries. The delay grows
-  from page to page until it exceeds tau_s and the credit is lost.
-- Below T of about 40 the regulator turnaround (23 cycles, up to 44 with a
-  charge in flight) sets the spacing, as documented for the regulator.
+  from page to page until it exceeds tau_s and the credit is lost. The
+  contract of one command per 575 cycles is met exactly.
 
-Because of the late cycle, a group with tau_p zero never admits at exactly
-T_p. Its bursts run at T_p + 1, where the sustained GCRA allows
-1 + floor(tau_s / (T_s - T_p - 1)) entries. That is one more than MBS for
-(48, 120, 1000).
+An earlier version admitted every command of a zero-limit group one cycle
+late, because the pick stage masked groups with a verdict that looked two
+cycles ahead while its admission landed three cycles later. The verdict now
+looks three cycles ahead (``REG_VERDICT_LEAD``), and the verdict used for
+the pick is also the one used for the count.
 
 The tests run side by side. On a shared machine with a load of 40 to 60 on
 8 cores the whole run took 16 minutes. The binary builds in about two minutes, and the longest
