@@ -396,6 +396,24 @@ module okn_regulator
   logic [NUM_GROUPS-1:0] cmp_free_s1;
   logic [NUM_GROUPS-1:0] cmp_blocked_s1;
   logic [NUM_GROUPS-1:0] open_q;
+  logic [NUM_GROUPS-1:0] cmp_borrow;
+  logic [NUM_GROUPS-1:0] cmp_late0;
+  logic [NUM_GROUPS-1:0] cmp_late1;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      logic [  TIME_HALF_W:0] lo_diff;
+      logic [TIME_HALF_W-1:0] hi_diff0;
+      logic [TIME_HALF_W-1:0] hi_diff1;
+      lo_diff = {1'b0, open_ahead_s2[TIME_HALF_W-1:0]} -
+                {1'b0, release_q[g][TIME_HALF_W-1:0]} - (TIME_HALF_W + 1)'(release_frac_q[g]);
+      hi_diff0 = open_ahead_s2[TIME_W-1:TIME_HALF_W] - release_q[g][TIME_W-1:TIME_HALF_W];
+      hi_diff1 = open_ahead_s2[TIME_W-1:TIME_HALF_W] + ~release_q[g][TIME_W-1:TIME_HALF_W];
+      cmp_borrow[g] = lo_diff[TIME_HALF_W];
+      cmp_late0[g] = hi_diff0[TIME_HALF_W-1];
+      cmp_late1[g] = hi_diff1[TIME_HALF_W-1];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -406,19 +424,12 @@ module okn_regulator
       cmp_blocked_s1 <= '0;
       open_q         <= '1;
     end else begin
+      cmp_borrow_s1  <= cmp_borrow;
+      cmp_late0_s1   <= cmp_late0;
+      cmp_late1_s1   <= cmp_late1;
+      cmp_free_s1    <= free_q;
+      cmp_blocked_s1 <= blocked_q;
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        logic [  TIME_HALF_W:0] lo_diff;
-        logic [TIME_HALF_W-1:0] hi_diff0;
-        logic [TIME_HALF_W-1:0] hi_diff1;
-        lo_diff = {1'b0, open_ahead_s2[TIME_HALF_W-1:0]} -
-                  {1'b0, release_q[g][TIME_HALF_W-1:0]} - (TIME_HALF_W + 1)'(release_frac_q[g]);
-        hi_diff0 = open_ahead_s2[TIME_W-1:TIME_HALF_W] - release_q[g][TIME_W-1:TIME_HALF_W];
-        hi_diff1 = open_ahead_s2[TIME_W-1:TIME_HALF_W] + ~release_q[g][TIME_W-1:TIME_HALF_W];
-        cmp_borrow_s1[g] <= lo_diff[TIME_HALF_W];
-        cmp_late0_s1[g] <= hi_diff0[TIME_HALF_W-1];
-        cmp_late1_s1[g] <= hi_diff1[TIME_HALF_W-1];
-        cmp_free_s1[g] <= free_q[g];
-        cmp_blocked_s1[g] <= blocked_q[g];
         open_q[g] <= cmp_free_s1[g] ||
                      (!cmp_blocked_s1[g] && !(cmp_borrow_s1[g] ? cmp_late1_s1[g] : cmp_late0_s1[g]));
       end
