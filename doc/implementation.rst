@@ -6,8 +6,9 @@ at one clock of 1739 ps (575 MHz). ``syn/run_flow.sh`` fills in
 ``syn/asap7/config.mk.in`` for the chosen top and sizes, writes it into a
 build folder outside the sources and calls the flow's Makefile there.
 ``FLOW_HOME`` must point at the flow scripts. ``BUILD`` sets the build
-folder and ``NUM_CORES`` the cores given to the flow (all of them by
-default).
+folder and ``NUM_CORES`` the cores given to the flow (3 by default, because
+the machines are shared). Every run uses the same config template and the
+same SDC.
 
 .. list-table::
    :header-rows: 1
@@ -28,12 +29,27 @@ default).
      - one unit
      - release (the unit's defaults)
      - synthesis, then OpenSTA at the slow corner
+   * - ``make unitpnr UNIT=NAME``
+     - one unit
+     - release (the unit's defaults)
+     - ``finish``, then timing at both corners, unrouted nets and router DRC
+   * - ``syn/run_flow.sh arrays [pnr]``
+     - ``okn_top``
+     - release or reduced
+     - elaboration only, RAM arrays and flop bits per unit
+   * - ``make gate UNIT=NAME``
+     - ``okn_top`` or one unit
+     - as built
+     - gate-level reset check in Icarus
 
 Synthesis reads the sources with the slang front end, as listed in
 ``rtl/okn.f``, plus the two macro wrappers, with ``OKN_ASAP7_MACROS``
 defined. It runs with ``-noabc`` and keeps the hierarchy, so cells are
-mapped by the flow's own ABC pass and every unit can be found in the
-netlist. The pnr sizes are the ones the unit testbenches call small:
+mapped by the flow's own ABC pass, one module at a time, and every unit can
+be found in the netlist. ``make synth`` maps with the flow's area script
+(``ABC_AREA = 1``) and every other run with the speed script. The reasons
+for each setting are written beside it in ``config.mk.in``. The pnr sizes
+are the ones the unit testbenches call small:
 
 .. list-table::
    :header-rows: 1
@@ -119,17 +135,33 @@ Constraints
    * - Item
      - Value
    * - clock ``clk``
-     - 1739 ps period, 50 ps uncertainty
+     - 1739 ps period
+   * - clock uncertainty
+     - 50 ps setup, 20 ps hold
    * - input delay, data inputs
-     - 521.7 ps max (30 % of the period), 20 ps min
+     - 521.7 ps max (30 % of the period), 80 ps min
    * - output delay, all outputs
-     - 521.7 ps max, 20 ps min
-   * - ``rst_n``
+     - 521.7 ps max, -70 ps min
+   * - ``rst_n`` of ``okn_top``
      - false path
+   * - ``rst_n`` of a unit
+     - as a data input
 
-``rst_n`` only reaches the reset synchronizer, whose flops take it
-asynchronously, so no path from the port is timed. This is the only timing
-exception.
+The minimum delays stand for the flops of the neighbouring units, which sit
+on the same clock tree. At the fast corner that tree's insertion delay is
+about 60 ps for a unit of a few thousand cells (measured on
+``okn_ctrl_fsm`` after clock tree synthesis). An input launched by such a
+flop arrives no earlier than that plus 20 ps of clock to output, and an
+output must stay stable for that plus 10 ps of hold time. With a 20 ps
+minimum input delay and 50 ps of hold uncertainty, as we first had, hold
+repair on ``okn_ctrl_fsm`` wanted a buffer on every input and stopped at
+the flow's buffer limit (RSZ-0060).
+
+In ``okn_top``, ``rst_n`` only reaches the reset synchronizer, whose flops
+take it asynchronously, so no path from the port is timed. This is the only
+timing exception. A unit laid out alone receives its reset from that
+synchronizer's last flop, so there ``rst_n`` has the input delays of a data
+input and the recovery and removal checks apply.
 
 Before placement we time the netlist with OpenSTA at the slow corner (WC
 libraries, RVT), with no wire load and no parasitics. Recovery and removal
@@ -140,8 +172,148 @@ count, and for ``okn_top`` the worst five failing endpoints under each
 top-level instance. Logic levels count every cell between the launching and
 capturing points, buffers and inverters included.
 
-Results
--------
+After routing, ``syn/asap7/signoff_report.tcl`` reads the final database
+and the extracted parasitics and reports setup and hold slack at both
+corners (WC and BC), the signal nets left without a wire, and the
+violations in the detailed router's DRC report.
+
+Where the cells go
+------------------
+
+Almost every cell of the block stores a bit. An array of 4,096 bits or
+fewer behind a RAM wrapper is held in flops, and each bit then costs about
+5.3 mapped cells: the flop, a write-enable mux, its share of the read mux
+tree and the buffers on the read address. The figure comes from
+``u_cpl.u_late_ram`` (64 x 24, 8,104 cells) and ``u_cpl.u_context_ram``
+(64 x 32, 10,810 cells) in the synthesis stage of ``make pnr``. Flag
+vectors and per-queue or per-group state, which the units keep in flops on
+purpose, are also read and written through wide muxes and decoders, and at
+release sizes they outnumber the array bits.
+
+The table gives the synthesized cells of each unit at the pnr sizes (the
+synthesis stage of the last ``make pnr`` run, 423,308 cells in all, of
+which 72,544 are flops) beside the flop bits that elaboration finds in the
+current sources (``syn/run_flow.sh arrays pnr``). The ``make pnr`` run
+predates the current timing changes in four units, whose cell counts may
+differ from the current sources. Array bits are those of the RAM wrappers,
+FIFOs and unit arrays that stay in flops. Other flop bits are every other
+register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Array bits in flops
+     - Other flop bits
+   * - ``okn_data_mover``
+     - 122,898
+     - 18,506
+     - 3,435
+   * - ``okn_regulator``
+     - 72,135
+     - 5,444
+     - 7,836
+   * - ``okn_cpl``
+     - 70,387
+     - 11,292
+     - 1,862
+   * - ``okn_sqe_fetch``
+     - 40,199
+     - 6,120
+     - 1,878
+   * - ``okn_prp``
+     - 29,326
+     - 5,246
+     - 1,292
+   * - ``okn_parse``
+     - 22,793
+     - 2,534
+     - 2,990
+   * - ``okn_queue_arb``
+     - 16,786
+     - 112
+     - 1,338
+   * - ``okn_stage_buf``
+     - 15,041
+     - 0
+     - 2,152
+   * - ``okn_intr``
+     - 12,357
+     - 1,746
+     - 774
+   * - ``okn_fw_mailbox``
+     - 9,523
+     - 1,060
+     - 679
+   * - ``okn_axi_wr_mux``
+     - 7,611
+     - 922
+     - 380
+   * - other units and top level
+     - 4,252
+     - 296
+     - 514
+   * - all
+     - 423,308
+     - 53,278
+     - 25,130
+
+The 53,278 array bits alone account for about 280,000 cells, two thirds of
+the total. The largest arrays are the half-SQE RAM of ``okn_sqe_fetch`` and
+the beat-pair RAM of ``okn_data_mover`` (16 x 256 each), the data FIFO of
+``okn_dm_to_host`` (6 x 512), the context RAMs of the data mover (64 x 37 and
+64 x 33) and of ``okn_cpl`` (64 x 32), and the PRP look-ahead FIFO
+(32 x 70).
+
+Note that the reduced sizes make this worse, not better. At release sizes
+the half-SQE RAM and the beat-pair RAM are 64 x 256 and go to macros. With
+16 fetch tags and 16 read tags they shrink to exactly 4,096 bits and fall
+into flops. Elaboration at release sizes (``syn/run_flow.sh arrays``) finds
+43,323 array bits in flops against 53,278 at the pnr sizes, while the other
+flop bits grow from 25,130 to 78,118 with the queue, group, vector and tag
+counts.
+
+A lower threshold in the wrappers would move the larger of these arrays to
+macros. The wrappers keep their rule of 4,096 bits, and the figures below
+only show what a rule of 1,024 bits would do (``syn/run_flow.sh arrays``,
+counting wrapper arrays only, because FIFOs and unit arrays do not go
+through the wrappers).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sizes
+     - Arrays that move
+     - Bits
+     - Cells saved (about)
+     - Macros added
+     - Macro area (um2)
+   * - pnr
+     - 10
+     - 22,496
+     - 119,000
+     - 19
+     - 4,448
+   * - release
+     - 9
+     - 18,184
+     - 96,000
+     - 11
+     - 2,669
+
+At the pnr sizes these are the beat-pair and half-SQE RAMs (4 macros each),
+the PRP look-ahead FIFO, the data mover's two context RAMs and state RAM,
+the context RAM and the two late-error RAMs of ``okn_cpl`` and the
+regulator's state RAM. At release sizes they are the six 64 x 32 regulator
+parameter RAMs, the data mover's landing record RAM (64 x 41), the PRP
+look-ahead FIFO and the MSI-X send FIFO (129 x 8). Even with that rule the
+block stays near 300,000 cells at the pnr sizes, seven times the 40,000
+cells we can route in the time available, so we lay out units one by one
+instead.
+
+Unit timing before placement
+----------------------------
 
 Each unit was synthesized alone at release sizes and timed before
 placement as described above. Units marked "area" in the table were run
@@ -149,7 +321,10 @@ with ``ABC_AREA=1`` (``ABC_AREA=1 syn/run_flow.sh unit NAME``), because the
 flow's default speed script took over half an hour per large module on a
 shared machine. The area script maps in a single pass instead of five.
 Cells count every instance in the unit, macros included, and the area
-includes the macros.
+includes the macros. The figures were taken before the current timing
+changes to ``okn_queue_arb``, ``okn_prp``, ``okn_data_mover`` and
+``okn_cpl``, and the constraints differed only in their minimum delays and
+hold uncertainty, which this check does not use.
 
 .. list-table::
    :header-rows: 1
@@ -339,18 +514,300 @@ have no such net.
 the expiry compare and a 129-way pick to the MSI-X table read address, so
 it has no margin left for wire delay.
 
+
 Whole block
 -----------
 
-``make synth`` at release sizes did not finish in the time we had. With
-the speed script it spent 35 minutes in ABC on ``okn_cpl`` before we stopped
-it, and a second run with ``ABC_AREA=1`` was still in ABC on ``okn_cpl``.
-The arrays behind the RAM wrappers at release sizes map to 289 macros (16 ``fakeram7_2048x39`` for the staging buffer and 273
-fakeregfiles), and no array over 4,096 bits is left in flops.
+``make synth`` at release sizes finishes with the area script. It took
+1 h 47 min of wall time and 51 min of CPU time on the shared machine, and
+its netlist has 885,400 cells, 242,668 um2 and 289 macros (16
+``fakeram7_2048x39``, 258 ``fakeregfile_128x64`` and 15
+``fakeregfile_64x64``). Of the cells, 116,810 are flops.
 
-``make pnr`` synthesized the reduced sizes to 423,000 cells and
-118,800 um2, of which 53,700 um2 are the staging buffer macros. That is ten
-times the size at which layout is practical here, so the run was stopped
-at the floorplan. Most of the cells are arrays of 4,096 bits or fewer that
-stay in flops (a 256 x 16 array costs about 22,000 cells) and the
-per-queue and per-group state in flops.
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+   * - ``okn_regulator``
+     - 184,286
+   * - ``okn_queue_arb``
+     - 183,768
+   * - ``okn_data_mover``
+     - 144,916
+   * - ``okn_cpl``
+     - 122,735
+   * - ``okn_sqe_fetch``
+     - 63,985
+   * - ``okn_parse``
+     - 53,351
+   * - ``okn_prp``
+     - 45,779
+   * - ``okn_intr``
+     - 42,755
+   * - ``okn_stage_buf``
+     - 18,126
+   * - ``okn_fw_mailbox``
+     - 13,543
+   * - ``okn_axi_wr_mux``
+     - 8,001
+   * - ``okn_bar_regs``
+     - 2,074
+   * - ``okn_ctrl_fsm``
+     - 991
+   * - top level and ``okn_axi_rd_mux``
+     - 1,090
+
+ABC runs once per kept module, one after another, so its time is set by the
+few large modules. We logged the module ABC was working on every 15 s.
+``okn_cpl`` with ``okn_cpl_cq`` (and the small ``okn_ctrl_fsm`` between
+them) took 27 min, of which ``okn_cpl`` alone at least 18 min by the ABC
+process's own run time, ``okn_queue_state`` took 10 min,
+``okn_data_mover`` 7 min and ``okn_queue_arb`` 4.5 min, and no other module
+took more than 3 min. These modules hold state in flops that is read and
+written through muxes and decoders of 64 to 1,024 ways.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Flop bits
+     - What is in flops
+   * - ``okn_queue_state``
+     - 118,886
+     - 14,421
+     - state of 129 queues, read through 129-way muxes
+   * - ``okn_regulator``
+     - 64,885
+     - 9,119
+     - state and charge counts of 64 groups (6,303 bits in registers and
+       2,816 in arrays), and the group pick
+   * - ``okn_cpl``
+     - 61,026
+     - 6,446
+     - flag vectors of 1,024 tags (``ftl_done_q``, ``built_q``), read
+       and written through 1,024-way muxes and decoders
+   * - ``okn_queue_arb``
+     - 58,746
+     - 698
+     - eligibility vectors of 129 queues and the pick over them
+   * - ``okn_cpl_cq``
+     - 49,044
+     - 6,556
+     - state of 129 CQs
+   * - ``okn_sqe_fetch``
+     - 47,935
+     - 6,137
+     - fetch tags and per-queue fetch state
+
+``okn_cpl`` is half the size of ``okn_queue_state`` but took nearly twice
+as long, so the width of its decoders weighs more than its cell count.
+With the speed script, which repeats its mapping loop five times, ABC did
+not finish ``okn_cpl`` in 35 min in an earlier run. There is no per-module
+time limit in the flow. The settings that helped are the ones in
+``config.mk.in``: keeping the hierarchy, so ABC sees one unit at a time,
+and the area script for the whole block.
+
+Before placement the whole block misses 1739 ps at the slow corner by
+902 ps, with 7,079 failing endpoints (OpenSTA on the ``make synth``
+netlist, ``syn/asap7/sta_report.tcl``). The worst paths under each unit
+are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Start
+     - End
+     - Levels
+     - Slack (ps)
+     - Failing endpoints
+   * - ``okn_fw_mailbox``
+     - ``mbx_parse_win_tag``
+     - ``mbx_parse_win_tag``
+     - 3
+     - -902
+     - 7
+   * - ``okn_data_mover``
+     - ``u_to_dev/u_sched/rr_q``
+     - ``u_to_dev/dev_err_prp_tag``
+     - 58
+     - -828
+     - 199
+   * - ``okn_prp``
+     - ``u_parse/tag_s4``
+     - ``b_where_q``
+     - 30
+     - -668
+     - 3,119
+   * - ``okn_parse``
+     - ``u_fw_mailbox/mbx_parse_win_tag``
+     - command table macros
+     - 3
+     - -517
+     - 448
+   * - ``okn_cpl``
+     - ``ftl_idx``
+     - ``built_q``
+     - 28
+     - -480
+     - 1,028
+   * - ``okn_regulator``
+     - ``charge_count_q``
+     - ``u_pipe/g_param_ram[0].u_param`` read data
+     - 85
+     - -446
+     - 2,050
+   * - ``okn_queue_arb``
+     - ``u_state/sq_avail_q``
+     - ``shared_free_q``
+     - 59
+     - -424
+     - 228
+
+The two mailbox window paths are not logic. The window tag drives the read
+address of the 64 command table macros through one unbuffered inverter
+(320 fF, 2,066 ps), which placement will buffer. The ``okn_prp`` path
+crosses from ``okn_parse``, so the unit run, which assumed 30 % of the
+period for that input, did not see it. The ``okn_regulator`` path is the
+group pick, written as a priority loop over 64 groups, feeding the read
+address of the parameter RAMs, which are held in flops. The unit run with
+the speed script gave it 171 ps of slack, so here most of the loss comes
+from mapping with the area script. The other three are the paths already
+listed for the units.
+
+Unit layouts
+------------
+
+Past 40,000 cells we lay out unit by unit, each from the same config
+template and SDC at release sizes, with ``make unitpnr UNIT=NAME``. Each
+run goes to ``finish``, and ``syn/asap7/signoff_report.tcl`` then reads
+``6_final.odb`` with the extracted ``6_final.spef``. Slack is in ps, the
+core area in um2, and the flow time is the wall time of the whole run with
+``NUM_CORES=2`` on a machine whose load average stood between 17 and 36.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Core area
+     - Unrouted nets
+     - Router DRC
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Flow time
+   * - ``okn_ctrl_fsm``
+     - 1,473
+     - 456
+     - 0
+     - 0
+     - 696.5
+     - 18.7
+     - 952.0
+     - 14.6
+     - 26 min
+   * - ``okn_bar_regs``
+     - 2,377
+     - 841
+     - 0
+     - 0
+     - 386.5
+     - 7.0
+     - 524.0
+     - 16.5
+     - 36 min
+   * - ``okn_gcra``
+     - 4,451
+     - 2,014
+     - 0
+     - 0
+     - 662.7
+     - 21.6
+     - 946.6
+     - 21.6
+     - 41 min
+
+Cells are the placed standard cells after timing repair, without fill and
+tap cells. Every signal net has a wire, the detailed router ended with no
+violation, and no setup or hold check fails at either corner.
+
+``okn_axi_rd_mux`` stops at pin placement (PPL-0024). Its 1,411 port bits
+need a die perimeter of 135 um, and the common utilization of 30 % gives
+its 202 um2 of cells only 114 um. A utilization of 21 % or less, or pins on
+every track instead of every second one, would let it through. We kept the
+common config, so the unit has no layout yet.
+
+``okn_axi_wr_mux`` stops at clock tree synthesis. Hold repair found 1,249
+endpoints failing by up to 180 ps at the fast corner, mostly the W FIFO
+flops behind the input ports and the reset pins of the record pointers,
+and gave up at the flow's buffer limit (RSZ-0060) after 2,313 buffers.
+With eight macros its core is about 11,000 um2, so its clock insertion
+delay is likely well above the 60 ps that the minimum input delay assumes.
+We could not measure it, because the run stopped before it wrote the clock
+tree. The SDC should
+take each unit's own insertion delay for the neighbouring flops, for
+example through a virtual clock with that source latency, and we have not
+made that change.
+
+``okn_fw_mailbox`` passed clock tree synthesis (1,044 hold endpoints fixed
+with 705 buffers, 215.7 ps of setup slack at the slow corner on placement
+parasitics) and was stopped in global routing for lack of time, so it has
+no routed result. ``okn_stage_buf`` (18,101 cells and 16 macros) and
+``okn_intr`` (43,187 cells) were not started. The layouts of the other units (``okn_queue_arb``, ``okn_regulator``,
+``okn_data_mover``, ``okn_cpl``, ``okn_sqe_fetch``, ``okn_parse``,
+``okn_prp``) would each take well over an hour at 45,000 to 185,000 cells,
+and four of them miss timing before placement.
+
+Gate-level reset check
+----------------------
+
+``make gate UNIT=NAME`` (``dv/gate/run_gate.sh``) simulates a netlist from
+the flow builds in Icarus Verilog with the ASAP7 cell models (``*RVT*.v``
+and ``empty.v`` of ``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and the
+macro models in ``syn/models``. It takes the routed netlist of a unit that
+was laid out, otherwise the synthesized one. ``dv/gate/reset_check.py``
+writes a testbench from the netlist's port list. Every input is held at
+zero and ``rst_n`` low for eight cycles, then ``rst_n`` is released and
+the outputs are sampled on 16 falling edges. Every flop of the cell models
+starts unknown. The test fails if a control output is unknown in the last
+reset cycle or any cycle after it. Control outputs are handshakes,
+enables, requests, interrupts, counts and state by name, and every other
+one-bit output unless a valid of the same prefix travels with it
+(``out_conform`` beside ``out_valid``). Data outputs are only counted. The
+cell models' timing checks are not run, so the simulation has no delays.
+
+We checked the harness by keeping ``rst_n`` high on ``okn_ctrl_fsm``, and
+then every control output stayed unknown and the test failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Control outputs
+     - Data outputs unknown after reset
+     - Result
+   * - ``okn_ctrl_fsm``, routed
+     - 8
+     - 1 of 3
+     - pass
+   * - ``okn_bar_regs``, routed
+     - 9
+     - 0 of 7
+     - pass
+   * - ``okn_gcra``, routed
+     - 1
+     - 2 of 2
+     - pass
+   * - ``okn_top``, ``make synth`` at release sizes
+     - 25
+     - 5 of 11
+     - pass
+
+The unknown data outputs carry payloads from registers without reset
+(AXI address and data, the FTL command, staging buffer read data and the
+event payload), each qualified by a valid that is known. The ``okn_top``
+run takes 11 min for 885,400 cells.

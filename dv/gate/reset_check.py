@@ -13,9 +13,19 @@ RESET_CYCLES = 8
 AFTER_CYCLES = 16
 HALF_PERIOD_NS = 5
 
-# Outputs checked as control: every one-bit port, and wider ports named as
-# handshakes, enables, counts or state.
+# Outputs checked as control: ports named as handshakes, enables, counts or
+# state, and every other one-bit port unless a valid travels with it (a port
+# named after its own prefix, as out_valid for out_conform).
 CONTROL_NAME = re.compile(r"(valid|ready|_en$|_enable|_req|_ack|_done|_irq|_count|_last|_state|_busy|_stop)")
+
+
+def is_control(name, width, outputs):
+    if CONTROL_NAME.search(name):
+        return True
+    if width != 1:
+        return False
+    prefix = name.rsplit("_", 1)[0]
+    return f"{prefix}_valid" not in outputs
 
 
 def top_ports(netlist, top):
@@ -50,8 +60,9 @@ def write_testbench(path, top, ports):
     lines.append(f"  always #{HALF_PERIOD_NS} clk = ~clk;")
     lines.append("")
 
+    outputs = {name for direction, name, _ in ports if direction == "output"}
     controls = [(name, width) for direction, name, width in ports
-                if direction == "output" and (width == 1 or CONTROL_NAME.search(name))]
+                if direction == "output" and is_control(name, width, outputs)]
     data = [(name, width) for direction, name, width in ports
             if direction == "output" and (name, width) not in controls]
 
