@@ -180,7 +180,7 @@ violations in the detailed router's DRC report.
 Where the cells go
 ------------------
 
-Almost every cell of the block stores a bit. An array of 4,096 bits or
+Most cells of the block hold or select a stored bit. An array of 4,096 bits or
 fewer behind a RAM wrapper is held in flops, and each bit then costs about
 5.3 mapped cells: the flop, a write-enable mux, its share of the read mux
 tree and the buffers on the read address. The figure comes from
