@@ -321,10 +321,14 @@ with ``ABC_AREA=1`` (``ABC_AREA=1 syn/run_flow.sh unit NAME``), because the
 flow's default speed script took over half an hour per large module on a
 shared machine. The area script maps in a single pass instead of five.
 Cells count every instance in the unit, macros included, and the area
-includes the macros. The figures were taken before the current timing
-changes to ``okn_queue_arb``, ``okn_prp``, ``okn_data_mover`` and
-``okn_cpl``, and the constraints differed only in their minimum delays and
-hold uncertainty, which this check does not use.
+includes the macros.
+
+The first runs left ``okn_queue_arb`` (-476 ps), ``okn_prp`` (-504 ps),
+``okn_data_mover`` (-812 ps) and ``okn_cpl`` (-441 ps) short of 1739 ps.
+Their second attempts were measured on the RTL as it stands now, and the
+table gives those slacks. Their cell and area columns are from the first
+runs, because the second runs were made with other constraint files while
+the flow settings were changing, and only the slack was compared.
 
 .. list-table::
    :header-rows: 1
@@ -354,8 +358,8 @@ hold uncertainty, which this check does not use.
      - 179,780
      - 20,774
      - 0
-     - -476
-     - 5,768
+     - 120
+     - 0
      - area
    * - ``okn_regulator``
      - 171,242
@@ -382,16 +386,16 @@ hold uncertainty, which this check does not use.
      - 45,846
      - 13,641
      - 28
-     - -504
-     - 698
-     - area
+     - 111
+     - 0
+     - speed
    * - ``okn_data_mover``
      - 144,287
      - 30,620
      - 44
-     - -812
-     - 175
-     - area
+     - 172
+     - 0
+     - speed
    * - ``okn_stage_buf``
      - 18,101
      - 55,813
@@ -403,9 +407,9 @@ hold uncertainty, which this check does not use.
      - 120,485
      - 31,605
      - 58
-     - -441
-     - 1,074
-     - area
+     - 282
+     - 0
+     - speed
    * - ``okn_intr``
      - 43,187
      - 6,891
@@ -437,78 +441,34 @@ hold uncertainty, which this check does not use.
 
 With the speed script ABC spent over 35 minutes on ``okn_queue_state`` and
 on ``okn_cpl`` without finishing. With the area script it took about 20 and
-30 minutes.
+30 minutes. ``okn_queue_arb`` was found at 33 queues with the speed script
+and checked at 129 queues with the area script only, which maps to slower
+logic, so its figure is conservative. ``okn_axi_rd_mux`` was timed before
+its R input buffer was added.
 
-Four units miss 1739 ps.
+The second attempts changed these paths:
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Start
-     - End
-     - Levels
-     - Slack (ps)
-     - Logic
-   * - ``okn_queue_arb``
-     - ``chosen_index_s2``
-     - ``shared_free_q``
-     - 57
-     - -476
-     - state of the chosen queue read through a 129-way mux, the admission
-       count as a minimum of several limits, then the shared tag count update
-   * - ``okn_queue_arb``
-     - ``chosen_index_s2``
-     - ``group_state_q``, ``wrr_credit_q``, ``arb_fetch_admit``
-     - not listed
-     - -330 to -277
-     - the same admission count
-   * - ``okn_data_mover``
-     - ``u_to_dev/u_sched/rr_q``
-     - ``u_to_dev/dev_err_prp_tag``
-     - 58
-     - -812
-     - round-robin pick over 64 groups in ``okn_dm_write_sched``, a ripple
-       chain of about 35 cells, then the head tag mux
-   * - ``okn_data_mover``
-     - ``u_to_dev/u_sched/rr_q``
-     - read address of ``u_ctx_ram``, ``u_sched/u_next_ram``, ``u_state_ram``
-     - 40 to 50
-     - -595
-     - the same pick, then the address fanout to eight macros
-   * - ``okn_prp``
-     - ``b_where_q``
-     - read address of ``u_cursor``
-     - 35
-     - -504
-     - window lookup in ``okn_prp_cache`` (compare against every window),
-       hit decides the cursor read
-   * - ``okn_prp``
-     - ``b_where_q``
-     - ``offer_history_q``, ``u_prefetch_fifo``
-     - 50
-     - -344
-     - the same lookup, then the near and far prefetch offers
-   * - ``okn_cpl``
-     - ``dm_s1`` (``dm_idx``)
-     - ``built_q`` (all 1,024 bits)
-     - 25
-     - -441
-     - ``ftl_done_q[dm_idx]`` read through a 1024-way mux, the join pick,
-       then the 1024-way decode of ``entry_tag`` into ``built_q``
-   * - ``okn_cpl``
-     - ``dm_s1``
-     - ``entry_tag_s2``
-     - 20
-     - -202
-     - the same mux and join pick
+- ``okn_queue_arb``: the admission count is the AND of 8-bit limit vectors
+  instead of a chain of minimums, the CQ and group of the pick are looked
+  up a stage earlier, the shared tag pool takes each admission a cycle later,
+  and the doorbell is registered before its check. The worst path left runs
+  from a queue command to ``shared_free_q``.
+- ``okn_prp``: the cursor RAM is read at the address on the request port,
+  dispatch and prefetch offers are registered, and the cache victim is
+  chosen from flops. The worst path left runs from ``b_where_q`` through the
+  window lookup to ``prp_dm_req_ready``.
+- ``okn_data_mover``: the write scheduler's pick over 64 groups is a
+  two-level search registered a cycle ahead, so the RAM addresses come from
+  flops. The worst path left runs from the ``rd_dm_req_ready`` input to the
+  write chunk records.
+- ``okn_cpl``: the join bits of each arriving event are read a cycle early,
+  and the built bit is set from the registered tag. The worst path left runs
+  from the join FIFO pointer through the read-ahead compare.
 
 A read address that drives a tiled RAM reaches every macro of the tile
-(up to 24 pins). Before placement that net is unbuffered, and in the worst
-``okn_prp`` path its last stage alone takes 787 ps. Placement will buffer it,
-so the macro-address slacks above are pessimistic by several hundred
-picoseconds. The logic depth ahead of the net is real. The paths into flops
-have no such net.
+(up to 24 pins). Before placement that net is unbuffered, so a path that
+ends on a macro address pin is pessimistic by up to several hundred
+picoseconds. The logic depth ahead of the net is real.
 
 ``okn_intr`` meets timing by 18 ps with 64 levels, from ``timer_q`` through
 the expiry compare and a 129-way pick to the MSI-X table read address, so
@@ -677,6 +637,12 @@ the speed script gave it 171 ps of slack, so here most of the loss comes
 from mapping with the area script. The other three are the paths already
 listed for the units.
 
+This netlist was synthesized from the RTL before the second timing attempts
+of ``okn_queue_arb``, ``okn_prp``, ``okn_data_mover`` and ``okn_cpl``, so
+their rows above describe the first versions. The whole block has not been
+synthesized again since. The ``okn_prp`` path that starts in ``okn_parse``
+was not part of the unit runs and may still be there.
+
 Unit layouts
 ------------
 
@@ -757,10 +723,10 @@ made that change.
 with 705 buffers, 215.7 ps of setup slack at the slow corner on placement
 parasitics) and was stopped in global routing for lack of time, so it has
 no routed result. ``okn_stage_buf`` (18,101 cells and 16 macros) and
-``okn_intr`` (43,187 cells) were not started. The layouts of the other units (``okn_queue_arb``, ``okn_regulator``,
+``okn_intr`` (43,187 cells) were not started. The layouts of the other
+units (``okn_queue_arb``, ``okn_regulator``,
 ``okn_data_mover``, ``okn_cpl``, ``okn_sqe_fetch``, ``okn_parse``,
-``okn_prp``) would each take well over an hour at 45,000 to 185,000 cells,
-and four of them miss timing before placement.
+``okn_prp``) would each take well over an hour at 45,000 to 185,000 cells.
 
 Gate-level reset check
 ----------------------
