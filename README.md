@@ -64,8 +64,9 @@ the review table and `doc/verification.rst` the testbench.
 
 The machine needs Verilator 5.052, slang, Yosys with `read_slang`,
 SymbiYosys and eqy, GNU make, g++ and Python 3. `make model` also needs the
-Debian package `rumur`. `make synth` and `make pnr` need the OpenROAD flow
-scripts in `$FLOW_HOME`.
+Debian package `rumur`. `make synth`, `make pnr` and `make unitpnr` need the
+OpenROAD flow scripts in `$FLOW_HOME`, and `make gate` also needs Icarus
+Verilog.
 
 | Target | What it runs |
 | --- | --- |
@@ -77,6 +78,8 @@ scripts in `$FLOW_HOME`.
 | `make coverage` | line and branch coverage of the tests, and the test plan's cover points |
 | `make model` | the Murphi models of `dv/model` (outside CI) |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI) |
+| `make unitpnr UNIT=NAME` | one unit laid out on ASAP7 with routed timing at both corners (outside CI) |
+| `make gate UNIT=NAME` | the reset check of a unit's or the block's netlist in Icarus Verilog (outside CI) |
 
 The test command is:
 
@@ -102,67 +105,76 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | CQE AW to MSI-X AW, coalescing off | at most 4 cycles | 2 | `make test` (top_lat_msix) |
 | 128 KB Reads, PRP1 offsets 0 and 0x100 | at least 27.4 bytes/cycle | 31.4 | `make test` (top_bw_read) |
 | 128 KB Writes, PRP1 offsets 0 and 0x100 | at least 27.4 bytes/cycle | 27.6 | `make test` (top_bw_write) |
-| admitted rate over 100,019 commands, dual contract | within 0.5% of sustained | +0.019% | `make test` (unit regulator) |
-| longest burst at the peak rate | at most MBS (12) | 12 | `make test` (unit regulator) |
+| admitted rate, three backlogged dual contracts of 100,000+ commands each, behind the real arbiter | within 0.5% of sustained | 1.00000, 1.00000, 1.00000 of contract | `make test` (reg_arb_rate) |
+| longest run at the peak spacing | at most MBS | at most MBS in every case | `make test` (reg_arb_burst) |
+| commands in any window w | at most 1 + (w + tau)/T | never exceeded | `make test` (reg_arb_window, every reg_arb test) |
+| one queue, 2 us host latency, one command per 575 cycles, tau_s = 0 | within 0.5% of contract | 1.00000 (reg_arb), 0.17% off over 400 commands (top level) | `make test` (reg_arb_dr13, top_single_queue_contract) |
+| byte contracts, mixed lengths | byte bound plus one 1 MB transfer per queue | within it | `make test` (reg_arb_bytes) |
+| group idle past 2^39 cycles | conforms | first admission 4 cycles after the doorbell, then at contract | `make test` (reg_arb_idle) |
 | line and branch coverage of rtl/units and rtl/common | 90% each | 99.5% lines, 98.5% branches | `make coverage` |
 | formal proofs at two queues and eight tags | pass | 8 of 8 tasks pass (bounded, depth 11 to 16, except the free list) | `make formal` |
 | one-line RTL mutants | 30, at most two waived | 26 killed, 4 proved equivalent by eqy, none waived | `make mutants` |
 
-Timing before placement at the slow corner is in `doc/implementation.rst`.
-Of the 14 units, 10 meet 1739 ps and 4 do not, as listed below.
+Timing at the slow corner is in `doc/implementation.rst`. Before placement
+every unit meets 1739 ps when synthesized alone (`syn/run_flow.sh unit
+NAME`), `okn_intr` by 18 ps and the others by 111 ps or more. Three units
+are laid out and routed with no DRC and positive setup and hold slack at
+both corners (`make unitpnr UNIT=okn_ctrl_fsm`, `okn_bar_regs`,
+`okn_gcra`), and their netlists leave reset with every control output known
+(`make gate`).
 
 ## Known issues
 
 Failing tests, if any, are named in `dv/known_issues.txt`. Every missed
 target and missing feature is listed here with its reason.
 
-- Timing at 575 MHz is not met before placement in four units, measured with
-  `syn/run_flow.sh unit NAME` at the slow corner: `okn_data_mover` -812 ps
-  (round-robin pick over 64 groups in the write scheduler),
-  `okn_prp` -504 ps (window lookup ahead of the cursor read),
-  `okn_queue_arb` -476 ps (admission count after a 129-way state mux) and
-  `okn_cpl` -441 ps (1024-way join read and decode). `okn_prp` and
-  `okn_queue_arb` changed after these runs and were not timed again.
-  `okn_intr` meets timing by 18 ps, with no margin for wires. This is the
-  first attempt at the clock.
-- `make synth` of the whole block at release sizes did not finish within the
-  time available (ABC ran for over 35 minutes on one module), and `make pnr`
-  stopped at the floorplan, because the reduced sizes in
-  `syn/asap7/pnr_params.txt` still give about 423,000 cells. No routed
-  result exists, and the netlist has not been simulated.
+- The whole block at release sizes (`make synth`, 885,400 cells) misses
+  1739 ps before placement by 902 ps. It was synthesized before the second
+  timing attempts of `okn_queue_arb`, `okn_prp`, `okn_data_mover` and
+  `okn_cpl`, which now meet timing alone, and has not been run again. Its
+  two worst paths are an unbuffered macro address net that placement will
+  buffer, and a path from `okn_parse` into `okn_prp` (-668 ps) that the unit
+  runs do not cover. `okn_intr` has 18 ps of margin before wires.
+- No unit past about 5,000 cells is laid out yet. `okn_axi_rd_mux` does not
+  fit its pins at the common utilization, `okn_axi_wr_mux` fails hold repair
+  because the SDC's minimum input delay does not follow each unit's clock
+  insertion delay, and `okn_fw_mailbox` was stopped in global routing.
+  `make pnr` of the whole block at reduced sizes is still about 423,000
+  cells, mostly arrays of 4,096 bits or fewer held in flops, so it is not
+  run. The synthesized netlist has passed the reset check but no top-level
+  test at gate level.
 - The fakeregfile macros are the only two-port memories in the PDK, so
   narrow two-port RAMs take several 64-bit macros each (273 at release).
 - Firmware data tasks and the slot window are not built. The event kind for
   a finished task is reserved, and DR-07 is open.
-- The regulators have not been run with `okn_queue_arb` in a testbench of
-  their own. The rate, MBS and window figures come from the regulator unit
-  test with a behavioural admission driver. At the top level only the
-  two-tenant test runs them.
-- A group can be admitted again at the earliest 25 cycles after an
-  admission, or 46 with a byte charge in its pipeline. A contract with
-  tau = 0 and an increment below 46 cycles therefore loses rate.
+- A group can be admitted again at the earliest about 31 cycles after an
+  admission, so a zero-limit contract with an increment below about 44
+  cycles loses rate (0.76 of contract at 24 cycles, 0.994 at 40.5). These
+  are the known-issue tests reg_arb_rate_tau0 and reg_arb_rate_tau0_short.
+- One queue with a 2 us host latency holds at eight admitted but unfetched
+  entries, and its fetch stops at the queue's page end, so a contract of one
+  command per 200 cycles reaches 0.99470 of its rate (reg_arb_dr13, known
+  issue). One per 575 cycles is met exactly.
+- top_two_tenants fails on seeds 2 and 5, which CI does not run: the quiet
+  tenant's Flush latency rose from 112 to 165 cycles against a bound of
+  1.25 times plus 20. The cause has not been traced. A likely one is the
+  quiet tenant's CQE waiting behind the regulated tenant's admitted data
+  writes on the shared write channel.
 - The Write bandwidth margin is small. 64 read tags held for the 1,150-cycle
   latency cap Write data near 27.7 bytes/cycle.
 - The formal proofs of `okn_cpl` and the write port are bounded (depth 11 to
   16). Only the tag free list is proved unbounded, at four tags. Controller
   reset is not modelled, and the CQ room proof of `okn_queue_arb` is not
   written.
-- Cases found by the Murphi models are not all tests yet:
-  top_admit_single_entry, top_cq_room_consecutive_doorbells,
-  top_cq_room_shared_cq, top_cqe_back_to_back, top_reset_admitted_unfetched,
-  top_sq2_cq2_wrap, unit_queue_arb_owed_collision, unit_queue_arb_stop_race
-  and unit_queue_arb_group_allowance. The top-level parts of DR-04 (shutdown
-  with an Asynchronous Event Request held), DR-08, DR-13, R2-04 and R2-06
-  are also open.
-- CI runs the top-level tests on seed 1. Other seeds were run by hand.
+- CI runs the top-level tests on seed 1. Seeds 2 to 5 were run by hand
+  before the last changes to the arbiter, PRP engine, data mover and
+  completion unit.
 - The BAR0 WREADY depends on AWVALID in the same cycle, which is a path
   from an input to an output of the block. A register there would add a
   cycle to the doorbell path, whose idle latency is at its limit.
 - The reference model checks SQHD by ring position, so it cannot follow a
   host that reuses a consumed SQ slot before its command completes. The
   host driver keeps at most size minus one commands outstanding per SQ.
-- The top-level tests inject SLVERR only. DECERR is supported by the memory
-  model but not used.
 - `.ci/run` took 41 minutes on an 8-core machine that was also busy with
   other runs, against an aim of half an hour. Most of it is the two
   top-level builds (plain and with coverage) and the mutant rebuilds.
