@@ -53,10 +53,18 @@ Write port
 ----------
 
 The sources are interrupts, completions and the data mover, in that fixed
-priority, so the small latency-critical writes go first. A request from a
-source whose AWID has no free write record is skipped and the next source
-may go. A request is accepted when quiesce is low, the two-entry AW queue
-has room and the W steering queue (16 entries) has room.
+priority. A request from a source whose AWID has no free write record is
+skipped and the next source may go. A request is accepted when quiesce is
+low, the two-entry AW queue has room and the W steering queue (16 entries)
+has room.
+
+W beats follow AW order, so priority at acceptance alone does not keep a
+CQE or MSI-X message from waiting behind data. A data AW is therefore taken
+only while at most 16 W beats (one 512-byte burst) are owed on the port. A
+CQE's single beat then waits for at most the rest of one data burst, so
+another tenant's data adds at most about 16 cycles to a completion, and
+the Write stream still has its next burst accepted before the current one
+ends.
 
 At acceptance three things happen in the same cycle:
 

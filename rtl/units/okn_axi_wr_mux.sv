@@ -62,6 +62,7 @@ module okn_axi_wr_mux
   localparam int unsigned STEER_DEPTH = 16;
   localparam int unsigned STEER_CNT_W = $clog2(STEER_DEPTH + 1);
   localparam int unsigned AW_DEPTH = 2;
+  localparam int unsigned DM_OWED_MAX = 16;  // W beats of one 512-byte burst
   localparam int unsigned AW_CNT_W = $clog2(AW_DEPTH + 1);
   localparam logic [3:0] AW_CACHE = 4'b0011;
 
@@ -87,6 +88,7 @@ module okn_axi_wr_mux
   // AW ARBITRATION
   logic          [      NUM_IDS-1:0] id_full;
   logic                              dm_eligible;
+  logic                              dm_room;
   logic                              cpl_eligible;
   logic                              intr_eligible;
   logic                              accept_open;
@@ -140,7 +142,10 @@ module okn_axi_wr_mux
     assign id_full[id] = (record_count_q[id] == record_cnt_t'(RECORDS_PER_ID));
   end
 
-  assign dm_eligible   = dm_wr_req_valid && !id_full[dm_wr_req.awid];
+  // Data AWs are taken only while at most one burst of W beats is owed. Data accepted further
+  // ahead would hold a later CQE or MSI-X W behind it, because W follows AW order.
+  assign dm_room       = (owed_q <= OWED_W'(DM_OWED_MAX));
+  assign dm_eligible   = dm_wr_req_valid && !id_full[dm_wr_req.awid] && dm_room;
   assign cpl_eligible  = cpl_wr_req_valid && !id_full[cpl_wr_req.awid];
   assign intr_eligible = intr_wr_req_valid && !id_full[intr_wr_req.awid];
   // Quiesce falls in the cycle of the clear pulse, while the sources still show the requests
@@ -160,7 +165,7 @@ module okn_axi_wr_mux
 
   assign wr_intr_req_ready = accept_open && !id_full[intr_wr_req.awid];
   assign wr_cpl_req_ready = accept_open && !id_full[cpl_wr_req.awid] && !intr_eligible;
-  assign wr_dm_req_ready = accept_open && !id_full[dm_wr_req.awid] && !intr_eligible
+  assign wr_dm_req_ready = accept_open && !id_full[dm_wr_req.awid] && dm_room && !intr_eligible
       && !cpl_eligible;
 
   assign accept = accept_open && (intr_eligible || cpl_eligible || dm_eligible);
