@@ -155,11 +155,6 @@ target and missing feature is listed here with its reason.
   entries, and its fetch stops at the queue's page end, so a contract of one
   command per 200 cycles reaches 0.99470 of its rate (reg_arb_dr13, known
   issue). One per 575 cycles is met exactly.
-- top_two_tenants fails on seeds 2 and 5, which CI does not run: the quiet
-  tenant's Flush latency rose from 112 to 165 cycles against a bound of
-  1.25 times plus 20. The cause has not been traced. A likely one is the
-  quiet tenant's CQE waiting behind the regulated tenant's admitted data
-  writes on the shared write channel.
 - The Write bandwidth margin is small. 64 read tags held for the 1,150-cycle
   latency cap Write data near 27.7 bytes/cycle.
 - The formal proofs of `okn_cpl` and the write port are bounded (depth 11 to
@@ -167,8 +162,10 @@ target and missing feature is listed here with its reason.
   reset is not modelled, and the CQ room proof of `okn_queue_arb` is not
   written.
 - CI runs the top-level tests on seed 1. Seeds 2 to 5 were run by hand
-  before the last changes to the arbiter, PRP engine, data mover and
-  completion unit.
+  before the last changes to the arbiter, PRP engine, data mover,
+  completion unit and write port, and since then only for top_two_tenants,
+  whose quiet tenant now sees 122 to 130 cycles shared against 112 to 116
+  alone.
 - The BAR0 WREADY depends on AWVALID in the same cycle, which is a path
   from an input to an output of the block. A register there would add a
   cycle to the doorbell path, whose idle latency is at its limit.
