@@ -320,7 +320,7 @@ of the two PRP1 offsets, each over twelve 128 KB commands on four SQs.
      - 8
    * - doorbell to first SQE AR, urgent queue, the other 127 queues backlogged
      - 64 cycles
-     - 26
+     - 29
    * - last SQE beat to FTL command, PRP1-only Read
      - 12 cycles
      - 8

@@ -99,7 +99,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | doorbell W accepted to first SQE AR, idle | at most 8 cycles | 8 | `make test` (top_lat_doorbell_idle) |
-| same, urgent SQ with 127 other SQs backlogged | at most 64 cycles | 26 | `make test` (top_lat_doorbell_urgent) |
+| same, urgent SQ with 127 other SQs backlogged | at most 64 cycles | 29 | `make test` (top_lat_doorbell_urgent) |
 | last SQE beat to FTL issue, PRP1-only Read | at most 12 cycles | 8 | `make test` (top_lat_parse) |
 | FTL completion to CQE AW | at most 10 cycles | 7 | `make test` (top_lat_cpl) |
 | CQE AW to MSI-X AW, coalescing off | at most 4 cycles | 2 | `make test` (top_lat_msix) |
