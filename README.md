@@ -111,7 +111,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | one queue, 2 us host latency, one command per 575 cycles, tau_s = 0 | within 0.5% of contract | 1.00000 (reg_arb), 0.17% off over 400 commands (top level) | `make test` (reg_arb_dr13, top_single_queue_contract) |
 | byte contracts, mixed lengths | byte bound plus one 1 MB transfer per queue | within it | `make test` (reg_arb_bytes) |
 | group idle past 2^39 cycles | conforms | first admission 4 cycles after the doorbell, then at contract | `make test` (reg_arb_idle) |
-| line and branch coverage of rtl/units and rtl/common | 90% each | 99.5% lines, 98.5% branches | `make coverage` |
+| line and branch coverage of rtl/units and rtl/common | 90% each | 99.6% lines, 98.7% branches | `make coverage` |
 | formal proofs at two queues and eight tags | pass | 8 of 8 tasks pass (bounded, depth 11 to 16, except the free list) | `make formal` |
 | one-line RTL mutants | 30, at most two waived | 26 killed, 4 proved equivalent by eqy, none waived | `make mutants` |
 
@@ -172,9 +172,10 @@ target and missing feature is listed here with its reason.
 - The reference model checks SQHD by ring position, so it cannot follow a
   host that reuses a consumed SQ slot before its command completes. The
   host driver keeps at most size minus one commands outstanding per SQ.
-- `.ci/run` took 41 minutes on an 8-core machine that was also busy with
-  other runs, against an aim of half an hour. Most of it is the two
-  top-level builds (plain and with coverage) and the mutant rebuilds.
+- `.ci/run` took 41 minutes on an 8-core machine, against an aim of half an
+  hour: test 9.4 min, mutants 15 min, formal 6.7 min, coverage 9.2 min and
+  elab 1 min. Most of it is the two top-level builds (plain and with
+  coverage), the 30 mutant builds and the long regulator runs.
 - Verilator counts branches inside procedural blocks only, and the top-level
   coverage build has no toggle coverage. Expression and FSM coverage are not
   measured.
