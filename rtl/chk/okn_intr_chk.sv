@@ -36,7 +36,11 @@ module okn_intr_chk
     input vec_t                           send_vector,
     input logic                           aw_fire,
     input vec_t                           out_vector,
-    input logic         [NUM_VECTORS-1:0] queued_q
+    input logic         [NUM_VECTORS-1:0] queued_q,
+    input logic         [NUM_VECTORS-1:0] expired_q,
+    input logic         [NUM_VECTORS-1:0] armed_q,
+    input logic         [            7:0] timer_q                [NUM_VECTORS],
+    input logic         [            7:0] time_q                 [NUM_VECTORS]
 );
 
   default clocking cb @(posedge clk);
@@ -110,6 +114,12 @@ module okn_intr_chk
   a_one_waiting_message :
   assert property (waiting_many == '0);
 
+  // REGISTERED EXPIRY
+  for (genvar v = 0; v < NUM_VECTORS; v++) begin : g_expiry
+    a_expired_matches :
+    assert property (expired_q[v] == (armed_q[v] && (time_q[v] != '0) && (timer_q[v] >= time_q[v])));
+  end
+
 endmodule
 
 bind okn_intr okn_intr_chk #(
@@ -144,5 +154,9 @@ bind okn_intr okn_intr_chk #(
     .send_vector            (send_vector),
     .aw_fire                (aw_fire),
     .out_vector             (out_head.vector),
-    .queued_q               (queued_q)
+    .queued_q               (queued_q),
+    .expired_q              (expired_q),
+    .armed_q                (armed_q),
+    .timer_q                (timer_q),
+    .time_q                 (time_q)
 );

@@ -89,6 +89,7 @@ module okn_intr
   logic         [            7:0] timer_q           [NUM_VECTORS];
   logic         [NUM_VECTORS-1:0] armed_q;
   logic         [NUM_VECTORS-1:0] expired;
+  logic         [NUM_VECTORS-1:0] expired_q;
   logic                           expire_any;
   vec_idx_t                       expire_vector;
   logic         [           31:0] tick_count_q;
@@ -197,20 +198,41 @@ module okn_intr
     end
   end
 
-  for (genvar v = 0; v < NUM_VECTORS; v++) begin : g_expired
-    assign expired[v] = armed_q[v] && (time_q[v] != '0) && (timer_q[v] >= time_q[v]);
+  // EXPIRY PICK
+  // The lowest expired vector comes from a tree of pairs over registered expiry bits, which
+  // keeps the path to the table read address short.
+  localparam int unsigned PICK_LEVELS = VEC_IDX_W;
+  localparam int unsigned PICK_LEAVES = 1 << PICK_LEVELS;
+
+  logic     [PICK_LEAVES-1:0] pick_valid[PICK_LEVELS+1];
+  vec_idx_t [PICK_LEAVES-1:0] pick_index[PICK_LEVELS+1];
+
+  assign expired = expired_q;
+
+  for (genvar leaf = 0; leaf < PICK_LEAVES; leaf++) begin : g_pick_leaf
+    if (leaf < NUM_VECTORS) begin : g_vector
+      assign pick_valid[0][leaf] = expired_q[leaf];
+    end else begin : g_pad
+      assign pick_valid[0][leaf] = 1'b0;
+    end
+    assign pick_index[0][leaf] = vec_idx_t'(leaf);
   end
 
-  always_comb begin
-    expire_any    = 1'b0;
-    expire_vector = '0;
-    for (int v = NUM_VECTORS - 1; v >= 0; v--) begin
-      if (expired[v]) begin
-        expire_any    = 1'b1;
-        expire_vector = vec_idx_t'(v);
+  for (genvar level = 0; level < PICK_LEVELS; level++) begin : g_pick_level
+    for (genvar node = 0; node < PICK_LEAVES; node++) begin : g_node
+      if (node < (PICK_LEAVES >> (level + 1))) begin : g_pair
+        assign pick_valid[level+1][node] = pick_valid[level][2*node] || pick_valid[level][2*node+1];
+        assign pick_index[level+1][node] = pick_valid[level][2*node] ? pick_index[level][2*node]
+            : pick_index[level][2*node+1];
+      end else begin : g_empty
+        assign pick_valid[level+1][node] = 1'b0;
+        assign pick_index[level+1][node] = '0;
       end
     end
   end
+
+  assign expire_any    = pick_valid[PICK_LEVELS][0];
+  assign expire_vector = pick_index[PICK_LEVELS][0];
 
   // GLOBAL UNMASK SCAN
   // Clearing the function mask or setting MSI-X enable walks every vector once for pending bits.
@@ -409,10 +431,26 @@ module okn_intr
   end
 
   // AGGREGATION COUNTS AND TIMERS
+  // The expiry bit is registered from the next timer, armed and time values, so it always
+  // equals the compare of the current flops. Both compares start from flops and only the
+  // choice between them waits on the decision stage.
   for (genvar v = 0; v < NUM_VECTORS; v++) begin : g_timer
-    logic here;
+    logic       here;
+    logic       restart;
+    logic       advance;
+    logic       time_write;
+    logic [7:0] time_next;
+    logic       reached_held;
+    logic       reached_advanced;
 
     assign here = event_valid_s1 && (event_vector_s1 == vec_idx_t'(v));
+    assign restart = here && (disarm || arm_timer);
+    assign advance = !(here && (disarm || count_up)) && tick_q && armed_q[v] && (timer_q[v] != '1);
+
+    assign time_write = mbx_intr_vec_cfg_valid && (int'(mbx_intr_vec_cfg.vector) == v);
+    assign time_next = time_write ? mbx_intr_vec_cfg.time_ticks : time_q[v];
+    assign reached_held = (timer_q[v] >= time_next);
+    assign reached_advanced = ({1'b0, timer_q[v]} + 9'd1 >= {1'b0, time_next});
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -429,8 +467,19 @@ module okn_intr
           timer_q[v] <= '0;
           armed_q[v] <= !disarm;
         end
-      end else if (tick_q && armed_q[v] && (timer_q[v] != '1)) begin
+      end else if (advance) begin
         timer_q[v] <= timer_q[v] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        expired_q[v] <= 1'b0;
+      end else if (ctrl_all_clear || restart) begin
+        expired_q[v] <= 1'b0;
+      end else begin
+        expired_q[v] <= armed_q[v] && (time_next != '0)
+            && (advance ? reached_advanced : reached_held);
       end
     end
   end
