@@ -67,10 +67,14 @@ module okn_cpl_cq
     logic      ien;
   } cqe_out_t;
 
+  typedef struct packed {
+    page_num_t base_page;
+    vec_t      vector;
+    logic      ien;
+  } cq_setup_t;
+
   // QUEUE STATE
   qptr_t     [ NUM_QUEUES-1:0] size_q;
-  vec_t      [ NUM_QUEUES-1:0] vector_q;
-  logic      [ NUM_QUEUES-1:0] ien_q;
   logic      [ NUM_QUEUES-1:0] enabled_q;
   qptr_t     [ NUM_QUEUES-1:0] alloc_tail_q;
   logic      [ NUM_QUEUES-1:0] alloc_phase_q;
@@ -86,7 +90,8 @@ module okn_cpl_cq
   logic                        alloc_full;
   logic                        alloc_refuse;
   logic                        alloc_take;
-  page_num_t                   base_page;
+  cq_setup_t                   setup_write;
+  cq_setup_t                   setup_s4;
 
   // BUILD STAGES
   logic                        build_valid_s4;
@@ -95,8 +100,6 @@ module okn_cpl_cq
   qid_t                        cq_s4;
   qptr_t                       tail_s4;
   qptr_t                       next_tail_s4;
-  vec_t                        vector_s4;
-  logic                        ien_s4;
   logic                        fw_result_valid_s4;
   logic                        fw_refused_s4;
   logic      [  LOW_ADD_W-1:0] addr_low;
@@ -130,35 +133,34 @@ module okn_cpl_cq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       size_q    <= '0;
-      vector_q  <= '0;
-      ien_q     <= '0;
       enabled_q <= '0;
     end else if (ctrl_all_clear) begin
       size_q    <= '0;
-      vector_q  <= '0;
-      ien_q     <= '0;
       enabled_q <= '0;
     end else if (cq_create || cq_delete) begin
       enabled_q[ctrl_all_qcfg.qid] <= cq_create;
       if (cq_create) begin
-        size_q[ctrl_all_qcfg.qid]   <= ctrl_all_qcfg.size;
-        vector_q[ctrl_all_qcfg.qid] <= ctrl_all_qcfg.vector;
-        ien_q[ctrl_all_qcfg.qid]    <= ctrl_all_qcfg.ien;
+        size_q[ctrl_all_qcfg.qid] <= ctrl_all_qcfg.size;
       end
     end
   end
 
+  // Base page, vector and interrupt enable are read by the slot stage and used a cycle later.
+  assign setup_write.base_page = ctrl_all_qcfg.base_page;
+  assign setup_write.vector = ctrl_all_qcfg.vector;
+  assign setup_write.ien = ctrl_all_qcfg.ien;
+
   okn_ram_1r1w #(
-      .WIDTH(PAGE_NUM_W),
+      .WIDTH($bits(cq_setup_t)),
       .DEPTH(NUM_QUEUES)
-  ) u_base_ram (
+  ) u_setup_ram (
       .clk    (clk),
       .wr_en  (cq_create),
       .wr_addr(ctrl_all_qcfg.qid),
-      .wr_data(ctrl_all_qcfg.base_page),
+      .wr_data(setup_write),
       .rd_en  (join_cq_valid),
       .rd_addr(join_cq_cqid),
-      .rd_data(base_page)
+      .rd_data(setup_s4)
   );
 
   // SLOT ALLOCATION
@@ -221,8 +223,6 @@ module okn_cpl_cq
       cq_s4           <= join_cq_cqid;
       tail_s4         <= alloc_tail;
       next_tail_s4    <= alloc_next_tail;
-      vector_s4       <= vector_q[join_cq_cqid];
-      ien_s4          <= ien_q[join_cq_cqid];
       fw_refused_s4   <= alloc_refuse;
     end
   end
@@ -232,7 +232,7 @@ module okn_cpl_cq
 
   // CQE ADDRESS
   // base + tail * 16 is split at bit 32 so each stage holds one 32-bit add.
-  assign {addr_carry, addr_low} = {1'b0, base_page[BASE_LOW_W-1:0], PAGE_SHIFT'(0)}
+  assign {addr_carry, addr_low} = {1'b0, setup_s4.base_page[BASE_LOW_W-1:0], PAGE_SHIFT'(0)}
       + (LOW_ADD_W + 1)'({tail_s4, CQE_SHIFT'(0)});
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -249,17 +249,17 @@ module okn_cpl_cq
     if (build_valid_s4) begin
       out_s5.req.addr   <= '0;
       out_s5.req.len    <= '0;
-      out_s5.req.awid   <= vector_s4[AWID_W-1:0];
+      out_s5.req.awid   <= setup_s4.vector[AWID_W-1:0];
       out_s5.req.tag    <= tag_s4;
       out_s5.cqe        <= cqe_s4;
       out_s5.upper_half <= tail_s4[0];
       out_s5.cq         <= cq_s4;
       out_s5.next_tail  <= next_tail_s4;
-      out_s5.vector     <= vector_s4;
-      out_s5.ien        <= ien_s4;
+      out_s5.vector     <= setup_s4.vector;
+      out_s5.ien        <= setup_s4.ien;
       addr_low_s5       <= addr_low;
       addr_carry_s5     <= addr_carry;
-      base_high_s5      <= base_page[PAGE_NUM_W-1:BASE_LOW_W];
+      base_high_s5      <= setup_s4.base_page[PAGE_NUM_W-1:BASE_LOW_W];
     end
   end
 
