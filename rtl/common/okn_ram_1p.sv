@@ -13,7 +13,11 @@ module okn_ram_1p #(
 );
 
 `ifdef OKN_ASAP7_MACROS
-  localparam bit UseMacro = (WIDTH * DEPTH > 4096);
+  // Arrays above 1,024 bits go to macros. In flops a 64 x 32 array maps to 11,358 cells and
+  // 1,620 um2, nearly five times one 256 x 32 macro, and an array of 1,024 bits or
+  // fewer would leave most of a macro empty.
+  localparam int unsigned FLOP_MAX_BITS = 1024;
+  localparam bit UseMacro = (WIDTH * DEPTH > FLOP_MAX_BITS);
 `else
   localparam bit UseMacro = 1'b0;
 `endif
