@@ -139,6 +139,10 @@ can come anywhere in its period, so a message is written between
 (time - 1) × tick and time × tick cycles after the first CQE, plus the
 pipeline.
 
+The expiry event takes the lowest expired vector from a tree of pairs, eight
+levels deep for 129 vectors, in the cycle the compare sees the timer reach
+the time. The checker asserts that the pick is the lowest expired vector.
+
 Message write
 -------------
 

@@ -37,10 +37,9 @@ module okn_intr_chk
     input logic                           aw_fire,
     input vec_t                           out_vector,
     input logic         [NUM_VECTORS-1:0] queued_q,
-    input logic         [NUM_VECTORS-1:0] expired_q,
-    input logic         [NUM_VECTORS-1:0] armed_q,
-    input logic         [            7:0] timer_q                [NUM_VECTORS],
-    input logic         [            7:0] time_q                 [NUM_VECTORS]
+    input logic         [NUM_VECTORS-1:0] expired,
+    input logic                           expire_any,
+    input vec_t                           expire_vector
 );
 
   default clocking cb @(posedge clk);
@@ -114,11 +113,19 @@ module okn_intr_chk
   a_one_waiting_message :
   assert property (waiting_many == '0);
 
-  // REGISTERED EXPIRY
-  for (genvar v = 0; v < NUM_VECTORS; v++) begin : g_expiry
-    a_expired_matches :
-    assert property (expired_q[v] == (armed_q[v] && (time_q[v] != '0) && (timer_q[v] >= time_q[v])));
+  // EXPIRY PICK
+  vec_t lowest_expired;
+  always_comb begin
+    lowest_expired = '0;
+    for (int v = NUM_VECTORS - 1; v >= 0; v--) begin
+      if (expired[v]) lowest_expired = vec_t'(v);
+    end
   end
+
+  a_expire_any :
+  assert property (expire_any == (expired != '0));
+  a_expire_lowest :
+  assert property (expire_any |-> expire_vector == lowest_expired);
 
 endmodule
 
@@ -155,8 +162,7 @@ bind okn_intr okn_intr_chk #(
     .aw_fire                (aw_fire),
     .out_vector             (out_head.vector),
     .queued_q               (queued_q),
-    .expired_q              (expired_q),
-    .armed_q                (armed_q),
-    .timer_q                (timer_q),
-    .time_q                 (time_q)
+    .expired                (expired),
+    .expire_any             (expire_any),
+    .expire_vector          (vec_t'(expire_vector))
 );

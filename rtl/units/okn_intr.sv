@@ -89,7 +89,6 @@ module okn_intr
   logic         [            7:0] timer_q           [NUM_VECTORS];
   logic         [NUM_VECTORS-1:0] armed_q;
   logic         [NUM_VECTORS-1:0] expired;
-  logic         [NUM_VECTORS-1:0] expired_q;
   logic                           expire_any;
   vec_idx_t                       expire_vector;
   logic         [           31:0] tick_count_q;
@@ -198,32 +197,42 @@ module okn_intr
     end
   end
 
+  for (genvar v = 0; v < NUM_VECTORS; v++) begin : g_expired
+    assign expired[v] = armed_q[v] && (time_q[v] != '0) && (timer_q[v] >= time_q[v]);
+  end
+
   // EXPIRY PICK
-  // The lowest expired vector comes from a tree of pairs over registered expiry bits, which
-  // keeps the path to the table read address short.
+  // The lowest expired vector comes from a tree of pairs, which keeps the path to the table read
+  // address short. A node at level k holds the low k bits of its pick, and the pair adds one.
   localparam int unsigned PICK_LEVELS = VEC_IDX_W;
   localparam int unsigned PICK_LEAVES = 1 << PICK_LEVELS;
 
   logic     [PICK_LEAVES-1:0] pick_valid[PICK_LEVELS+1];
   vec_idx_t [PICK_LEAVES-1:0] pick_index[PICK_LEVELS+1];
 
-  assign expired = expired_q;
-
   for (genvar leaf = 0; leaf < PICK_LEAVES; leaf++) begin : g_pick_leaf
     if (leaf < NUM_VECTORS) begin : g_vector
-      assign pick_valid[0][leaf] = expired_q[leaf];
+      assign pick_valid[0][leaf] = expired[leaf];
     end else begin : g_pad
       assign pick_valid[0][leaf] = 1'b0;
     end
-    assign pick_index[0][leaf] = vec_idx_t'(leaf);
   end
 
   for (genvar level = 0; level < PICK_LEVELS; level++) begin : g_pick_level
     for (genvar node = 0; node < PICK_LEAVES; node++) begin : g_node
       if (node < (PICK_LEAVES >> (level + 1))) begin : g_pair
-        assign pick_valid[level+1][node] = pick_valid[level][2*node] || pick_valid[level][2*node+1];
-        assign pick_index[level+1][node] = pick_valid[level][2*node] ? pick_index[level][2*node]
-            : pick_index[level][2*node+1];
+        logic left;
+
+        assign left = pick_valid[level][2*node];
+        assign pick_valid[level+1][node] = left || pick_valid[level][2*node+1];
+        if (level == 0) begin : g_first
+          assign pick_index[level+1][node] = vec_idx_t'(!left);
+        end else begin : g_upper
+          assign pick_index[level+1][node] = vec_idx_t'({
+            !left,
+            left ? pick_index[level][2*node][level-1:0] : pick_index[level][2*node+1][level-1:0]
+          });
+        end
       end else begin : g_empty
         assign pick_valid[level+1][node] = 1'b0;
         assign pick_index[level+1][node] = '0;
@@ -431,26 +440,10 @@ module okn_intr
   end
 
   // AGGREGATION COUNTS AND TIMERS
-  // The expiry bit is registered from the next timer, armed and time values, so it always
-  // equals the compare of the current flops. Both compares start from flops and only the
-  // choice between them waits on the decision stage.
   for (genvar v = 0; v < NUM_VECTORS; v++) begin : g_timer
-    logic       here;
-    logic       restart;
-    logic       advance;
-    logic       time_write;
-    logic [7:0] time_next;
-    logic       reached_held;
-    logic       reached_advanced;
+    logic here;
 
     assign here = event_valid_s1 && (event_vector_s1 == vec_idx_t'(v));
-    assign restart = here && (disarm || arm_timer);
-    assign advance = !(here && (disarm || count_up)) && tick_q && armed_q[v] && (timer_q[v] != '1);
-
-    assign time_write = mbx_intr_vec_cfg_valid && (int'(mbx_intr_vec_cfg.vector) == v);
-    assign time_next = time_write ? mbx_intr_vec_cfg.time_ticks : time_q[v];
-    assign reached_held = (timer_q[v] >= time_next);
-    assign reached_advanced = ({1'b0, timer_q[v]} + 9'd1 >= {1'b0, time_next});
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -467,19 +460,8 @@ module okn_intr
           timer_q[v] <= '0;
           armed_q[v] <= !disarm;
         end
-      end else if (advance) begin
+      end else if (tick_q && armed_q[v] && (timer_q[v] != '1)) begin
         timer_q[v] <= timer_q[v] + 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        expired_q[v] <= 1'b0;
-      end else if (ctrl_all_clear || restart) begin
-        expired_q[v] <= 1'b0;
-      end else begin
-        expired_q[v] <= armed_q[v] && (time_next != '0)
-            && (advance ? reached_advanced : reached_held);
       end
     end
   end
