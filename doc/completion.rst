@@ -100,8 +100,8 @@ completion handshake.
      - status picked from the carried value or a status RAM, built bit set
    * - 3
      - slot
-     - CQ slot taken, full check, firmware refusal, SQHD sampled, base RAM
-       read
+     - CQ slot taken, full check, firmware refusal, SQHD sampled, CQ setup
+       RAM read
    * - 4
      - address low
      - base + tail × 16, low 32 bits and carry
@@ -187,8 +187,10 @@ An FTL completion with an error status before data-done is set sends
 CQ state
 ~~~~~~~~
 
-Per CQ, flops hold size, vector, interrupt enable, enable, the allocation
-tail and phase, and the committed tail. The base page sits in a RAM. CQ
+Per CQ, flops hold size, enable, the allocation tail and phase, and the
+committed tail. The base page, vector and interrupt enable sit in one RAM,
+which the slot stage reads for the next stage. A CREATE in the cycle of
+that read is not seen, as no CQE can reach a CQ before its CREATE. CQ
 CREATE on the queue configuration broadcast loads them and sets both tails
 to 0 and the phase to 1. DELETE clears the enable.
 
