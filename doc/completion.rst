@@ -97,11 +97,12 @@ completion handshake.
        status RAMs read
    * - 2
      - status
-     - status picked from the carried value or a status RAM, built bit set
+     - status picked from the carried value or a status RAM, built bit set,
+       CQ size and allocation tail read
    * - 3
      - slot
-     - CQ slot taken, full check, firmware refusal, SQHD sampled, CQ setup
-       RAM read
+     - CQ slot taken and tail written back, full check, firmware refusal,
+       SQHD sampled, CQ setup RAM read
    * - 4
      - address low
      - base + tail × 16, low 32 bits and carry
@@ -187,19 +188,55 @@ An FTL completion with an error status before data-done is set sends
 CQ state
 ~~~~~~~~
 
-Per CQ, flops hold size, enable, the allocation tail and phase, and the
-committed tail. The base page, vector and interrupt enable sit in one RAM,
-which the slot stage reads for the next stage. A CREATE in the cycle of
-that read is not seen, as no CQE can reach a CQ before its CREATE. CQ
-CREATE on the queue configuration broadcast loads them and sets both tails
-to 0 and the phase to 1. DELETE clears the enable.
+Per CQ, flops hold the enable, a fresh bit and the committed tail. Three
+RAMs of ``NUM_QUEUES`` entries hold the rest.
 
-The slot stage reads the allocation tail, takes the slot and writes the next
-tail back in the same cycle, so a CQE right behind on the same CQ sees the
-advanced tail with no compare against later stages. The phase flips when
-the tail wraps. The committed tail (``cpl_arb_cq_tail``) advances only when
-the write port accepts the CQE AW, so the arbiter never counts a slot as
-used before its write is on its way.
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Contents
+     - Written
+     - Read
+   * - size
+     - queue size
+     - CREATE
+     - status stage
+   * - tail
+     - allocation tail and phase
+     - slot stage, when it takes a slot
+     - status stage
+   * - setup
+     - base page, vector, interrupt enable
+     - CREATE
+     - slot stage, for the address stage
+
+CQ CREATE on the queue configuration broadcast writes the size and setup
+RAMs, sets the enable and the fresh bit and clears the committed tail.
+DELETE clears the enable. A fresh CQ counts as tail 0 and phase 1 whatever
+its tail RAM holds, and the slot stage clears the fresh bit when it takes a
+slot on that CQ, so CREATE never writes the tail RAM. When CREATE and a
+slot meet on one CQ in one cycle, CREATE wins and the fresh bit stays set.
+
+The status stage reads size and tail at the CQ that the context RAM returns
+(``okn_cpl_cq`` takes it as ``join_cq_early_cqid``), one cycle before the
+slot stage uses them. The slot stage takes the tail in this order:
+
+- the fresh bit of the CQ, as it stands in the slot stage: tail 0, phase 1
+- the CQE one ahead took a slot on the same CQ: its next tail and phase,
+  from a register loaded in the cycle of the read
+- otherwise the tail RAM
+
+Only the CQE one ahead can write between the read and the use, because the
+slot stage takes at most one CQE per cycle. The size is taken from a
+register in the same way when CREATE writes the CQ's size in the cycle of
+the read. A CREATE in the cycle the CQE is in the slot stage is not seen by
+that CQE.
+
+The slot stage takes the slot and writes the next tail and phase back to
+the tail RAM. The phase flips when the tail wraps. The committed tail
+(``cpl_arb_cq_tail``) advances only when the write port accepts the CQE AW,
+so the arbiter never counts a slot as used before its write is on its way.
 
 The full check is (tail + 1) mod (size + 1) == head, against
 ``arb_cpl_cq_head``. Admission reserved room for every I/O completion, so on
@@ -238,9 +275,11 @@ Controller reset
 ----------------
 
 ``ctrl_all_clear`` returns the join bits, the pipeline, both FIFOs, the CQ
-configuration and both tails to reset (tails 0, phase 1). RAM contents are
-left as they are and are never read before a new dispatch or CREATE writes
-them. Firmware has acknowledged the reset before the clear and posts no
+enables and the committed tails to reset and sets every fresh bit, so every
+CQ starts again from tail 0 and phase 1. RAM contents are left as they are.
+The context, status, size and setup RAMs are never read before a new
+dispatch or CREATE writes them, and the tail RAM is not used while the
+fresh bit is set. Firmware has acknowledged the reset before the clear and posts no
 completion during it, so no firmware result is owed at that point. A late
 error event not yet taken by the mailbox is dropped.
 
