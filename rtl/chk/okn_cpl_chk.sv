@@ -5,6 +5,7 @@
 module okn_cpl_chk
   import okn_pkg::*;
 #(
+    parameter int unsigned NUM_QUEUES   = 129,
     parameter int unsigned NUM_CMD_TAGS = 1024,
     parameter int unsigned OUT_DEPTH    = 8
 ) (
@@ -63,7 +64,16 @@ module okn_cpl_chk
     input logic                             alloc_firmware,
     input qid_t                             alloc_cqid,
     input logic                             alloc_full,
-    input logic                             alloc_enabled
+    input logic                             alloc_enabled,
+    input logic                             cq_create,
+    input qid_t                             create_qid,
+    input qptr_t                            create_size,
+    input logic                             alloc_take,
+    input qptr_t                            alloc_tail,
+    input logic                             alloc_phase,
+    input qptr_t                            alloc_size,
+    input qptr_t                            alloc_next_tail,
+    input logic                             alloc_wrap
 );
 
   default clocking cb @(posedge clk);
@@ -132,6 +142,43 @@ module okn_cpl_chk
   a_cq_enabled :
   assert property (alloc_valid && !alloc_firmware |-> alloc_enabled);
 
+  // SLOT STATE AGAINST A FLOP MODEL
+  // The model keeps size, tail and phase of every CQ as the slot stage must see them.
+  qptr_t model_tail [NUM_QUEUES];
+  logic  model_phase[NUM_QUEUES];
+  qptr_t model_size [NUM_QUEUES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        model_tail[q]  <= '0;
+        model_phase[q] <= 1'b1;
+        model_size[q]  <= '0;
+      end
+    end else if (ctrl_all_clear) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        model_tail[q]  <= '0;
+        model_phase[q] <= 1'b1;
+      end
+    end else begin
+      if (alloc_take) begin
+        model_tail[alloc_cqid]  <= alloc_next_tail;
+        model_phase[alloc_cqid] <= alloc_phase ^ alloc_wrap;
+      end
+      if (cq_create) begin
+        model_tail[create_qid]  <= '0;
+        model_phase[create_qid] <= 1'b1;
+        model_size[create_qid]  <= create_size;
+      end
+    end
+  end
+
+  a_slot_tail :
+  assert property (alloc_valid |-> alloc_tail == model_tail[alloc_cqid]
+      && alloc_phase == model_phase[alloc_cqid]);
+  a_slot_size :
+  assert property (alloc_valid && alloc_enabled |-> alloc_size == model_size[alloc_cqid]);
+
   // FIRMWARE RESULTS
   int fw_pending;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -148,6 +195,7 @@ module okn_cpl_chk
 endmodule
 
 bind okn_cpl okn_cpl_chk #(
+    .NUM_QUEUES  (NUM_QUEUES),
     .NUM_CMD_TAGS(NUM_CMD_TAGS),
     .OUT_DEPTH   (OUT_DEPTH)
 ) u_okn_cpl_chk (
@@ -206,5 +254,14 @@ bind okn_cpl okn_cpl_chk #(
     .alloc_firmware         (u_cq.join_cq_firmware),
     .alloc_cqid             (u_cq.join_cq_cqid),
     .alloc_full             (u_cq.alloc_full),
-    .alloc_enabled          (u_cq.enabled_q[u_cq.join_cq_cqid])
+    .alloc_enabled          (u_cq.enabled_q[u_cq.join_cq_cqid]),
+    .cq_create              (u_cq.cq_create),
+    .create_qid             (u_cq.ctrl_all_qcfg.qid),
+    .create_size            (u_cq.ctrl_all_qcfg.size),
+    .alloc_take             (u_cq.alloc_take),
+    .alloc_tail             (u_cq.alloc_tail),
+    .alloc_phase            (u_cq.alloc_phase),
+    .alloc_size             (u_cq.size_q[u_cq.join_cq_cqid]),
+    .alloc_next_tail        (u_cq.alloc_next_tail),
+    .alloc_wrap             (u_cq.alloc_wrap)
 );
