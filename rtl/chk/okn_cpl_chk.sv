@@ -73,7 +73,9 @@ module okn_cpl_chk
     input logic                             alloc_phase,
     input qptr_t                            alloc_size,
     input qptr_t                            alloc_next_tail,
-    input logic                             alloc_wrap
+    input logic                             alloc_wrap,
+    input logic                             cqe_aw_fire,
+    input qid_t                             cqe_aw_cq
 );
 
   default clocking cb @(posedge clk);
@@ -179,6 +181,24 @@ module okn_cpl_chk
   a_slot_size :
   assert property (alloc_valid && alloc_enabled |-> alloc_size == model_size[alloc_cqid]);
 
+  // A CREATE resets the committed tail, so no CQE of the CQ may sit between its slot and its AW.
+  int slots_owed[NUM_QUEUES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || ctrl_all_clear) begin
+      for (int q = 0; q < NUM_QUEUES; q++) slots_owed[q] <= 0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        slots_owed[q] <= slots_owed[q] + int'(alloc_take && (alloc_cqid == qid_t'(q)))
+            - int'(cqe_aw_fire && (cqe_aw_cq == qid_t'(q)));
+      end
+    end
+  end
+
+  a_create_on_idle_cq :
+  assert property (cq_create |-> slots_owed[create_qid] == 0
+      && !(alloc_take && alloc_cqid == create_qid));
+
   // FIRMWARE RESULTS
   int fw_pending;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -261,7 +281,9 @@ bind okn_cpl okn_cpl_chk #(
     .alloc_take             (u_cq.alloc_take),
     .alloc_tail             (u_cq.alloc_tail),
     .alloc_phase            (u_cq.alloc_phase),
-    .alloc_size             (u_cq.size_q[u_cq.join_cq_cqid]),
+    .alloc_size             (u_cq.alloc_size),
     .alloc_next_tail        (u_cq.alloc_next_tail),
-    .alloc_wrap             (u_cq.alloc_wrap)
+    .alloc_wrap             (u_cq.alloc_wrap),
+    .cqe_aw_fire            (u_cq.aw_fire),
+    .cqe_aw_cq              (u_cq.out_head.cq)
 );

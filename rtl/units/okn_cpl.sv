@@ -583,6 +583,8 @@ module okn_cpl
       .ctrl_all_clear         (ctrl_all_clear),
       .ctrl_all_qcfg_valid    (ctrl_all_qcfg_valid),
       .ctrl_all_qcfg          (ctrl_all_qcfg),
+      .join_cq_early_valid    (entry_valid_s2),
+      .join_cq_early_cqid     (context_read.cqid),
       .join_cq_valid          (build_valid_s3),
       .join_cq_firmware       (build_fw_s3),
       .join_cq_tag            (build_tag_s3),

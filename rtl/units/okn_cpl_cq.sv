@@ -16,6 +16,8 @@ module okn_cpl_cq
     /* verilator lint_on UNUSEDSIGNAL */
 
     // COMPLETIONS FROM THE JOIN
+    input  logic                join_cq_early_valid,
+    input  qid_t                join_cq_early_cqid,
     input  logic                join_cq_valid,
     input  logic                join_cq_firmware,
     input  cmd_tag_t            join_cq_tag,
@@ -73,16 +75,29 @@ module okn_cpl_cq
     logic      ien;
   } cq_setup_t;
 
+  typedef struct packed {
+    qptr_t tail;
+    logic  phase;
+  } cq_tail_t;
+
   // QUEUE STATE
-  qptr_t     [ NUM_QUEUES-1:0] size_q;
   logic      [ NUM_QUEUES-1:0] enabled_q;
-  qptr_t     [ NUM_QUEUES-1:0] alloc_tail_q;
-  logic      [ NUM_QUEUES-1:0] alloc_phase_q;
+  logic      [ NUM_QUEUES-1:0] fresh_q;  // counts as tail 0, phase 1
   qptr_t     [ NUM_QUEUES-1:0] tail_q;
   logic                        cq_create;
   logic                        cq_delete;
 
+  // SIZE AND TAIL READ A CYCLE AHEAD
+  qptr_t                       size_read;
+  cq_tail_t                    tail_read;
+  cq_tail_t                    tail_write;
+  logic                        size_forward_q;
+  qptr_t                       size_forward_value_q;
+  logic                        tail_forward_q;
+  cq_tail_t                    tail_forward_value_q;
+
   // SLOT ALLOCATION
+  qptr_t                       alloc_size;
   qptr_t                       alloc_tail;
   logic                        alloc_phase;
   logic                        alloc_wrap;
@@ -132,16 +147,11 @@ module okn_cpl_cq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      size_q    <= '0;
       enabled_q <= '0;
     end else if (ctrl_all_clear) begin
-      size_q    <= '0;
       enabled_q <= '0;
     end else if (cq_create || cq_delete) begin
       enabled_q[ctrl_all_qcfg.qid] <= cq_create;
-      if (cq_create) begin
-        size_q[ctrl_all_qcfg.qid] <= ctrl_all_qcfg.size;
-      end
     end
   end
 
@@ -163,14 +173,75 @@ module okn_cpl_cq
       .rd_data(setup_s4)
   );
 
+  // SIZE AND TAIL READ A CYCLE AHEAD
+  // Both RAMs are read in the status stage, at the CQ the context RAM returns. The slot stage
+  // one ahead may write the same tail in that cycle and a CREATE may write the same size, and
+  // the RAM then returns the old word, so those writes are kept for the next cycle.
+  okn_ram_1r1w #(
+      .WIDTH($bits(qptr_t)),
+      .DEPTH(NUM_QUEUES)
+  ) u_size_ram (
+      .clk    (clk),
+      .wr_en  (cq_create),
+      .wr_addr(ctrl_all_qcfg.qid),
+      .wr_data(ctrl_all_qcfg.size),
+      .rd_en  (join_cq_early_valid),
+      .rd_addr(join_cq_early_cqid),
+      .rd_data(size_read)
+  );
+
+  okn_ram_1r1w #(
+      .WIDTH($bits(cq_tail_t)),
+      .DEPTH(NUM_QUEUES)
+  ) u_tail_ram (
+      .clk    (clk),
+      .wr_en  (alloc_take),
+      .wr_addr(join_cq_cqid),
+      .wr_data(tail_write),
+      .rd_en  (join_cq_early_valid),
+      .rd_addr(join_cq_early_cqid),
+      .rd_data(tail_read)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      size_forward_q <= 1'b0;
+      tail_forward_q <= 1'b0;
+    end else if (join_cq_early_valid) begin
+      size_forward_q <= cq_create && (ctrl_all_qcfg.qid == join_cq_early_cqid);
+      tail_forward_q <= alloc_take && (join_cq_cqid == join_cq_early_cqid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (join_cq_early_valid) begin
+      size_forward_value_q <= ctrl_all_qcfg.size;
+      tail_forward_value_q <= tail_write;
+    end
+  end
+
   // SLOT ALLOCATION
-  // The slot is taken here, in the stage that reads the tail, so a CQE right behind on the same
-  // queue sees the advanced tail without a compare against later stages.
-  assign alloc_tail = alloc_tail_q[join_cq_cqid];
-  assign alloc_phase = alloc_phase_q[join_cq_cqid];
-  assign alloc_wrap = (alloc_tail == size_q[join_cq_cqid]);
+  // The slot is taken here, and the next tail written back, in the stage that uses the tail.
+  // A fresh CQ starts at tail 0 and phase 1 whatever its tail RAM holds.
+  assign alloc_size = size_forward_q ? size_forward_value_q : size_read;
+
+  always_comb begin
+    alloc_tail  = tail_read.tail;
+    alloc_phase = tail_read.phase;
+    if (fresh_q[join_cq_cqid]) begin
+      alloc_tail  = '0;
+      alloc_phase = 1'b1;
+    end else if (tail_forward_q) begin
+      alloc_tail  = tail_forward_value_q.tail;
+      alloc_phase = tail_forward_value_q.phase;
+    end
+  end
+
+  assign alloc_wrap = (alloc_tail == alloc_size);
   assign alloc_next_tail = alloc_wrap ? '0 : alloc_tail + 1'b1;
   assign alloc_full = (alloc_next_tail == arb_cpl_cq_head[join_cq_cqid]);
+  assign tail_write.tail = alloc_next_tail;
+  assign tail_write.phase = alloc_phase ^ alloc_wrap;
 
   // Firmware completions to a full admin queue or to a queue that is gone are handed back.
   assign alloc_refuse = join_cq_firmware && (!enabled_q[join_cq_cqid]
@@ -178,21 +249,18 @@ module okn_cpl_cq
   assign alloc_take = join_cq_valid && !alloc_refuse;
   assign cq_join_drop = join_cq_valid && alloc_refuse;
 
+  // A CREATE wins over a slot taken on the same CQ in the same cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_tail_q  <= '0;
-      alloc_phase_q <= '1;
+      fresh_q <= '1;
     end else if (ctrl_all_clear) begin
-      alloc_tail_q  <= '0;
-      alloc_phase_q <= '1;
-    end else begin
+      fresh_q <= '1;
+    end else if (alloc_take || cq_create) begin
       if (alloc_take) begin
-        alloc_tail_q[join_cq_cqid]  <= alloc_next_tail;
-        alloc_phase_q[join_cq_cqid] <= alloc_phase ^ alloc_wrap;
+        fresh_q[join_cq_cqid] <= 1'b0;
       end
       if (cq_create) begin
-        alloc_tail_q[ctrl_all_qcfg.qid]  <= '0;
-        alloc_phase_q[ctrl_all_qcfg.qid] <= 1'b1;
+        fresh_q[ctrl_all_qcfg.qid] <= 1'b1;
       end
     end
   end
