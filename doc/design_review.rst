@@ -229,3 +229,35 @@ Second review
        zero, then deletes it.
      - model_pipe_stop, unit_queue_arb, unit_queue_arb_stop_race,
        top_stop_delete_race
+
+Completion queue state in RAM
+-----------------------------
+
+The move of CQ size, allocation tail and phase from flops into RAMs read by
+the status stage (``doc/completion.rst``, CQ state) was reviewed before its
+RTL was written. The reviewer worked back-to-back CQEs on one CQ across a
+wrap, a refused firmware completion between two CQEs, the admin CQ full
+check with a forwarded tail, CREATE at every offset from two cycles before
+to one cycle after the status-stage read, DELETE then CREATE, and
+``ctrl_all_clear`` with CQEs in the status and slot stages, and found no
+fault. One case was reported as a note.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CQ-01
+     - CREATE of a CQ in the cycle a CQE of the old queue is in the slot
+       stage clears the committed tail, and that CQE's AW then advances the
+       new queue's committed tail to 1.
+     - low
+     - None in the RTL, because firmware deletes a CQ only after its SQs are
+       deleted with nothing in flight. The checker asserts that no CQE is
+       owed on a CQ when it is created (``a_create_on_idle_cq``).
+     - unit_cpl, unit_cpl_full and every top-level test, with the checker
+       bound
