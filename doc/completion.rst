@@ -305,6 +305,9 @@ Directed parts:
 - back-to-back completions on a five-entry CQ across several wraps
 - admin CQ full: the host stops reading CQ0 and firmware completions past
   its room are refused and retried
+- CQ 4 created again, over cleared host memory, while a Flush on it is in
+  the join stage or in the cycle of its size and tail read, six times with
+  changing sizes
 - quiesce holding new CQEs back, then clear, a recreated CQ and one more
   completion in slot 0
 - ``rst_n`` with six completions in the pipeline and their CQE responses
@@ -317,7 +320,8 @@ backpressure, B delays and injected CQE write errors. The host checks every
 CQE's CID, SQID, status, DW0, phase and that SQHD lies within the values
 the SQ head had while the command was in flight. It also checks that no
 CQE overwrites an entry the host has not consumed and that every tag is
-released only after its CQE's B.
+released only after its CQE's B. The bound checker keeps the size, tail and
+phase of every CQ in flops and compares them with what the slot stage uses.
 
 .. list-table:: Measured (seed 11)
    :header-rows: 1
@@ -330,15 +334,15 @@ released only after its CQE's B.
      - Same-cycle joins
    * - cpl
      - 7 cycles
-     - 2229
-     - 130
-     - 110
-     - 240
+     - 2241
+     - 157
+     - 94
+     - 225
    * - cpl_full
      - 7 cycles
-     - 2183
-     - 134
-     - 91
-     - 219
+     - 2168
+     - 159
+     - 95
+     - 222
 
 ``cpl`` also passes at seeds 1 to 5.

@@ -259,5 +259,6 @@ fault. One case was reported as a note.
      - None in the RTL, because firmware deletes a CQ only after its SQs are
        deleted with nothing in flight. The checker asserts that no CQE is
        owed on a CQ when it is created (``a_create_on_idle_cq``).
-     - unit_cpl, unit_cpl_full and every top-level test, with the checker
-       bound
+     - unit_cpl and unit_cpl_full (a CQ created again while a Flush on it
+       is in the join and status stages), every top-level test, with the
+       checker bound

@@ -922,6 +922,29 @@ module tb_cpl #(
     wait_idle();
   endtask
 
+  // A CQ is created again, over cleared host memory, while a Flush on it is in the join or status
+  // stage. The CQE must land in slot 0 of the new queue, and the checker compares size and tail
+  // with its own model.
+  task automatic directed_create_race();
+    for (int round = 0; round < 6; round++) begin
+      automatic int delay = round % 2;
+      automatic int size = (round % 3 == 2) ? 7 : 5 - round % 3;
+      automatic int t = new_command(KIND_FLUSH, 4);
+      dispatch_and_wait(t);
+      push_tag(ftl_q, t, STATUS_SUCCESS);
+      while (!(ftl_nvme_cpl_valid && nvme_ftl_cpl_ready && int'(ftl_nvme_cpl.tag) == t))
+      @(posedge clk);
+      repeat (delay) @(posedge clk);
+      host_mem.delete();
+      create_cq(4, size, cq_base[4], cq_vector[4], cq_ien[4]);
+      cq_owed[4] = 1;
+      wait_idle();
+      if (cq_head[4] != 1) fail($sformatf("CQE after CREATE %0d cycles on not in slot 0", delay));
+    end
+    host_mem.delete();
+    create_cq(4, 7, cq_base[4], cq_vector[4], cq_ien[4]);
+  endtask
+
   task automatic random_traffic(input int count);
     for (int n = 0; n < count && failure == ""; n++) begin
       automatic int sq;
@@ -1075,6 +1098,7 @@ module tb_cpl #(
     directed_b_window();
     directed_back_to_back();
     directed_admin_full();
+    directed_create_race();
     random_traffic(RANDOM_COMMANDS);
     quiesce_and_clear();
     reset_in_traffic();
