@@ -121,10 +121,12 @@ The stated limit is 10 cycles. We measure 7.
 Timing
 ~~~~~~
 
-The unit synthesized alone at release sizes and timed at the slow corner
-before placement meets the 1739 ps clock with 281 ps of slack. The worst
-path runs from the join FIFO's output pointer through the entry tag into the
-read-ahead of the built bit. Before placement the entry tag nets, which drive
+The unit synthesized alone at release sizes with the area script and timed
+at the slow corner before placement meets the 1739 ps clock with 147 ps of
+slack (``ABC_AREA=1 syn/run_flow.sh unit okn_cpl``). The worst path runs
+from the join FIFO's output pointer through the entry tag into the
+read-ahead of the built bit. None of the five worst paths passes through
+the size and tail RAMs of the CQ state. Before placement the entry tag nets, which drive
 the address pins of 24 RAM macros, exceed the maximum slew, and we leave
 them to the buffering done during placement.
 

@@ -82,13 +82,27 @@ are the ones the unit testbenches call small:
 RAM macros
 ----------
 
-``okn_ram_1p`` and ``okn_ram_1r1w`` keep an array of 4,096 bits or fewer in
-flops, because the flow refuses larger memories (``SYNTH_MEMORY_MAX_BITS``).
-With ``OKN_ASAP7_MACROS`` a larger array goes to ``okn_ram_1p_asap7`` or
-``okn_ram_1r1w_asap7`` in ``syn/asap7``. These tile one macro type in width
-and depth. The upper address bits enable one row of macros, and the read
-data of that row is selected by a copy of those bits registered with the
-read, so the read latency stays at one cycle.
+``okn_ram_1p`` and ``okn_ram_1r1w`` keep an array of 1,024 bits or fewer in
+flops. With ``OKN_ASAP7_MACROS`` a larger array goes to ``okn_ram_1p_asap7``
+or ``okn_ram_1r1w_asap7`` in ``syn/asap7``. These tile one macro type in
+width and depth. The upper address bits enable one row of macros, and the
+read data of that row is selected by a copy of those bits registered with
+the read, so the read latency stays at one cycle.
+
+We chose the threshold from two measurements. A 64 x 32 ``okn_ram_1r1w``
+synthesized alone (``ABC_AREA=1 syn/run_flow.sh unit okn_ram_1r1w``, run
+under the former rule of 4,096 bits, which kept it in flops) maps to 11,358
+cells and 1,620 um2, which is 5.5 cells and 0.79 um2 per bit. A ``fakeregfile_64x64`` macro has 229 um2 in its Liberty
+file, so the flops of a 64 x 32 array take seven times its area, and the
+break-even lies near 300 bits for an array that fits one macro. At release
+sizes the mailbox event FIFO (32 x 28, 896 bits) is the only wrapper array
+between 256 and 1,024 bits. A lower threshold would turn it into one macro,
+a quarter filled, for about 4,700 cells, and would put the first macro into
+``okn_fw_mailbox``, whose layout has none. Every wrapper array above 1,024
+bits takes less area in macros than in flops before halos are counted. The
+closest is the MSI-X send FIFO (129 x 8), which takes two 128 x 64 macros of
+281 um2 each against 830 um2 in flops. The flow's own limit
+(``SYNTH_MEMORY_MAX_BITS``, 4,096 bits) no longer comes into play.
 
 .. list-table::
    :header-rows: 1
@@ -180,137 +194,164 @@ violations in the detailed router's DRC report.
 Where the cells go
 ------------------
 
-Most cells of the block hold or select a stored bit. An array of 4,096 bits or
-fewer behind a RAM wrapper is held in flops, and each bit then costs about
-5.3 mapped cells: the flop, a write-enable mux, its share of the read mux
-tree and the buffers on the read address. The figure comes from
-``u_cpl.u_late_ram`` (64 x 24, 8,104 cells) and ``u_cpl.u_context_ram``
-(64 x 32, 10,810 cells) in the synthesis stage of ``make pnr``. Flag
-vectors and per-queue or per-group state, which the units keep in flops on
-purpose, are also read and written through wide muxes and decoders, and at
-release sizes they outnumber the array bits.
+Most cells of the block hold or select a stored bit. An array behind a RAM
+wrapper that stays in flops costs about 5.5 cells per bit (the 64 x 32
+figure above, and the regulator's six 64 x 32 parameter RAMs at 11,352
+cells each in ``make synth``). Flag vectors and per-queue, per-group or
+per-tag state, which the units keep in flops on purpose, cost more, because
+each is written and read through several wide decoders and muxes.
 
-The table gives the synthesized cells of each unit at the pnr sizes (the
-synthesis stage of the last ``make pnr`` run, 423,308 cells in all, of
-which 72,544 are flops) beside the flop bits that elaboration finds in the
-current sources (``syn/run_flow.sh arrays pnr``). The ``make pnr`` run
-predates the current timing changes in four units, whose cell counts may
-differ from the current sources. Array bits are those of the RAM wrappers,
-FIFOs and unit arrays that stay in flops. Other flop bits are every other
-register.
+The table gives each unit at release sizes before and after the changes of
+this section. Cells before are from ``make synth`` of the block (units with
+their submodules, 888,108 cells in all). Cells after are from
+``ABC_AREA=1 syn/run_flow.sh unit NAME``, which maps with the same script,
+for the five units whose netlist changed. The other units have the same
+sources and the same arrays, so their cells are as before. The units keep
+their hierarchy in both runs, and ``okn_intr``, synthesized alone from the
+earlier sources, came to 43,187 cells against 43,069 in the block. Flop
+bits and macros come from ``syn/run_flow.sh arrays`` on each version of the
+sources. Array bits are those of the RAM wrappers, FIFOs and unit arrays
+held in flops, and other flop bits are every other register.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Cells
+     - Cells before
+     - Cells after
      - Array bits in flops
      - Other flop bits
-   * - ``okn_data_mover``
-     - 122,898
-     - 18,506
-     - 3,435
-   * - ``okn_regulator``
-     - 72,135
-     - 5,444
-     - 7,836
-   * - ``okn_cpl``
-     - 70,387
-     - 11,292
-     - 1,862
-   * - ``okn_sqe_fetch``
-     - 40,199
-     - 6,120
-     - 1,878
-   * - ``okn_prp``
-     - 29,326
-     - 5,246
-     - 1,292
-   * - ``okn_parse``
-     - 22,793
-     - 2,534
-     - 2,990
+     - Macros
    * - ``okn_queue_arb``
-     - 16,786
+     - 183,775
+     - same
      - 112
-     - 1,338
+     - 16,368
+     - 0
+   * - ``okn_regulator``
+     - 182,498
+     - 115,037
+     - 17,439 to 5,151
+     - 13,192
+     - 3 to 9
+   * - ``okn_data_mover``
+     - 144,739
+     - 129,471
+     - 9,594 to 6,970
+     - 9,941
+     - 44 to 45
+   * - ``okn_cpl``
+     - 115,458
+     - 86,254
+     - 2,632
+     - 13,299 to 9,094
+     - 58 to 62
+   * - ``okn_sqe_fetch``
+     - 63,632
+     - same
+     - 3,694
+     - 6,598
+     - 16
+   * - ``okn_prp``
+     - 54,389
+     - 43,273
+     - 5,246 to 3,006
+     - 2,784
+     - 28 to 30
+   * - ``okn_parse``
+     - 53,369
+     - same
+     - 486
+     - 8,576
+     - 112
+   * - ``okn_intr``
+     - 43,069
+     - 40,491
+     - 1,842 to 810
+     - 5,250
+     - 4 to 6
    * - ``okn_stage_buf``
-     - 15,041
+     - 18,114
+     - same
      - 0
      - 2,152
-   * - ``okn_intr``
-     - 12,357
-     - 1,746
-     - 774
+     - 16
    * - ``okn_fw_mailbox``
-     - 9,523
+     - 13,543
+     - same
      - 1,060
-     - 679
+     - 1,279
+     - 0
    * - ``okn_axi_wr_mux``
-     - 7,611
+     - 7,903
+     - same
      - 922
      - 380
+     - 8
    * - other units and top level
-     - 4,252
-     - 296
-     - 514
+     - 7,619
+     - same
+     - 830
+     - 518
+     - 0
    * - all
-     - 423,308
-     - 53,278
-     - 25,130
+     - 888,108
+     - not synthesized
+     - 43,857 to 25,673
+     - 80,337 to 76,132
+     - 289 to 304
 
-The 53,278 array bits alone account for about 280,000 cells, two thirds of
-the total. The largest arrays are the half-SQE RAM of ``okn_sqe_fetch`` and
-the beat-pair RAM of ``okn_data_mover`` (16 x 256 each), the data FIFO of
-``okn_dm_to_host`` (6 x 512), the context RAMs of the data mover (64 x 37 and
-64 x 33) and of ``okn_cpl`` (64 x 32), and the PRP look-ahead FIFO
-(32 x 70).
+These changes make the difference:
 
-Note that the reduced sizes make this worse, not better. At release sizes
-the half-SQE RAM and the beat-pair RAM are 64 x 256 and go to macros. With
-16 fetch tags and 16 read tags they shrink to exactly 4,096 bits and fall
-into flops. Elaboration at release sizes (``syn/run_flow.sh arrays``) finds
-43,323 array bits in flops against 53,278 at the pnr sizes, while the other
-flop bits grow from 25,130 to 78,118 with the queue, group, vector and tag
-counts.
+- The 1,024-bit rule moves nine wrapper arrays at release sizes (18,184
+  bits) into 11 macros. They are the six 64 x 32 parameter RAMs of
+  ``okn_regulator`` (about 68,000 cells), the landing record RAM of
+  ``okn_data_mover`` (64 x 41, 14,551 cells), the PRP look-ahead FIFO
+  (32 x 70, 12,287 cells) and the MSI-X send FIFO (129 x 8, 5,852 cells).
+- ``okn_cpl_cq`` keeps the vector and interrupt enable of each CQ in the RAM
+  of its base page, which had room in its two macros, and the size,
+  allocation tail and phase in two RAMs read a stage early (see
+  ``doc/completion.rst``). This removes 4,205 flop bits and their 129-way
+  muxes and decoders and adds four macros, and ``okn_cpl_cq`` goes from
+  46,815 cells to 18,087.
+- ``okn_intr`` picks the lowest expired vector with a tree instead of a
+  chain (see the next section), which takes about 3,100 more cells.
 
-A lower threshold in the wrappers would move the larger of these arrays to
-macros. The wrappers keep their rule of 4,096 bits, and the figures below
-only show what a rule of 1,024 bits would do (``syn/run_flow.sh arrays``,
-counting wrapper arrays only, because FIFOs and unit arrays do not go
-through the wrappers).
+At the pnr sizes the arrays in flops drop from 53,812 to 31,397 bits and
+the macros grow from 42 to 61 (``syn/run_flow.sh arrays pnr``). Note that
+the reduced sizes keep more bits in flops than the release sizes, because
+arrays such as the beat-pair and half-SQE RAMs shrink below the rule.
 
-.. list-table::
-   :header-rows: 1
+What is left in ``okn_cpl`` and ``okn_data_mover``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-   * - Sizes
-     - Arrays that move
-     - Bits
-     - Cells saved (about)
-     - Macros added
-     - Macro area (um2)
-   * - pnr
-     - 10
-     - 22,496
-     - 119,000
-     - 19
-     - 4,448
-   * - release
-     - 9
-     - 18,184
-     - 96,000
-     - 11
-     - 2,669
+In ``make synth`` the module ``okn_cpl`` itself has 55,979 cells. Nearly all
+of them serve the join state of the 1,024 tags: FTL-done, data-done, built,
+late-reported and the two-bit first-error source, 6,144 flops in all, or
+about nine cells per bit. Each of these is cleared by the dispatch of its
+tag and set by one to three events, in any cycle, and the data-done and
+data-write B inputs have no ready. A RAM behind the wrappers has one write
+port, so the clear and the set would need separate RAMs combined by a
+per-tag sequence bit, with a copy for every reader, and a source that skips
+a command (a Flush has no data-done, a direct error has neither half)
+leaves that bit ambiguous. A 1,024 x 1 array also stays in flops under the
+wrappers' rule at about 5.5 cells per bit, and as a macro it would take
+eight 128 x 64 register files. We left these bits in flops. The CQ state of
+``okn_cpl_cq`` was the other large part and is now in RAMs. Its 8-entry
+output FIFO of 244-bit CQE records (8,723 cells) stays in flops, because
+the register file macros are 64 deep and it would take four of them.
 
-At the pnr sizes these are the beat-pair and half-SQE RAMs (4 macros each),
-the PRP look-ahead FIFO, the data mover's two context RAMs and state RAM,
-the context RAM and the two late-error RAMs of ``okn_cpl`` and the
-regulator's state RAM. At release sizes they are the six 64 x 32 regulator
-parameter RAMs, the data mover's landing record RAM (64 x 41), the PRP
-look-ahead FIFO and the MSI-X send FIFO (129 x 8). Even with that rule the
-block stays near 300,000 cells at the pnr sizes, seven times the 40,000
-cells we can route in the time available, so we lay out units one by one
-instead.
+``okn_data_mover`` has 46,002 cells in its own module. Five flag vectors of
+1,024 tags (active, read, cancelled and two error bits) make up most of
+them. Like the join bits of ``okn_cpl`` they are set at dispatch and by
+cancel and error events, and two of them go whole to ``okn_dm_write_post``,
+which reads them at the tag of the record it posts. The write scheduler
+(14,316 cells) and the write post (13,091 cells) hold per-group heads and
+tails and the chunk records in flops. The wide FIFOs take 29,703 cells: the
+to-host data FIFO (6 x 512), the landing FIFO (4 x 561) and the descriptor
+FIFO (8 x 111). They have at most eight entries and are read
+combinationally at their head, so they stay in flops. The landing record
+RAM is the only part that moved.
 
 Unit timing before placement
 ----------------------------
@@ -326,9 +367,14 @@ includes the macros.
 The first runs left ``okn_queue_arb`` (-476 ps), ``okn_prp`` (-504 ps),
 ``okn_data_mover`` (-812 ps) and ``okn_cpl`` (-441 ps) short of 1739 ps.
 Their second attempts were measured on the RTL as it stands now, and the
-table gives those slacks. Their cell and area columns are from the first
-runs, because the second runs were made with other constraint files while
-the flow settings were changing, and only the slack was compared.
+table gives those slacks. The rows of ``okn_regulator``, ``okn_data_mover``,
+``okn_prp``, ``okn_cpl`` and ``okn_intr`` were run again with the area
+script after the 1,024-bit rule, and all their columns are from those runs.
+The cell and area columns of ``okn_queue_arb`` are from its first run,
+because its second runs were made with other constraint files while the
+flow settings were changing, and only the slack was compared. The other
+units have no wrapper array above 1,024 bits at release sizes, so the rule
+does not change them.
 
 .. list-table::
    :header-rows: 1
@@ -362,12 +408,12 @@ the flow settings were changing, and only the slack was compared.
      - 0
      - area
    * - ``okn_regulator``
-     - 171,242
-     - 24,866
-     - 3
-     - 171
-     - 0
-     - speed
+     - 115,037
+     - 17,610
+     - 9
+     - -418
+     - 1,881
+     - area
    * - ``okn_sqe_fetch``
      - 74,331
      - 13,812
@@ -383,19 +429,19 @@ the flow settings were changing, and only the slack was compared.
      - 0
      - area
    * - ``okn_prp``
-     - 45,846
-     - 13,641
-     - 28
-     - 111
+     - 43,273
+     - 13,643
+     - 30
+     - 278
      - 0
-     - speed
+     - area
    * - ``okn_data_mover``
-     - 144,287
-     - 30,620
-     - 44
-     - 172
+     - 129,471
+     - 28,762
+     - 45
+     - 67
      - 0
-     - speed
+     - area
    * - ``okn_stage_buf``
      - 18,101
      - 55,813
@@ -404,17 +450,17 @@ the flow settings were changing, and only the slack was compared.
      - 0
      - area
    * - ``okn_cpl``
-     - 120,485
-     - 31,605
-     - 58
-     - 282
+     - 86,254
+     - 28,201
+     - 62
+     - 147
      - 0
-     - speed
+     - area
    * - ``okn_intr``
-     - 43,187
-     - 6,891
-     - 4
-     - 18
+     - 40,491
+     - 6,996
+     - 6
+     - 527
      - 0
      - area
    * - ``okn_axi_rd_mux``
@@ -470,109 +516,38 @@ A read address that drives a tiled RAM reaches every macro of the tile
 ends on a macro address pin is pessimistic by up to several hundred
 picoseconds. The logic depth ahead of the net is real.
 
-``okn_intr`` meets timing by 18 ps with 64 levels, from ``timer_q`` through
-the expiry compare and a 129-way pick to the MSI-X table read address, so
-it has no margin left for wire delay.
+``okn_intr`` met timing by 18 ps with 64 levels, from ``timer_q`` through
+the expiry compare and a priority chain over 129 vectors to the MSI-X table
+read address (43,187 cells, 6,891 um2 and 4 macros on the same command). The
+pick is now a tree of pairs, eight levels deep, and the unit meets timing by
+527 ps. Its worst path runs from ``event_vector_s1`` through the table entry
+merge of a BAR write to the table macros (25 levels). The tree takes about
+3,100 more cells than the chain under the area script, and the MSI-X send
+FIFO now sits in two macros.
 
 
 Whole block
 -----------
 
-``make synth`` at release sizes finishes with the area script. It took
-1 h 47 min of wall time and 51 min of CPU time on the shared machine, and
-its netlist has 885,400 cells, 242,668 um2 and 289 macros (16
-``fakeram7_2048x39``, 258 ``fakeregfile_128x64`` and 15
-``fakeregfile_64x64``). Of the cells, 116,810 are flops.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-   * - ``okn_regulator``
-     - 184,286
-   * - ``okn_queue_arb``
-     - 183,768
-   * - ``okn_data_mover``
-     - 144,916
-   * - ``okn_cpl``
-     - 122,735
-   * - ``okn_sqe_fetch``
-     - 63,985
-   * - ``okn_parse``
-     - 53,351
-   * - ``okn_prp``
-     - 45,779
-   * - ``okn_intr``
-     - 42,755
-   * - ``okn_stage_buf``
-     - 18,126
-   * - ``okn_fw_mailbox``
-     - 13,543
-   * - ``okn_axi_wr_mux``
-     - 8,001
-   * - ``okn_bar_regs``
-     - 2,074
-   * - ``okn_ctrl_fsm``
-     - 991
-   * - top level and ``okn_axi_rd_mux``
-     - 1,090
+The last ``make synth`` at release sizes was run on the sources before the
+1,024-bit rule and the CQ state change of this note. It finishes with the
+area script, and its synthesis step took 52 min of wall time and 37 min of
+CPU time on the shared machine. The netlist has 888,108 cells, 243,810 um2
+and 289 macros (16 ``fakeram7_2048x39``, 258 ``fakeregfile_128x64`` and 15
+``fakeregfile_64x64``). Of the cells, 119,483 are flops. The cells of each
+unit are in the table of "Where the cells go". The current sources have not
+been synthesized as a whole block.
 
 ABC runs once per kept module, one after another, so its time is set by the
-few large modules. We logged the module ABC was working on every 15 s.
-``okn_cpl`` with ``okn_cpl_cq`` (and the small ``okn_ctrl_fsm`` between
-them) took 27 min, of which ``okn_cpl`` alone at least 18 min by the ABC
-process's own run time, ``okn_queue_state`` took 10 min,
-``okn_data_mover`` 7 min and ``okn_queue_arb`` 4.5 min, and no other module
-took more than 3 min. These modules hold state in flops that is read and
-written through muxes and decoders of 64 to 1,024 ways.
+few large modules. In an earlier run ``okn_cpl`` took at least 18 min,
+``okn_queue_state`` 10 min, ``okn_data_mover`` 7 min and ``okn_queue_arb``
+4.5 min, and no other module more than 3 min. The settings that helped are
+the ones in ``config.mk.in``: keeping the hierarchy, so ABC sees one unit at
+a time, and the area script for the whole block.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Cells
-     - Flop bits
-     - What is in flops
-   * - ``okn_queue_state``
-     - 118,886
-     - 14,421
-     - state of 129 queues, read through 129-way muxes
-   * - ``okn_regulator``
-     - 64,885
-     - 9,119
-     - state and charge counts of 64 groups (6,303 bits in registers and
-       2,816 in arrays), and the group pick
-   * - ``okn_cpl``
-     - 61,026
-     - 6,446
-     - flag vectors of 1,024 tags (``ftl_done_q``, ``built_q``), read
-       and written through 1,024-way muxes and decoders
-   * - ``okn_queue_arb``
-     - 58,746
-     - 698
-     - eligibility vectors of 129 queues and the pick over them
-   * - ``okn_cpl_cq``
-     - 49,044
-     - 6,556
-     - state of 129 CQs
-   * - ``okn_sqe_fetch``
-     - 47,935
-     - 6,137
-     - fetch tags and per-queue fetch state
-
-``okn_cpl`` is half the size of ``okn_queue_state`` but took nearly twice
-as long, so the width of its decoders weighs more than its cell count.
-With the speed script, which repeats its mapping loop five times, ABC did
-not finish ``okn_cpl`` in 35 min in an earlier run. There is no per-module
-time limit in the flow. The settings that helped are the ones in
-``config.mk.in``: keeping the hierarchy, so ABC sees one unit at a time,
-and the area script for the whole block.
-
-Before placement the whole block misses 1739 ps at the slow corner by
-902 ps, with 7,079 failing endpoints (OpenSTA on the ``make synth``
-netlist, ``syn/asap7/sta_report.tcl``). The worst paths under each unit
-are these.
+Before placement the block misses 1739 ps at the slow corner by 902 ps,
+with 2,528 failing endpoints (OpenSTA on the ``make synth`` netlist,
+``syn/asap7/sta_report.tcl``). Three units have failing endpoints.
 
 .. list-table::
    :header-rows: 1
@@ -589,59 +564,34 @@ are these.
      - 3
      - -902
      - 7
-   * - ``okn_data_mover``
-     - ``u_to_dev/u_sched/rr_q``
-     - ``u_to_dev/dev_err_prp_tag``
-     - 58
-     - -828
-     - 199
-   * - ``okn_prp``
-     - ``u_parse/tag_s4``
-     - ``b_where_q``
-     - 30
-     - -668
-     - 3,119
    * - ``okn_parse``
      - ``u_fw_mailbox/mbx_parse_win_tag``
      - command table macros
      - 3
      - -517
      - 448
-   * - ``okn_cpl``
-     - ``ftl_idx``
-     - ``built_q``
-     - 28
-     - -480
-     - 1,028
    * - ``okn_regulator``
      - ``charge_count_q``
-     - ``u_pipe/g_param_ram[0].u_param`` read data
-     - 85
-     - -446
-     - 2,050
-   * - ``okn_queue_arb``
-     - ``u_state/sq_avail_q``
-     - ``shared_free_q``
-     - 59
-     - -424
-     - 228
+     - ``u_pipe/admit_count_s1``
+     - 73
+     - -444
+     - 2,073
 
 The two mailbox window paths are not logic. The window tag drives the read
-address of the 64 command table macros through one unbuffered inverter
-(320 fF, 2,066 ps), which placement will buffer. The ``okn_prp`` path
-crosses from ``okn_parse``, so the unit run, which assumed 30 % of the
-period for that input, did not see it. The ``okn_regulator`` path is the
-group pick, written as a priority loop over 64 groups, feeding the read
-address of the parameter RAMs, which are held in flops. The unit run with
-the speed script gave it 171 ps of slack, so here most of the loss comes
-from mapping with the area script. The other three are the paths already
-listed for the units.
+address of the 64 command table macros through one unbuffered inverter,
+which placement will buffer. The ``okn_regulator`` path is the group pick
+over 64 groups into the admission pipeline. Synthesized alone with the area
+script after the 1,024-bit rule the unit still misses by 418 ps on the same
+path (80 levels), while the earlier unit run with the speed script met
+timing by 171 ps, so most of the loss comes from mapping with the area
+script.
 
-This netlist was synthesized from the RTL before the second timing attempts
-of ``okn_queue_arb``, ``okn_prp``, ``okn_data_mover`` and ``okn_cpl``, so
-their rows above describe the first versions. The whole block has not been
-synthesized again since. The ``okn_prp`` path that starts in ``okn_parse``
-was not part of the unit runs and may still be there.
+The paths of an earlier whole-block run that these units no longer show
+are gone since the second timing attempts. This includes the path from
+``okn_parse`` into ``okn_prp`` (-668 ps), which started at ``tag_s4`` of
+``okn_parse`` and ended at ``b_where_q``. ``okn_prp`` now registers the
+dispatch before it reaches the cursor RAM or the cache, so the path ends
+in that register, and ``okn_prp`` has no failing endpoint in this run.
 
 Unit layouts
 ------------
