@@ -317,7 +317,7 @@ These changes make the difference:
 - ``okn_intr`` picks the lowest expired vector with a tree instead of a
   chain (see the next section), which takes about 3,100 more cells.
 
-At the pnr sizes the arrays in flops drop from 53,812 to 31,397 bits and
+At the pnr sizes the arrays in flops drop from 53,812 to 31,622 bits and
 the macros grow from 42 to 61 (``syn/run_flow.sh arrays pnr``). Note that
 the reduced sizes keep more bits in flops than the release sizes, because
 arrays such as the beat-pair and half-SQE RAMs shrink below the rule.
