@@ -136,7 +136,9 @@ RREADY can drop for a few cycles while the staging buffer is busy.
      - axi_r_t {id, data, resp, last}
 
 Read IDs name their source in ARID[7:6] and carry that source's tag in
-ARID[5:0], so every outstanding read has its own ID.
+ARID[5:0]. Every outstanding read has its own ID, except that an SQE fetch
+that crosses a 4 KB page end is issued as two reads on one ID, the second
+accepted after the first and starting at the page end.
 
 .. list-table:: Read sources
    :header-rows: 1
@@ -146,7 +148,7 @@ ARID[5:0], so every outstanding read has its own ID.
      - Reads
    * - 0
      - SQE fetch
-     - 1 to 8 entries of one SQ, 2 to 16 beats
+     - 1 to 8 entries of one SQ, 2 to 16 beats, within one 4 KB page
    * - 1
      - PRP list
      - one aligned 64-byte window of a PRP list, 2 beats

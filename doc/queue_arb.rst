@@ -2,12 +2,12 @@ Queue state and arbitration
 ===========================
 
 ``okn_queue_arb`` decides which submission queue is fetched next and how
-many of its entries. It keeps every queue's pointers and counts in flops,
-checks the doorbells, reserves CQ room and command tags for each admission,
-and applies the regulator verdicts. The unit has three pieces:
-``okn_queue_state`` holds the per-queue state and the doorbell checks,
-``okn_arb_pick`` is the rotating find-first, ``okn_queue_arb_count`` works
-out how many entries the picked queue gets, and ``okn_queue_arb`` forms the
+many of its entries. It checks the doorbells, reserves CQ room and command
+tags for each admission, and applies the regulator verdicts. The unit has
+four pieces. ``okn_queue_state`` holds the per-queue state, in RAMs apart
+from the few bits the pick reads from every queue in every cycle.
+``okn_arb_pick`` is the rotating find-first, ``okn_queue_arb_count`` works out
+how many entries the picked queue gets, and ``okn_queue_arb`` forms the
 eligibility, picks and owns the shared tag pool.
 
 Ports
@@ -96,40 +96,146 @@ Ports
 Queue state
 -----------
 
-Every pointer has one writer. The SQ tail is written by tail doorbells and
-the SQ admitted pointer by admissions. The CQ head is written by head
-doorbells. All pointers are 12 bits and wrap at size + 1.
+Every pointer and count has exactly one writer, and each lives in a RAM
+written only by that writer. The SQ tail is written by tail doorbells, the
+SQ admitted pointer and the count of admitted commands by admissions, the CQ
+reserve pointer by admissions, and the count of released commands by
+releases. Sizes are written only by CREATE. All pointers are 12 bits and
+wrap at size + 1. The CQ reserve pointer runs ahead of the CQ tail by the
+completions that admitted commands still owe, so the room of a CQ is its
+size less the distance from its head to its reserve pointer.
 
-Two counts are kept beside the pointers so that no queue needs its own ring
-subtraction. The entries available on an SQ grow by the distance a tail
-doorbell moves the tail and shrink by each admission. The room of a CQ
-starts at its size, shrinks by each admission to one of its SQs and grows
-by the distance a head doorbell moves the head. Each count has one adder
-per write port, shared by all queues. The distance a doorbell moved its
-pointer is added in the cycle after the check, so the check cycle holds
-one adder. In that cycle a one-hot bypass marks the SQ as having entries,
-and a CQ shows the room from before the doorbell, which only delays room.
+The pick needs, for every queue in every cycle, only whether it has entries
+and whether its CQ has room. These are kept in flops as levels, the entries
+available (tail less admitted) and the CQ room, each capped at 8. A level is
+written only from the full pointers, never by adding to the old level, so a
+level written by a doorbell and one written by an admission can both be
+right.
 
-Per SQ we also keep enable, stop, priority, group, CQ number, the count of
-admitted but unfetched entries (at most 8), the count of own reserved tags
-in use and the in-flight count. The in-flight count rises at admission and
-falls on ``cpl_all_release`` for that SQ, so it includes entries that were
-admitted and never fetched.
+Per SQ the flops also hold enable, stop, priority, group, CQ number, the
+count of admitted but unfetched entries (at most 8) and the count of own
+reserved tags in use. Per CQ they hold enable, the room level and the head,
+which ``okn_cpl`` reads for every CQ through ``arb_cpl_cq_head``.
 
-A CREATE of an SQ with priority urgent is kept as high priority once eight
-I/O SQs are urgent. The admin SQ is always of the admin class, in group 0
-and on CQ 0.
+.. list-table:: State RAMs (``okn_ram_1r1w``, one word per queue)
+   :header-rows: 1
+
+   * - RAM
+     - Word
+     - Written
+     - Read
+   * - SQ size, two copies
+     - size
+     - SQ CREATE
+     - doorbell D1, admission P3
+   * - CQ size, two copies
+     - size
+     - CQ CREATE
+     - doorbell D1, admission P3
+   * - SQ tail
+     - tail
+     - tail doorbell D2
+     - admission P3
+   * - SQ admission, three copies
+     - admitted pointer, admitted commands (11 bits)
+     - admission P4
+     - admission P3, doorbell D1, Q_INFLIGHT read
+   * - CQ reserve, two copies
+     - reserve pointer
+     - I/O admission P4
+     - admission P3, doorbell D1
+   * - SQ release, two copies
+     - released commands (11 bits)
+     - release R2
+     - release R1, Q_INFLIGHT read
+
+Copies share the write port and serve one reader each. Each RAM except the
+size RAMs has one written bit per queue in flops. CREATE of the queue, the
+controller reset clear and ``rst_n`` clear it, and a write sets it. A word
+read while its bit is clear counts as zero, so no RAM needs initialising and
+CREATE writes only the sizes. The bit is looked up in the cycle the data is
+used, so a CREATE between the read and the use also reads as zero. The
+in-flight count of an SQ is its admitted less its released commands, and
+CREATE starts both at zero.
+
+Stages
+~~~~~~
+
+Cycles are counted from the doorbell at the port (D0), from the release on
+``cpl_all_release`` (R0), and along the pick pipeline (P1 eligibility to P5).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Reads
+     - Writes
+   * - D1
+     - the registered doorbell reads both size RAMs, the SQ admission RAM
+       and the CQ reserve RAM at its qid
+     -
+   * - D2
+     - enable, stop and CQ head flops, sizes, CQ tail sampled in D0
+     - accepted SQ doorbell: tail RAM, SQ entries level. Accepted CQ
+       doorbell: head flop, CQ room level
+   * - P3
+     - the pick in stage 2 reads the SQ size, tail and admission RAMs at its
+       SQ, and the CQ size and reserve RAMs at its CQ
+     -
+   * - P4
+     - unfetched, own tag and pool flops
+     - admission RAM (admitted pointer + n, admitted commands + n), reserve
+       RAM for an I/O SQ (pointer + n), unfetched and own tag counts
+   * - P5
+     - CQ head flop
+     - SQ entries level and, for an I/O SQ, CQ room level
+   * - R1
+     - the registered release reads the release RAM
+     - own tag count or shared pool, as before
+   * - R2
+     -
+     - release RAM (released commands + 1)
+
+A doorbell sets the level from its new pointer and the other pointer of the
+queue. An SQ doorbell writes min(8, tail - admitted) and a CQ doorbell
+min(8, size - (reserve - head)), both taken around the ring. The admission
+does the same in P5 from its new admitted or reserve pointer and the current
+tail or head. Each step holds one ring subtraction or one ring addition.
+
+Bypasses
+~~~~~~~~
+
+A read returns the old word when the RAM is written in the same cycle, and a
+word written after the read is not in the data. The readers therefore take
+these values in place of the RAM data:
+
+- D2 takes the admitted pointer and the reserve pointer written by an
+  admission in D1 (that is, P4 in the cycle of the read).
+- P4 takes the tail written by a doorbell in P3. P5 takes the tail written
+  in P4 and in P5 itself, and the CQ head written in P5 itself.
+- R2 takes the released count written by a release in R1.
+- D2 uses the size of a CREATE in D1 for the same queue.
+
+D2 does not see an admission in P4 of the same cycle. Its level is then too
+high for one cycle, and the admission rewrites it in P5 with both new
+pointers. A doorbell and an admission that write one level in the same
+cycle compute the same value, because each takes the other's pointer.
+
+The admission RAM words are read in P3 and written in P4 without a bypass.
+This holds because P3 drops a pick whose SQ, or for an I/O SQ whose CQ, is
+in P4 or P5 (see Eligibility and count). Q_INFLIGHT reads both count RAMs in
+the cycle of ``mbx_arb_stat_qid`` and subtracts on the RAM outputs, so it
+shows an admission from the cycle after P4, as before.
 
 Doorbells
 ---------
 
-A doorbell is registered in the cycle it is presented, together with the
-tail of its CQ from ``cpl_arb_cq_tail``, and is checked and applied in the
-next cycle. The port arrives late in the cycle and the check reads the
-queue state through 129-way muxes, so the two do not fit in one cycle. The
-registered doorbell marks its SQ pending in the check cycle, ahead of the
-check, so the pick starts at once. A doorbell that the check ignores then
-costs one pick that counts zero entries.
+A doorbell is registered in D0 together with the tail of its CQ from
+``cpl_arb_cq_tail``, reads the RAMs in D1 and is checked and applied in D2.
+The registered doorbell marks its SQ pending in D1 and D2, ahead of the
+check, so the pick starts at once and reaches P3 in the cycle after D2,
+when the level is written. A doorbell that the check ignores then costs one
+pick that counts zero entries.
 
 .. list-table::
    :header-rows: 1
@@ -146,10 +252,10 @@ costs one pick that counts zero entries.
    * - otherwise
      - the pointer is written, a tail equal to the current tail changes nothing
 
-Event data carries the qid in bits 7:0 and is_cq in bit 8. Events wait in a
-four-entry FIFO while the mailbox is not ready. The doorbell path cannot
-stall, so an event that finds the FIFO full is dropped and counted, and the
-bound checker fails on any drop.
+Event data carries the qid in bits 7:0 and is_cq in bit 8. Events are pushed
+in D3 into a four-entry FIFO, which waits while the mailbox is not ready.
+The doorbell path cannot stall, so an event that finds the FIFO full is
+dropped and counted, and the bound checker fails on any drop.
 
 Eligibility and count
 ---------------------
@@ -178,20 +284,23 @@ Pick pipeline
    * - Cycle
      - Work
    * - 0
-     - doorbell registered
+     - doorbell registered (D0)
    * - 1
-     - doorbell checked, SQ tail written, eligibility from the state flops,
-       the registered doorbell and the regulator verdicts, first request in each group of 17 queues
-       per ring
+     - eligibility from the state flops, the registered doorbell and the
+       regulator verdicts, first request in each group of 17 queues per
+       ring (P1). Doorbell RAM reads (D1)
    * - 2
-     - entries available updated, first group and class choice, CQ and
-       group of the pick looked up
+     - first group and class choice, CQ and group of the pick looked up
+       (P2). Doorbell checked, pointer and level written (D2)
    * - 3
-     - n from the current state selected by one-hot copies of the pick and
-       of its CQ, cancel checks, class turn update
+     - state RAMs read at the pick and its CQ, n from the level flops
+       selected by one-hot copies of the pick and of its CQ, cancel checks,
+       class turn update (P3)
    * - 4
      - ``arb_fetch_admit_valid`` and ``arb_reg_admit_valid``, shared pool
-       update
+       update, admission RAM writes (P4)
+   * - 5
+     - entries and room levels of the admitted SQ and CQ written (P5)
 
 An idle doorbell therefore reaches ``arb_fetch_admit_valid`` four cycles
 after it is presented. Cycle 1 masks closed groups with the verdict of that
@@ -218,7 +327,8 @@ The queue state takes an admission one cycle after it is decided, and the
 regulator closes a group one cycle after it sees the admission. The count
 stage therefore drops a pick when:
 
-- its SQ, or its CQ for an I/O SQ, was admitted in the cycle before
+- its SQ, or its CQ for an I/O SQ, was admitted in either of the two
+  cycles before, because the levels of that admission are written in P5
 - its group was admitted in either of the two cycles before
 - it is weighted and the cycle before made a weighted admission, because
   the class turn it was chosen from has changed
@@ -265,21 +375,34 @@ Requests that meet
 .. list-table::
    :header-rows: 1
 
-   * - Requests in one cycle
+   * - Requests
      - Outcome
-   * - SQ tail doorbell and an admission of that SQ
-     - the admission uses the old tail, the new tail is seen next cycle
-   * - CQ head doorbell and an admission reserving room on that CQ
-     - both apply
-   * - CQ head doorbell and a new tail from completion
+   * - SQ tail doorbell in D2 and an admission of that SQ in P3
+     - the count uses the old level, P5 of the admission uses the new tail
+   * - SQ tail doorbell in D2 and an admission of that SQ in P4
+     - the doorbell writes a level without the admission, P5 rewrites it
+       with both pointers a cycle later
+   * - SQ tail doorbell in D2 and an admission of that SQ in P5
+     - both write the same level
+   * - CQ head doorbell in D2 and an admission on that CQ in P4 or P5
+     - as for an SQ tail doorbell, both apply
+   * - CQ head doorbell and a new tail from completion in D0
      - the check uses the tail presented with the doorbell
-   * - STOP of an SQ and an admission decided on it
-     - the admission goes ahead and is counted in flight
+   * - STOP of an SQ and a pick of it in P3
+     - the admission goes ahead and is counted in flight from the cycle
+       after P4
    * - release and admission on one reserved SQ
      - both apply, the release is returned according to the own tags in use
        before the admission is counted
+   * - two releases of one SQ in consecutive cycles
+     - the second takes the count of the first in R2
    * - CREATE of a reserved SQ and an admission from the shared pool
      - both apply to the pool
+   * - CREATE of a queue and its doorbell in D1
+     - the check uses the new size and reads the RAM words as zero
+   * - controller reset clear at any stage
+     - every stage and written bit is cleared, and RAM writes in that cycle
+       are lost with their bits
 
 Timing
 ------

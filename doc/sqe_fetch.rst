@@ -70,16 +70,27 @@ nothing has to be searched. Each list takes two pushes a cycle because an
 admission and the requeue of a finished fetch can arrive together.
 
 Every cycle the issue stage takes the admin queue, else the head of the
-urgent list, else the head of the normal list, and reads
+urgent list, else the head of the normal list, and fetches
 
-``n = min(pending, 8, entries to the ring end, entries to the 4 KB page end)``
+``n = min(pending, 8, entries to the ring end)``
 
-entries in one burst of 2n beats (AXI length 2n - 1). The last three terms
-only change when the fetch pointer moves, so their minimum is kept per queue
-(the fetch limit) and recomputed two cycles after the issue. The issue cycle
-then compares a 5-bit pending count with a 4-bit limit. The rest of the
-queue's entries are fetched after parse reports the read done, which also
-keeps the SQEs of one queue in ring order.
+entries under one fetch tag. The last two terms only change when the fetch
+pointer moves, so their minimum is kept per queue (the fetch limit) and
+recomputed two cycles after the issue, beside the entries left to the 4 KB
+page end (the page limit, at most 8). The issue cycle then compares a 5-bit
+pending count with a 4-bit limit. The rest of the queue's entries are
+fetched after parse reports the fetch done, which also keeps the SQEs of one
+queue in ring order.
+
+A fetch that fits its page is one read of 2n beats (AXI length 2n - 1). A
+fetch of more entries than the page limit is split at the page end into two
+reads with the same ARID, the second starting at entry 0 of the next page.
+The request stage presents the second read in the cycle after the first is
+accepted and issues nothing else until then. Reads of one ID return in
+order, so the tracker counts the beats of both reads as one and the SQEs
+leave in ring order. A batch that crosses a page end therefore costs no
+round trip. ``fetch_arb_fetched`` reports each read with its own count, so
+the two reports of a split fetch add up to n.
 
 Fetch tags are taken lowest first from a 64-bit free vector. Every enabled
 admin or urgent SQ keeps one tag back, so a normal queue issues only while
@@ -99,7 +110,7 @@ Trackers and pairing
 --------------------
 
 Each fetch tag has a tracker in flops with the queue, start index, last
-entry number, class and a count of beats received. Beats of different tags
+entry number of the fetch, class and a count of beats received. Beats of different tags
 interleave at beat granularity and arrive in order within a tag, so beat 2j
 is the low 32 bytes of entry j and beat 2j + 1 its high 32 bytes. A low half
 is written into a 64 x 256-bit RAM at its fetch tag. On the high half the
@@ -131,7 +142,7 @@ Errors and reset
 ----------------
 
 A beat with SLVERR or DECERR marks its entry and every later entry of the
-same read with ``error``, and pulses ``fetch_ctrl_fatal``. Earlier entries of
+same fetch, both reads of a split fetch included, with ``error``, and pulses ``fetch_ctrl_fatal``. Earlier entries of
 that read have already left with good data. The read then retires normally.
 
 While ``ctrl_all_quiesce`` is high no read is issued. A request already
