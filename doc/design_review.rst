@@ -229,3 +229,63 @@ Second review
        zero, then deletes it.
      - model_pipe_stop, unit_queue_arb, unit_queue_arb_stop_race,
        top_stop_delete_race
+
+Queue state RAMs and page-crossing fetch
+----------------------------------------
+
+The change that moved the per-queue pointers and counts into RAMs and let a
+fetch cross the SQ page end was reviewed before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - QS-01
+     - CREATE did not write the level flops. After a reset every CQ room
+       level is zero, so the first I/O SQ on a new CQ is never eligible. An
+       SQ deleted with rung entries keeps its entries level through a new
+       CREATE and admits entries the host never wrote.
+     - high
+     - SQ CREATE writes the entries level, unfetched and own tag counts to
+       zero. CQ CREATE writes the head to zero and the room level to
+       min(8, size).
+     - model_queue_ram, unit_queue_arb_recreate
+   * - QS-02
+     - One queue at 2 us host latency gets at most eight commands per fetch
+       round trip, which is longer than 8 x 144 cycles, so a contract of
+       one command per 144 cycles is not carried within 0.5%.
+     - medium
+     - None in this change. A second fetch per queue on the same fetch tag
+       would remove the limit but changes the tracker and the done report.
+       The round trip and the contract it carries are stated in the fetch
+       note, and the case is a known issue.
+     - top_single_queue_contract (1/144 case)
+   * - QS-03
+     - Q_INFLIGHT reads the count RAMs without a bypass. A first write in
+       the read cycle set the written bit before the data was used, so the
+       read showed the old word of an earlier queue.
+     - low
+     - A word counts as zero when its written bit was clear in the read
+       cycle or is clear in the use cycle.
+     - model_queue_ram, unit_queue_arb_recreate
+   * - QS-04
+     - The bridge model failed every split fetch as an ARID reused while
+       outstanding, and the reg_arb fetch model still issued the rest of a
+       page-crossing batch a round trip later.
+     - low
+     - The bridge model accepts a second read on an SQE fetch ID that starts
+       at the 4 KB page end of the outstanding one and checks same-ID order.
+       The one-queue regulator case models the split fetch.
+     - top_single_queue_contract, top_many_queues, unit_reg_arb_dr13
+   * - QS-05
+     - CC.EN cleared between the two reads of a split fetch. The second
+       read is never accepted and the tracker never sees its last entry.
+     - low
+     - Stated in the fetch note. The tracker and its tag are freed by the
+       final clear, and the queue fetches normally after re-enable.
+     - unit_fetch_parse reset_drain

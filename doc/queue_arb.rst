@@ -152,11 +152,18 @@ which ``okn_cpl`` reads for every CQ through ``arb_cpl_cq_head``.
 Copies share the write port and serve one reader each. Each RAM except the
 size RAMs has one written bit per queue in flops. CREATE of the queue, the
 controller reset clear and ``rst_n`` clear it, and a write sets it. A word
-read while its bit is clear counts as zero, so no RAM needs initialising and
-CREATE writes only the sizes. The bit is looked up in the cycle the data is
-used, so a CREATE between the read and the use also reads as zero. The
+counts as zero when its bit was clear in the read cycle or is clear in the
+cycle the data is used. No RAM therefore needs initialising, a CREATE
+between the read and the use reads as zero, and a word first written in the
+read cycle reads as zero where no bypass supplies the new value. The
 in-flight count of an SQ is its admitted less its released commands, and
 CREATE starts both at zero.
+
+CREATE writes only the size RAMs and the flops of its queue. SQ CREATE sets
+enable, clears stop and writes the entries level, the unfetched count and
+the own tag count to zero. CQ CREATE sets enable and writes the head to zero
+and the room level to min(8, size). After ``rst_n`` and the controller reset
+clear every level, head and count flop is zero and every queue is disabled.
 
 Stages
 ~~~~~~
@@ -400,6 +407,13 @@ Requests that meet
      - both apply to the pool
    * - CREATE of a queue and its doorbell in D1
      - the check uses the new size and reads the RAM words as zero
+   * - SQ DELETE with rung entries left, then CREATE of the same qid
+     - the entries level restarts at zero, no old entry is admitted
+   * - CQ DELETE with room level 8, then CREATE with two entries
+     - the room level restarts at 2
+   * - first admission or release of a queue and a Q_INFLIGHT read of it
+       in the same cycle
+     - the read shows the count before the write, zero for a new queue
    * - controller reset clear at any stage
      - every stage and written bit is cleared, and RAM writes in that cycle
        are lost with their bits

@@ -92,6 +92,16 @@ leave in ring order. A batch that crosses a page end therefore costs no
 round trip. ``fetch_arb_fetched`` reports each read with its own count, so
 the two reports of a split fetch add up to n.
 
+One queue still has one fetch outstanding at a time, and admission stops at
+eight unfetched entries, so one queue gets at most eight commands per fetch
+round trip. From one fetch request to the next of the same queue the round
+trip is the host latency plus about 24 cycles (16 beats, 6 cycles from the
+last beat to the done report, 2 to requeue and issue). At a host latency of
+1150 cycles that is one command per 147 cycles. A contract of one command
+per 144 cycles is therefore carried at about 0.98 of its rate. Admission
+and fetch limit a single queue this way, whereas several queues share the
+round trip.
+
 Fetch tags are taken lowest first from a 64-bit free vector. Every enabled
 admin or urgent SQ keeps one tag back, so a normal queue issues only while
 the normal reads outstanding plus the reserved tags stay below
@@ -147,6 +157,10 @@ that read have already left with good data. The read then retires normally.
 
 While ``ctrl_all_quiesce`` is high no read is issued. A request already
 presented keeps its valid, because the read mux stops accepting on its own.
+This includes the second read of a split fetch. If quiesce rises between the
+two reads, the second is never accepted, the beats of the first return
+discarded without the last entry, and the tracker and its fetch tag stay
+busy until ``ctrl_all_clear``.
 Beats that arrive with ``discard`` set mark their entries the same way, and
 the trackers retire through ``parse_fetch_done``. ``ctrl_all_clear`` returns
 every list, tracker, counter, pointer and valid to its reset value.
