@@ -5,6 +5,7 @@ const
   NUM_TAGS : 2;
   NUM_CIDS : 3;
   MAX_FETCH : 8;
+  PAGE_ENTRIES : 2;  -- a fetch past a page end is two reads on one ID
   WQ_DEPTH : 4;  -- a data write and a CQE per tag
   ALL_KINDS : true;  -- Writes and parse errors besides Reads and Flushes
 
@@ -106,9 +107,10 @@ var
   tag : array [tag_t] of tag_entry_t;
 
   -- READ CHANNEL
-  ar_pending : boolean;
+  ar_pending : boolean;  -- an accepted read has not returned
   ar_start : sq_ptr_t;
-  ar_count : sq_count_t;
+  ar_count : sq_count_t;  -- entries of that read
+  ar_rest : sq_count_t;  -- entries of a second read not yet accepted
   r_count : sq_count_t;
   r_data : array [fetch_index_t] of fetched_sqe_t;
 
@@ -241,6 +243,7 @@ begin
   ar_pending := false;
   undefine ar_start;
   ar_count := 0;
+  ar_rest := 0;
   r_count := 0;
   undefine r_data;
   wq_count := 0;
@@ -336,12 +339,29 @@ rule "fetch read"
   & sq_fetched != sq_admitted
 ==>
 begin
-  assert !ar_pending & r_count = 0 "read issued while a fetch is outstanding";
+  assert !ar_pending & r_count = 0 & ar_rest = 0 "read issued while a fetch is outstanding";
   ar_pending := true;
   ar_start := sq_fetched;
   ar_count := sq_distance(sq_fetched, sq_admitted);
+  if ar_count > PAGE_ENTRIES - sq_fetched % PAGE_ENTRIES then
+    ar_rest := ar_count - (PAGE_ENTRIES - sq_fetched % PAGE_ENTRIES);
+    ar_count := PAGE_ENTRIES - sq_fetched % PAGE_ENTRIES;
+  endif;
   sq_fetched := sq_admitted;
   fetch_outstanding := true;
+end;
+
+-- The second read of a split fetch is accepted after the first, on the same
+-- ID, and never while the drain runs. Reads of one ID return in order, which
+-- this model gets by taking the second only after the first has returned.
+rule "fetch second read"
+  ar_rest > 0 & !resetting & !ar_pending
+==>
+begin
+  ar_pending := true;
+  ar_start := (sq_fetched + SQ_SIZE - ar_rest) % SQ_SIZE;
+  ar_count := ar_rest;
+  ar_rest := 0;
 end;
 
 rule "host memory returns SQEs"
@@ -355,13 +375,13 @@ begin
       if isundefined(sq_mem[slot].cid) then
         error "fetch read an SQ slot the host has not written";
       endif;
-      r_data[i].slot := slot;
-      r_data[i].cid := sq_mem[slot].cid;
-      r_data[i].kind := sq_mem[slot].kind;
+      r_data[r_count + i].slot := slot;
+      r_data[r_count + i].cid := sq_mem[slot].cid;
+      r_data[r_count + i].kind := sq_mem[slot].kind;
       slot := sq_next(slot);
     endif;
   endfor;
-  r_count := ar_count;
+  r_count := r_count + ar_count;
   ar_pending := false;
   undefine ar_start;
   ar_count := 0;
@@ -393,7 +413,7 @@ ruleset t : tag_t do
     tag[t].cqe := C_NONE;
     sq_head := sq_next(entry.slot);
     r_pop();
-    if r_count = 0 then
+    if r_count = 0 & ar_rest = 0 & !ar_pending then
       fetch_outstanding := false;
     endif;
   end;
@@ -408,7 +428,7 @@ begin
   tags_reserved := tags_reserved - 1;
   cq_owed := cq_owed - 1;
   r_pop();
-  if r_count = 0 then
+  if r_count = 0 & ar_rest = 0 & !ar_pending then
     fetch_outstanding := false;
   endif;
 end;
@@ -653,7 +673,9 @@ rule "reset drain complete"
     endforall
 ==>
 begin
-  assert !fetch_outstanding "fetch still outstanding after the drain";
+  -- A split fetch whose second read was never accepted stays outstanding
+  -- until the clear below, as its tracker does.
+  assert !fetch_outstanding | ar_rest > 0 "fetch still outstanding after the drain";
   -- Tags reserved for admitted but unfetched entries have no response to
   -- retire them, so only the clear returns them to the pool.
   for t : tag_t do

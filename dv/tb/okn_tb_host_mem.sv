@@ -344,7 +344,10 @@ module okn_tb_host_mem
       end
       default: okn_tb_top.tb_error($sformatf("AR with source 3, id %0h", ar.id));
     endcase
-    if (rd_q[ar.id].size() != 0)
+    // A fetch past a page end is two reads on one ID, the second at that page end.
+    if (rd_q[ar.id].size() != 0 && !(ar.id[7:6] == RD_SRC_FETCH && rd_q[ar.id].size() == 1
+        && start == rd_q[ar.id][0].addr + 32 * (longint'(rd_q[ar.id][0].len) + 1)
+        && start[11:0] == 0))
       okn_tb_top.tb_error($sformatf("ARID %0h reused while outstanding", ar.id));
     burst.id   = ar.id;
     burst.addr = ar.addr;

@@ -319,10 +319,10 @@ task automatic test_cq_stall_isolation();
   end_idle(300000);
 endtask
 
-// ONE QUEUE AT A 1M COMMANDS/S CONTRACT
-localparam int REVIEW_CONTRACT_CYCLES = 575;
+// ONE QUEUE AT ITS CONTRACT WITH 2 US HOST LATENCY
 localparam int REVIEW_CONTRACT_WARM = 40;
 localparam int REVIEW_CONTRACT_COUNT = 400;
+localparam int REVIEW_CONTRACT_ENTRIES = 1024;  // sixteen pages, so fetches cross page ends
 
 task automatic review_flush_feed(input int q, input int count);
   int cid;
@@ -331,29 +331,24 @@ task automatic review_flush_feed(input int q, input int count);
   end
 endtask
 
-task automatic test_single_queue_contract();
+task automatic review_single_queue(input int q, input int contract_cycles, input string label);
   longint unsigned start;
   real interval;
   real error_pct;
   int total;
-  u_mem.fixed_mode = 1'b1;
-  u_mem.fixed_latency = 1150;
-  u_ftl.flush_lat = 20;
-  u_ftl.lat_max = 10;
-  bring_up();
-  u_fw.set_group(1, GP_T_SUST, 32'(REVIEW_CONTRACT_CYCLES << RATE_FRAC_W));
-  u_fw.set_group(1, GP_TAU_SUST, 32'h0);
-  u_drv.create_io_queue(1, 64, 2, 1);
+  u_fw.set_group(q, GP_T_SUST, 32'(contract_cycles << RATE_FRAC_W));
+  u_fw.set_group(q, GP_TAU_SUST, 32'h0);
+  u_drv.create_io_queue(q, REVIEW_CONTRACT_ENTRIES, 2, q);
   total = REVIEW_CONTRACT_WARM + REVIEW_CONTRACT_COUNT + 1;
-  watchdog_limit = cycle + longint'(total * REVIEW_CONTRACT_CYCLES) + 200000;
+  watchdog_limit = cycle + longint'(total * contract_cycles) + 200000;
   review_ftl_cycle.delete();
   review_watch = 1'b1;
   fork
-    review_flush_feed(1, total);
+    review_flush_feed(q, total);
   join_none
   start = cycle;
   while (review_ftl_cycle.size() < total &&
-         cycle - start < longint'(total * REVIEW_CONTRACT_CYCLES * 2))
+         cycle - start < longint'(total * contract_cycles * 2))
     @(posedge clk);
   check(review_ftl_cycle.size() >= total, $sformatf(
         "%0d of %0d commands issued", review_ftl_cycle.size(), total));
@@ -380,16 +375,38 @@ task automatic test_single_queue_contract();
                                                 review_ftl_cycle[REVIEW_CONTRACT_WARM]) - t_mean);
     end
     interval  = kt_cov / k_var;
-    error_pct = 100.0 * (interval - real'(REVIEW_CONTRACT_CYCLES)) / real'(REVIEW_CONTRACT_CYCLES);
+    error_pct = 100.0 * (interval - real'(contract_cycles)) / real'(contract_cycles);
     if (error_pct < 0.0) error_pct = -error_pct;
     $display(
-        "single_queue_contract: %0d commands in %0d cycles, fitted interval %0.2f cycles",
+        "%s: %0d commands in %0d cycles, fitted interval %0.2f cycles",
+        label,
         REVIEW_CONTRACT_COUNT,
         review_ftl_cycle[REVIEW_CONTRACT_WARM+REVIEW_CONTRACT_COUNT] - review_ftl_cycle[REVIEW_CONTRACT_WARM],
         interval);
-    measure("single_queue_contract_error", error_pct, "percent", 0.5, 1'b1);
+    measure({label, "_error"}, error_pct, "percent", 0.5, 1'b1);
   end
+  review_watch = 1'b0;
   end_idle(200000);
+endtask
+
+task automatic review_contract_bring_up();
+  u_mem.fixed_mode = 1'b1;
+  u_mem.fixed_latency = 1150;
+  u_ftl.flush_lat = 20;
+  u_ftl.lat_max = 10;
+  bring_up();
+endtask
+
+task automatic test_single_queue_contract();
+  review_contract_bring_up();
+  review_single_queue(1, 575, "single_queue_contract_575");
+  review_single_queue(2, 150, "single_queue_contract_150");
+endtask
+
+// The slowest contract that eight admitted entries per round trip can carry.
+task automatic test_single_queue_contract_144();
+  review_contract_bring_up();
+  review_single_queue(1, 144, "single_queue_contract_144");
 endtask
 
 // SIXTEEN 1 MB WRITES AGAINST ONE 4 KB WRITE
@@ -612,6 +629,15 @@ initial begin
   if (test_name == "single_queue_contract") begin
     test_known = 1'b1;
     test_single_queue_contract();
+    test_done = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_go);
+  if (test_name == "single_queue_contract_144") begin
+    test_known = 1'b1;
+    test_single_queue_contract_144();
     test_done = 1'b1;
   end
 end

@@ -19,7 +19,8 @@ TOP_TESTS := smoke_read read_write_flush prp2_two_page unaligned_prp1 chunk_in_b
 # Cases found by the protocol models, and cases of the design review
 TOP_TESTS_MODEL := admit_single_entry cq_room_consecutive_doorbells cq_room_shared_cq \
 	cqe_back_to_back reset_admitted_unfetched sq2_cq2_wrap axi_decerr
-TOP_TESTS_REVIEW := shutdown_aer cq_stall_isolation single_queue_contract write_fairness stop_delete_race
+TOP_TESTS_REVIEW := shutdown_aer cq_stall_isolation single_queue_contract single_queue_contract_144 \
+	write_fairness stop_delete_race
 TOP_TESTS += $(TOP_TESTS_MODEL) $(TOP_TESTS_REVIEW)
 
 TB_INCS := dv/tb/okn_tb_tests.sv dv/tb/okn_tb_tests_model.sv dv/tb/okn_tb_tests_review.sv

@@ -111,6 +111,20 @@ module okn_queue_arb
   logic                        regulated_s4;  // group of the admission before last
   group_t                      regulated_group_s4;
 
+  // PICK IN THE COUNT STAGE
+  // Declared here because the queue state reads its RAMs at the pick.
+  logic                        chosen_valid_s2;
+  logic       [    QIDX_W-1:0] chosen_index_s2;
+  qid_t                        chosen_cqid_s2;
+
+  // ADMISSION LEVELS IN FLIGHT
+  // The queue state writes the levels of an admission one cycle after the
+  // admission output, so the count stage also looks back at this stage.
+  logic                        level_valid_s4;
+  logic                        level_io_s4;
+  qid_t                        level_qid_s4;
+  qid_t                        level_cqid_s4;
+
   // DOORBELL REGISTER
   // The doorbell port arrives late in the cycle and its check reads the queue
   // state through 129-way muxes, so the doorbell is registered first and checked
@@ -160,6 +174,9 @@ module okn_queue_arb
       .arb_state_db_cq_tail   (db_cq_tail_s1),
       .arb_cpl_cq_head        (arb_cpl_cq_head),
       .state_event_drops      (state_event_drops),
+      .arb_state_lookup_valid (chosen_valid_s2),
+      .arb_state_lookup_qid   (QID_W'(chosen_index_s2)),
+      .arb_state_lookup_cqid  (chosen_cqid_s2),
       .arb_state_commit_valid (admit_valid_s3),
       .arb_state_commit_qid   (admit_s3.qid),
       .arb_state_commit_cqid  (decision_s3.cqid),
@@ -233,8 +250,6 @@ module okn_queue_arb
 
   // ELIGIBILITY AND PICK STAGE 1
   // The queue held in stage 2 is left out so a ring does not pick it twice.
-  logic                  chosen_valid_s2;
-  logic [    QIDX_W-1:0] chosen_index_s2;
   logic [NUM_QUEUES-1:0] chosen_onehot_s2;  // the same queue, to select its state
   logic [NUM_QUEUES-1:0] eligible;
   logic [NUM_QUEUES-1:0] ring_request                                             [RINGS];
@@ -384,7 +399,6 @@ module okn_queue_arb
   logic       [           2:0] chosen_ring_s2;
   logic       [           1:0] class_pick_s2;
   logic       [  CREDIT_W-1:0] class_credit_s2;
-  qid_t                        chosen_cqid_s2;
   group_t                      chosen_group_s2;
   logic       [NUM_QUEUES-1:0] chosen_cq_onehot_s2;
   logic       [NUM_GROUPS-1:0] open_s2;
@@ -511,6 +525,12 @@ module okn_queue_arb
         (decision_s3.cqid == chosen_cqid_s2)) begin
       chosen_blocked = 1'b1;
     end
+    if (level_valid_s4 && (level_qid_s4 == QID_W'(chosen_index_s2))) begin
+      chosen_blocked = 1'b1;
+    end
+    if (level_valid_s4 && level_io_s4 && chosen_io && (level_cqid_s4 == chosen_cqid_s2)) begin
+      chosen_blocked = 1'b1;
+    end
     if (decision_s3.valid && decision_s3.wrr && chosen_wrr_s2) begin
       chosen_blocked = 1'b1;
     end
@@ -577,6 +597,24 @@ module okn_queue_arb
         decision_s3.qid   <= QID_W'(chosen_index_s2);
         decision_s3.cqid  <= chosen_cqid_s2;
         decision_s3.group <= chosen_group_s2;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_valid_s4 <= 1'b0;
+      level_io_s4    <= 1'b0;
+      level_qid_s4   <= '0;
+      level_cqid_s4  <= '0;
+    end else if (ctrl_all_clear) begin
+      level_valid_s4 <= 1'b0;
+    end else begin
+      level_valid_s4 <= decision_s3.valid;
+      if (decision_s3.valid) begin
+        level_io_s4   <= decision_s3.io;
+        level_qid_s4  <= decision_s3.qid;
+        level_cqid_s4 <= decision_s3.cqid;
       end
     end
   end

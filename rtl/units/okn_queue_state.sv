@@ -1,4 +1,4 @@
-// Queue configuration, doorbell checks, ring pointers and per-queue counts.
+// Queue configuration, doorbell checks, per-queue pointers in RAMs and the levels the pick scans.
 module okn_queue_state
   import okn_pkg::*;
 #(
@@ -24,7 +24,10 @@ module okn_queue_state
     output qptr_t      [NUM_QUEUES-1:0] arb_cpl_cq_head,
     output logic       [          15:0] state_event_drops,
 
-    // ADMISSION COMMIT
+    // ADMISSION LOOKUP AND COMMIT
+    input logic       arb_state_lookup_valid,  // pick in the count stage
+    input qid_t       arb_state_lookup_qid,
+    input qid_t       arb_state_lookup_cqid,
     input logic       arb_state_commit_valid,
     input qid_t       arb_state_commit_qid,
     input qid_t       arb_state_commit_cqid,
@@ -74,45 +77,80 @@ module okn_queue_state
   localparam admit_cnt_t ADMIT_MAX = admit_cnt_t'(MAX_FETCH_ENTRIES);
   localparam admit_cnt_t OWN_TAGS = admit_cnt_t'(8);
   localparam int unsigned URGENT_CNT_W = $clog2(MAX_URGENT_QUEUES + 1);
+  localparam int unsigned ADMIT_WORD_W = QPTR_W + INFLIGHT_W;
 
-  // SUBMISSION QUEUES
+  typedef logic [QIDX_W-1:0] qidx_t;
+  typedef logic [INFLIGHT_W-1:0] inflight_t;
+
+  typedef struct packed {
+    qptr_t     admitted;
+    inflight_t total;
+  } admit_word_t;
+
+  // SUBMISSION QUEUE FLOPS
   logic       [  NUM_QUEUES-1:0] sq_enable_q;
   logic       [  NUM_QUEUES-1:0] sq_stop_q;
   sq_prio_e   [  NUM_QUEUES-1:0] sq_prio_q;
   group_t     [  NUM_QUEUES-1:0] sq_group_q;
   qid_t       [  NUM_QUEUES-1:0] sq_cqid_q;
-  qptr_t      [  NUM_QUEUES-1:0] sq_size_q;
-  qptr_t      [  NUM_QUEUES-1:0] sq_tail_q;
-  qptr_t      [  NUM_QUEUES-1:0] sq_admitted_q;
-  qptr_t      [  NUM_QUEUES-1:0] sq_avail_q;  // rung and not yet admitted
+  admit_cnt_t [  NUM_QUEUES-1:0] sq_level_q;  // rung and not admitted, at most 8
   admit_cnt_t [  NUM_QUEUES-1:0] sq_unfetched_q;
   admit_cnt_t [  NUM_QUEUES-1:0] sq_own_used_q;
-  logic       [  INFLIGHT_W-1:0] sq_inflight_q                                   [NUM_QUEUES];
   logic       [  NUM_QUEUES-1:0] sq_reserved;
 
-  // COMPLETION QUEUES
+  // COMPLETION QUEUE FLOPS
   logic       [  NUM_QUEUES-1:0] cq_enable_q;
-  qptr_t      [  NUM_QUEUES-1:0] cq_size_q;
   qptr_t      [  NUM_QUEUES-1:0] cq_head_q;
-  qptr_t      [  NUM_QUEUES-1:0] cq_room_q;  // size less posted and owed entries
+  admit_cnt_t [  NUM_QUEUES-1:0] cq_level_q;  // room less owed entries, at most 8
 
   logic       [URGENT_CNT_W-1:0] urgent_count_q;
-  logic       [  INFLIGHT_W-1:0] inflight_total_q;
-  logic       [  INFLIGHT_W-1:0] stat_inflight_q;
+  inflight_t                     inflight_total_q;
   logic       [            15:0] event_drops_q;
 
+  function automatic qptr_t ring_add(qptr_t base, admit_cnt_t count, qptr_t size);
+    qptr_t                 sum;
+    logic  [PTR_SUM_W-1:0] wrapped;
+    sum = base + QPTR_W'(count);
+    wrapped = PTR_SUM_W'(base) + PTR_SUM_W'(count) - PTR_SUM_W'(size) - 1'b1;
+    return wrapped[PTR_SUM_W-1] ? sum : wrapped[QPTR_W-1:0];
+  endfunction
+
+  // entries from one pointer forward to another
+  function automatic qptr_t ring_sub(qptr_t to_ptr, qptr_t from_ptr, qptr_t size);
+    logic  [PTR_SUM_W-1:0] diff;
+    qptr_t                 wrapped;
+    diff = PTR_SUM_W'(to_ptr) - PTR_SUM_W'(from_ptr);
+    wrapped = to_ptr + size + 1'b1 - from_ptr;
+    return diff[PTR_SUM_W-1] ? wrapped : diff[QPTR_W-1:0];
+  endfunction
+
+  // CQ room, the size less the entries from the head to the reserve pointer
+  function automatic qptr_t ring_room(qptr_t head, qptr_t reserve, qptr_t size);
+    logic  [PTR_SUM_W-1:0] diff;
+    qptr_t                 ahead;
+    qptr_t                 behind;
+    diff = PTR_SUM_W'(reserve) - PTR_SUM_W'(head);
+    ahead = size + head - reserve;
+    behind = head - reserve - 1'b1;
+    return diff[PTR_SUM_W-1] ? behind : ahead;
+  endfunction
+
+  function automatic admit_cnt_t capped(qptr_t value);
+    return (value >= QPTR_W'(ADMIT_MAX)) ? ADMIT_MAX : admit_cnt_t'(value);
+  endfunction
+
   // CONFIGURATION DECODE
-  logic                          cfg_in_range;
-  logic       [      QIDX_W-1:0] cfg_index;
-  logic                          cfg_sq_create;
-  logic                          cfg_sq_delete;
-  logic                          cfg_sq_stop;
-  logic                          cfg_sq_start;
-  logic                          cfg_cq_create;
-  logic                          cfg_cq_delete;
-  logic                          cfg_urgent_ok;
-  sq_prio_e                      cfg_prio;
-  logic                          cfg_reserved;
+  logic     cfg_in_range;
+  qidx_t    cfg_index;
+  logic     cfg_sq_create;
+  logic     cfg_sq_delete;
+  logic     cfg_sq_stop;
+  logic     cfg_sq_start;
+  logic     cfg_cq_create;
+  logic     cfg_cq_delete;
+  logic     cfg_urgent_ok;
+  sq_prio_e cfg_prio;
+  logic     cfg_reserved;
 
   assign cfg_in_range = (ctrl_all_qcfg.qid < QID_W'(NUM_QUEUES));
   assign cfg_index = cfg_in_range ? QIDX_W'(ctrl_all_qcfg.qid) : '0;
@@ -150,46 +188,308 @@ module okn_queue_state
     end
   end
 
-  // DOORBELL CHECK
-  logic               db_in_range;
-  logic  [QIDX_W-1:0] db_index;
-  logic               db_enabled;
-  qptr_t              db_size;
-  qptr_t              db_head;
-  qptr_t              db_tail;
-  qptr_t              db_value;
-  logic               db_value_fits;
-  logic               db_in_posted;
-  logic               db_register_error;
-  logic               db_value_error;
-  logic               db_sq_write;
-  logic               db_cq_write;
+  // STATE RAMS
+  // Read port 0 serves the doorbell, port 1 the admission lookup, and the
+  // admission and release RAMs have one more port for Q_INFLIGHT.
+  logic                         db_read;
+  qidx_t                        db_read_index;
+  logic                         lookup_read;
+  qidx_t                        lookup_sq_index;
+  qidx_t                        lookup_cq_index;
+  logic                         stat_in_range;
+  qidx_t                        stat_index;
 
-  assign db_in_range = (arb_state_db.qid < QID_W'(NUM_QUEUES));
-  assign db_index = db_in_range ? QIDX_W'(arb_state_db.qid) : '0;
-  assign db_enabled = db_in_range &&
-      (arb_state_db.is_cq ? cq_enable_q[db_index] : sq_enable_q[db_index]);
-  assign db_size = arb_state_db.is_cq ? cq_size_q[db_index] : sq_size_q[db_index];
-  assign db_head = cq_head_q[db_index];
-  assign db_tail = arb_state_db_cq_tail;
-  assign db_value = arb_state_db.value[QPTR_W-1:0];
-  assign db_value_fits = (arb_state_db.value <= DB_VALUE_W'(db_size));
+  logic                         tail_write;
+  qidx_t                        tail_write_index;
+  qptr_t                        tail_write_value;
+  logic                         admit_write;
+  qidx_t                        admit_write_index;
+  admit_word_t                  admit_write_word;
+  logic                         reserve_write;
+  qidx_t                        reserve_write_index;
+  qptr_t                        reserve_write_value;
+  logic                         release_write;
+  qidx_t                        release_write_index;
+  inflight_t                    release_write_value;
 
-  // the posted region runs from the head forward to the tail, tail included
-  always_comb begin
-    if (db_head <= db_tail) begin
-      db_in_posted = (db_value >= db_head) && (db_value <= db_tail);
+  qptr_t       [           1:0] sq_size_rd;
+  qptr_t       [           1:0] cq_size_rd;
+  qptr_t       [           0:0] sq_tail_rd;
+  admit_word_t [           2:0] admit_rd;
+  qptr_t       [           1:0] reserve_rd;
+  inflight_t   [           1:0] release_rd;
+
+  okn_queue_state_ram #(
+      .WIDTH(QPTR_W),
+      .DEPTH(NUM_QUEUES),
+      .READS(2)
+  ) u_sq_size_ram (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (ctrl_all_clear),
+      .wr_en      (cfg_sq_create),
+      .wr_addr    (cfg_index),
+      .wr_data    (ctrl_all_qcfg.size),
+      .forget_en  (1'b0),
+      .forget_addr('0),
+      .rd_en      ({lookup_read, db_read}),
+      .rd_addr    ({lookup_sq_index, db_read_index}),
+      .rd_data    (sq_size_rd)
+  );
+
+  okn_queue_state_ram #(
+      .WIDTH(QPTR_W),
+      .DEPTH(NUM_QUEUES),
+      .READS(2)
+  ) u_cq_size_ram (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (ctrl_all_clear),
+      .wr_en      (cfg_cq_create),
+      .wr_addr    (cfg_index),
+      .wr_data    (ctrl_all_qcfg.size),
+      .forget_en  (1'b0),
+      .forget_addr('0),
+      .rd_en      ({lookup_read, db_read}),
+      .rd_addr    ({lookup_cq_index, db_read_index}),
+      .rd_data    (cq_size_rd)
+  );
+
+  okn_queue_state_ram #(
+      .WIDTH(QPTR_W),
+      .DEPTH(NUM_QUEUES),
+      .READS(1)
+  ) u_sq_tail_ram (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (ctrl_all_clear),
+      .wr_en      (tail_write),
+      .wr_addr    (tail_write_index),
+      .wr_data    (tail_write_value),
+      .forget_en  (cfg_sq_create),
+      .forget_addr(cfg_index),
+      .rd_en      (lookup_read),
+      .rd_addr    (lookup_sq_index),
+      .rd_data    (sq_tail_rd)
+  );
+
+  okn_queue_state_ram #(
+      .WIDTH(ADMIT_WORD_W),
+      .DEPTH(NUM_QUEUES),
+      .READS(3)
+  ) u_sq_admit_ram (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (ctrl_all_clear),
+      .wr_en      (admit_write),
+      .wr_addr    (admit_write_index),
+      .wr_data    (admit_write_word),
+      .forget_en  (cfg_sq_create),
+      .forget_addr(cfg_index),
+      .rd_en      ({1'b1, lookup_read, db_read}),
+      .rd_addr    ({stat_index, lookup_sq_index, db_read_index}),
+      .rd_data    (admit_rd)
+  );
+
+  okn_queue_state_ram #(
+      .WIDTH(QPTR_W),
+      .DEPTH(NUM_QUEUES),
+      .READS(2)
+  ) u_cq_reserve_ram (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (ctrl_all_clear),
+      .wr_en      (reserve_write),
+      .wr_addr    (reserve_write_index),
+      .wr_data    (reserve_write_value),
+      .forget_en  (cfg_cq_create),
+      .forget_addr(cfg_index),
+      .rd_en      ({lookup_read, db_read}),
+      .rd_addr    ({lookup_cq_index, db_read_index}),
+      .rd_data    (reserve_rd)
+  );
+
+  // RELEASE STAGE 1
+  logic  release_valid_s1;
+  qidx_t release_index_s1;
+  logic  release_to_own;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid_s1 <= 1'b0;
+      release_index_s1 <= '0;
+    end else if (ctrl_all_clear) begin
+      release_valid_s1 <= 1'b0;
     end else begin
-      db_in_posted = (db_value >= db_head) || (db_value <= db_tail);
+      release_valid_s1 <= cpl_all_release_valid && (cpl_all_release.sqid < QID_W'(NUM_QUEUES));
+      if (cpl_all_release_valid) begin
+        release_index_s1 <= QIDX_W'(cpl_all_release.sqid);
+      end
     end
   end
 
-  assign db_register_error = arb_state_db_valid && !db_enabled;
-  assign db_value_error = arb_state_db_valid && db_enabled &&
-      (!db_value_fits || (arb_state_db.is_cq && !db_in_posted));
-  assign db_sq_write = arb_state_db_valid && db_enabled && !arb_state_db.is_cq && db_value_fits;
-  assign db_cq_write = arb_state_db_valid && db_enabled && arb_state_db.is_cq && db_value_fits &&
-      db_in_posted;
+  assign release_to_own = release_valid_s1 && sq_reserved[release_index_s1] &&
+      (sq_own_used_q[release_index_s1] != '0);
+  assign state_pool_release = release_valid_s1 && !release_to_own;
+
+  okn_queue_state_ram #(
+      .WIDTH(INFLIGHT_W),
+      .DEPTH(NUM_QUEUES),
+      .READS(2)
+  ) u_sq_release_ram (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (ctrl_all_clear),
+      .wr_en      (release_write),
+      .wr_addr    (release_write_index),
+      .wr_data    (release_write_value),
+      .forget_en  (cfg_sq_create),
+      .forget_addr(cfg_index),
+      .rd_en      ({1'b1, release_valid_s1}),
+      .rd_addr    ({stat_index, release_index_s1}),
+      .rd_data    (release_rd)
+  );
+
+  // RELEASE STAGE 2
+  logic      release_valid_s2;
+  qidx_t     release_index_s2;
+  logic      release_bypass_s2;  // the release before wrote this queue in our read cycle
+  inflight_t release_bypass_value_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid_s2        <= 1'b0;
+      release_index_s2        <= '0;
+      release_bypass_s2       <= 1'b0;
+      release_bypass_value_s2 <= '0;
+    end else if (ctrl_all_clear) begin
+      release_valid_s2  <= 1'b0;
+      release_bypass_s2 <= 1'b0;
+    end else begin
+      release_valid_s2  <= release_valid_s1;
+      release_bypass_s2 <= release_valid_s1 && release_write &&
+          (release_write_index == release_index_s1);
+      if (release_valid_s1) begin
+        release_index_s2        <= release_index_s1;
+        release_bypass_value_s2 <= release_write_value;
+      end
+    end
+  end
+
+  assign release_write = release_valid_s2;
+  assign release_write_index = release_index_s2;
+  assign release_write_value = (release_bypass_s2 ? release_bypass_value_s2 : release_rd[0]) +
+      1'b1;
+
+  // DOORBELL STAGE 1
+  logic  db_in_range_s1;
+  logic  db_valid_s2;
+  qid_t  db_qid_s2;
+  logic  db_in_range_s2;
+  qidx_t db_index_s2;
+  logic  db_is_cq_s2;
+  logic [DB_VALUE_W-1:0] db_value_s2;
+  qptr_t db_cq_tail_s2;
+  logic db_other_bypass_s2;  // admitted or reserve pointer written by an admission in stage 1
+  qptr_t db_other_value_s2;
+  logic db_create_bypass_s2;  // the queue was created in stage 1
+  qptr_t db_create_size_s2;
+  logic [NUM_QUEUES-1:0] db_sq_early_s2;
+  qptr_t admitted_next;
+  qptr_t reserve_next;
+  qidx_t commit_sq_index;
+  qidx_t commit_cq_index;
+
+  assign db_in_range_s1 = (arb_state_db.qid < QID_W'(NUM_QUEUES));
+  assign db_read = arb_state_db_valid;
+  assign db_read_index = db_in_range_s1 ? QIDX_W'(arb_state_db.qid) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      db_valid_s2         <= 1'b0;
+      db_qid_s2           <= '0;
+      db_in_range_s2      <= 1'b0;
+      db_index_s2         <= '0;
+      db_is_cq_s2         <= 1'b0;
+      db_value_s2         <= '0;
+      db_cq_tail_s2       <= '0;
+      db_other_bypass_s2  <= 1'b0;
+      db_other_value_s2   <= '0;
+      db_create_bypass_s2 <= 1'b0;
+      db_create_size_s2   <= '0;
+      db_sq_early_s2      <= '0;
+    end else if (ctrl_all_clear) begin
+      db_valid_s2    <= 1'b0;
+      db_sq_early_s2 <= '0;
+    end else begin
+      db_valid_s2 <= arb_state_db_valid;
+      for (int i = 0; i < NUM_QUEUES; i++) begin
+        db_sq_early_s2[i] <= arb_state_db_valid && !arb_state_db.is_cq &&
+            (arb_state_db.qid == QID_W'(i));
+      end
+      if (arb_state_db_valid) begin
+        db_qid_s2 <= arb_state_db.qid;
+        db_in_range_s2 <= db_in_range_s1;
+        db_index_s2 <= db_read_index;
+        db_is_cq_s2 <= arb_state_db.is_cq;
+        db_value_s2 <= arb_state_db.value;
+        db_cq_tail_s2 <= arb_state_db_cq_tail;
+        db_other_bypass_s2 <= arb_state_commit_valid && (arb_state_db.is_cq ?
+            (arb_state_commit_io && (commit_cq_index == db_read_index)) :
+            (commit_sq_index == db_read_index));
+        db_other_value_s2 <= arb_state_db.is_cq ? reserve_next : admitted_next;
+        db_create_bypass_s2 <= ctrl_all_qcfg_valid && cfg_in_range &&
+            (ctrl_all_qcfg.op == QOP_CREATE) && (ctrl_all_qcfg.is_cq == arb_state_db.is_cq) &&
+            (cfg_index == db_read_index);
+        db_create_size_s2 <= ctrl_all_qcfg.size;
+      end
+    end
+  end
+
+  // DOORBELL STAGE 2 CHECK
+  logic  db_enabled;
+  qptr_t db_size;
+  qptr_t db_head;
+  qptr_t db_other;
+  qptr_t db_value;
+  logic  db_value_fits;
+  logic  db_in_posted;
+  logic  db_register_error;
+  logic  db_value_error;
+  logic  db_sq_write;
+  logic  db_cq_write;
+  admit_cnt_t db_level;
+
+  assign db_enabled = db_in_range_s2 &&
+      (db_is_cq_s2 ? cq_enable_q[db_index_s2] : sq_enable_q[db_index_s2]);
+  assign db_size = db_create_bypass_s2 ? db_create_size_s2 :
+      db_is_cq_s2 ? cq_size_rd[0] : sq_size_rd[0];
+  assign db_other = db_other_bypass_s2 ? db_other_value_s2 :
+      db_is_cq_s2 ? reserve_rd[0] : admit_rd[0].admitted;
+  assign db_head = cq_head_q[db_index_s2];
+  assign db_value = db_value_s2[QPTR_W-1:0];
+  assign db_value_fits = (db_value_s2 <= DB_VALUE_W'(db_size));
+
+  // the posted region runs from the head forward to the tail, tail included
+  always_comb begin
+    if (db_head <= db_cq_tail_s2) begin
+      db_in_posted = (db_value >= db_head) && (db_value <= db_cq_tail_s2);
+    end else begin
+      db_in_posted = (db_value >= db_head) || (db_value <= db_cq_tail_s2);
+    end
+  end
+
+  assign db_register_error = db_valid_s2 && !db_enabled;
+  assign db_value_error = db_valid_s2 && db_enabled &&
+      (!db_value_fits || (db_is_cq_s2 && !db_in_posted));
+  assign db_sq_write = db_valid_s2 && db_enabled && !db_is_cq_s2 && db_value_fits;
+  assign db_cq_write = db_valid_s2 && db_enabled && db_is_cq_s2 && db_value_fits && db_in_posted;
+  assign db_level = db_is_cq_s2 ? capped(ring_room(db_value, db_other, db_size)) :
+      capped(ring_sub(db_value, db_other, db_size));
+
+  assign tail_write = db_sq_write;
+  assign tail_write_index = db_index_s2;
+  assign tail_write_value = db_value;
 
   // EVENTS
   logic                                  event_push;
@@ -212,8 +512,8 @@ module okn_queue_state
       if (db_register_error || db_value_error) begin
         event_data                 <= '0;
         event_data.kind            <= db_register_error ? EVT_DB_REGISTER : EVT_DB_VALUE;
-        event_data.data[QID_W-1:0] <= arb_state_db.qid;
-        event_data.data[QID_W]     <= arb_state_db.is_cq;
+        event_data.data[QID_W-1:0] <= db_qid_s2;
+        event_data.data[QID_W]     <= db_is_cq_s2;
       end
     end
   end
@@ -247,146 +547,127 @@ module okn_queue_state
 
   assign state_event_drops = event_drops_q;
 
-  // RELEASE
-  logic              release_valid_s1;
-  logic [QIDX_W-1:0] release_index_s1;
-  logic              release_to_own;
+  // ADMISSION LOOKUP
+  logic  lookup_tail_bypass_s4;  // tail written by a doorbell in the lookup cycle
+  qptr_t lookup_tail_value_s4;
+
+  assign lookup_read = arb_state_lookup_valid;
+  assign lookup_sq_index = QIDX_W'(arb_state_lookup_qid);
+  assign lookup_cq_index = QIDX_W'(arb_state_lookup_cqid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_valid_s1 <= 1'b0;
-      release_index_s1 <= '0;
+      lookup_tail_bypass_s4 <= 1'b0;
+      lookup_tail_value_s4  <= '0;
     end else if (ctrl_all_clear) begin
-      release_valid_s1 <= 1'b0;
-    end else begin
-      release_valid_s1 <= cpl_all_release_valid && (cpl_all_release.sqid < QID_W'(NUM_QUEUES));
-      if (cpl_all_release_valid) begin
-        release_index_s1 <= QIDX_W'(cpl_all_release.sqid);
-      end
+      lookup_tail_bypass_s4 <= 1'b0;
+    end else if (arb_state_lookup_valid) begin
+      lookup_tail_bypass_s4 <= tail_write && (tail_write_index == lookup_sq_index);
+      lookup_tail_value_s4  <= tail_write_value;
     end
   end
 
-  assign release_to_own = release_valid_s1 && sq_reserved[release_index_s1] &&
-      (sq_own_used_q[release_index_s1] != '0);
-  assign state_pool_release = release_valid_s1 && !release_to_own;
-
-  // COMMIT AND DOORBELL ARITHMETIC
-  // Entries available and CQ room are kept as counts, so each write port needs one
-  // shared adder instead of a ring subtraction per queue.
-  logic  [QIDX_W-1:0] commit_sq_index;
-  logic  [QIDX_W-1:0] commit_cq_index;
-  qptr_t              commit_count;
-  qptr_t              commit_sq_next;
-  qptr_t              db_sq_delta;
-  qptr_t              db_cq_delta;
-  logic               commit_sq_with_db;
-  logic               commit_cq_with_db;
-  qptr_t              avail_db_next;
-  qptr_t              avail_commit_next;
-  qptr_t              room_db_next;
-  qptr_t              room_commit_next;
-
-  function automatic qptr_t ring_add(qptr_t base, admit_cnt_t count, qptr_t size);
-    qptr_t                 sum;
-    logic  [PTR_SUM_W-1:0] wrapped;
-    sum = base + QPTR_W'(count);
-    wrapped = PTR_SUM_W'(base) + PTR_SUM_W'(count) - PTR_SUM_W'(size) - 1'b1;
-    return wrapped[PTR_SUM_W-1] ? sum : wrapped[QPTR_W-1:0];
-  endfunction
-
-  function automatic qptr_t ring_sub(qptr_t to_ptr, qptr_t from_ptr, qptr_t size);
-    logic  [PTR_SUM_W-1:0] diff;
-    qptr_t                 wrapped;
-    diff = PTR_SUM_W'(to_ptr) - PTR_SUM_W'(from_ptr);
-    wrapped = to_ptr + size + 1'b1 - from_ptr;
-    return diff[PTR_SUM_W-1] ? wrapped : diff[QPTR_W-1:0];
-  endfunction
+  // ADMISSION COMMIT
+  // The admission words need no bypass because the count stage drops a pick
+  // whose SQ or CQ was admitted in either of the two cycles before.
+  qptr_t     commit_sq_size;
+  qptr_t     commit_cq_size;
+  qptr_t     commit_tail;
+  inflight_t commit_total_next;
 
   assign commit_sq_index = QIDX_W'(arb_state_commit_qid);
   assign commit_cq_index = QIDX_W'(arb_state_commit_cqid);
-  assign commit_count = QPTR_W'(arb_state_commit_count);
-  assign commit_sq_next = ring_add(
-      sq_admitted_q[commit_sq_index], arb_state_commit_count, sq_size_q[commit_sq_index]
-  );
+  assign commit_sq_size = sq_size_rd[1];
+  assign commit_cq_size = cq_size_rd[1];
+  assign commit_tail = lookup_tail_bypass_s4 ? lookup_tail_value_s4 : sq_tail_rd[0];
+  assign admitted_next = ring_add(admit_rd[1].admitted, arb_state_commit_count, commit_sq_size);
+  assign reserve_next = ring_add(reserve_rd[1], arb_state_commit_count, commit_cq_size);
+  assign commit_total_next = admit_rd[1].total + INFLIGHT_W'(arb_state_commit_count);
 
-  assign db_sq_delta = ring_sub(db_value, sq_tail_q[db_index], db_size);
-  assign db_cq_delta = ring_sub(db_value, db_head, db_size);
+  assign admit_write = arb_state_commit_valid;
+  assign admit_write_index = commit_sq_index;
+  assign admit_write_word = '{admitted: admitted_next, total: commit_total_next};
+  assign reserve_write = arb_state_commit_valid && arb_state_commit_io;
+  assign reserve_write_index = commit_cq_index;
+  assign reserve_write_value = reserve_next;
 
-  // The distance a doorbell moved its pointer is added one cycle later, so the
-  // doorbell check and the count update each hold one adder. The SQ bypass below
-  // keeps the new entries visible to eligibility in that cycle.
-  logic                   db_sq_apply_s1;
-  logic                   db_cq_apply_s1;
-  logic  [    QIDX_W-1:0] db_index_s1;
-  qptr_t                  db_delta_s1;
-  logic  [NUM_QUEUES-1:0] db_sq_onehot_s1;
+  // ADMISSION LEVELS
+  logic  level_valid_s5;
+  logic  level_io_s5;
+  qidx_t level_sq_index_s5;
+  qidx_t level_cq_index_s5;
+  qptr_t level_admitted_s5;
+  qptr_t level_reserve_s5;
+  qptr_t level_sq_size_s5;
+  qptr_t level_cq_size_s5;
+  qptr_t level_tail_s5;
+  qptr_t level_tail;
+  qptr_t level_head;
+  admit_cnt_t level_sq;
+  admit_cnt_t level_cq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      db_sq_apply_s1  <= 1'b0;
-      db_cq_apply_s1  <= 1'b0;
-      db_index_s1     <= '0;
-      db_delta_s1     <= '0;
-      db_sq_onehot_s1 <= '0;
+      level_valid_s5    <= 1'b0;
+      level_io_s5       <= 1'b0;
+      level_sq_index_s5 <= '0;
+      level_cq_index_s5 <= '0;
+      level_admitted_s5 <= '0;
+      level_reserve_s5  <= '0;
+      level_sq_size_s5  <= '0;
+      level_cq_size_s5  <= '0;
+      level_tail_s5     <= '0;
     end else if (ctrl_all_clear) begin
-      db_sq_apply_s1  <= 1'b0;
-      db_cq_apply_s1  <= 1'b0;
-      db_sq_onehot_s1 <= '0;
+      level_valid_s5 <= 1'b0;
     end else begin
-      db_sq_apply_s1 <= db_sq_write && (db_sq_delta != '0);
-      db_cq_apply_s1 <= db_cq_write && (db_cq_delta != '0);
-      for (int i = 0; i < NUM_QUEUES; i++) begin
-        db_sq_onehot_s1[i] <= db_sq_write && (db_sq_delta != '0) && (db_index == QIDX_W'(i));
-      end
-      if (db_sq_write || db_cq_write) begin
-        db_index_s1 <= db_index;
-        db_delta_s1 <= arb_state_db.is_cq ? db_cq_delta : db_sq_delta;
+      level_valid_s5 <= arb_state_commit_valid;
+      if (arb_state_commit_valid) begin
+        level_io_s5       <= arb_state_commit_io;
+        level_sq_index_s5 <= commit_sq_index;
+        level_cq_index_s5 <= commit_cq_index;
+        level_admitted_s5 <= admitted_next;
+        level_reserve_s5  <= reserve_next;
+        level_sq_size_s5  <= commit_sq_size;
+        level_cq_size_s5  <= commit_cq_size;
+        level_tail_s5 <= (tail_write && (tail_write_index == commit_sq_index)) ?
+            tail_write_value : commit_tail;
       end
     end
   end
 
-  assign commit_sq_with_db = arb_state_commit_valid && (commit_sq_index == db_index_s1);
-  assign commit_cq_with_db = arb_state_commit_valid && arb_state_commit_io &&
-      (commit_cq_index == db_index_s1);
-  assign avail_db_next = sq_avail_q[db_index_s1] + db_delta_s1 -
-      (commit_sq_with_db ? commit_count : '0);
-  assign avail_commit_next = sq_avail_q[commit_sq_index] - commit_count;
-  assign room_db_next = cq_room_q[db_index_s1] + db_delta_s1 -
-      (commit_cq_with_db ? commit_count : '0);
-  assign room_commit_next = cq_room_q[commit_cq_index] - commit_count;
+  assign level_tail = (tail_write && (tail_write_index == level_sq_index_s5)) ?
+      tail_write_value : level_tail_s5;
+  assign level_head = (db_cq_write && (db_index_s2 == level_cq_index_s5)) ?
+      db_value : cq_head_q[level_cq_index_s5];
+  assign level_sq = capped(ring_sub(level_tail, level_admitted_s5, level_sq_size_s5));
+  assign level_cq = capped(ring_room(level_head, level_reserve_s5, level_cq_size_s5));
 
-  // SQ CONFIGURATION AND POINTERS
+  // SQ CONFIGURATION AND LEVELS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_enable_q <= '0;
       sq_stop_q   <= '0;
       for (int i = 0; i < NUM_QUEUES; i++) begin
-        sq_prio_q[i]     <= PRIO_HIGH;
-        sq_group_q[i]    <= '0;
-        sq_cqid_q[i]     <= '0;
-        sq_size_q[i]     <= '0;
-        sq_tail_q[i]     <= '0;
-        sq_admitted_q[i] <= '0;
-        sq_avail_q[i]    <= '0;
+        sq_prio_q[i]  <= PRIO_HIGH;
+        sq_group_q[i] <= '0;
+        sq_cqid_q[i]  <= '0;
+        sq_level_q[i] <= '0;
       end
     end else if (ctrl_all_clear) begin
       sq_enable_q <= '0;
       sq_stop_q   <= '0;
       for (int i = 0; i < NUM_QUEUES; i++) begin
-        sq_tail_q[i]     <= '0;
-        sq_admitted_q[i] <= '0;
-        sq_avail_q[i]    <= '0;
+        sq_level_q[i] <= '0;
       end
     end else begin
-      if (arb_state_commit_valid) begin
-        sq_admitted_q[commit_sq_index] <= commit_sq_next;
-        sq_avail_q[commit_sq_index]    <= avail_commit_next;
-      end
-      if (db_sq_write) begin
-        sq_tail_q[db_index] <= db_value;
-      end
-      if (db_sq_apply_s1) begin
-        sq_avail_q[db_index_s1] <= avail_db_next;
+      for (int i = 0; i < NUM_QUEUES; i++) begin
+        if (cfg_sq_create && (cfg_index == QIDX_W'(i))) begin
+          sq_level_q[i] <= '0;
+        end else if (db_sq_write && (db_index_s2 == QIDX_W'(i))) begin
+          sq_level_q[i] <= db_level;
+        end else if (level_valid_s5 && (level_sq_index_s5 == QIDX_W'(i))) begin
+          sq_level_q[i] <= level_sq;
+        end
       end
       if (cfg_sq_stop) begin
         sq_stop_q[cfg_index] <= 1'b1;
@@ -398,15 +679,11 @@ module okn_queue_state
         sq_enable_q[cfg_index] <= 1'b0;
       end
       if (cfg_sq_create) begin
-        sq_enable_q[cfg_index]   <= 1'b1;
-        sq_stop_q[cfg_index]     <= 1'b0;
-        sq_prio_q[cfg_index]     <= cfg_prio;
-        sq_group_q[cfg_index]    <= (ctrl_all_qcfg.qid == '0) ? '0 : ctrl_all_qcfg.group;
-        sq_cqid_q[cfg_index]     <= (ctrl_all_qcfg.qid == '0) ? '0 : ctrl_all_qcfg.cqid;
-        sq_size_q[cfg_index]     <= ctrl_all_qcfg.size;
-        sq_tail_q[cfg_index]     <= '0;
-        sq_admitted_q[cfg_index] <= '0;
-        sq_avail_q[cfg_index]    <= '0;
+        sq_enable_q[cfg_index] <= 1'b1;
+        sq_stop_q[cfg_index]   <= 1'b0;
+        sq_prio_q[cfg_index]   <= cfg_prio;
+        sq_group_q[cfg_index]  <= (ctrl_all_qcfg.qid == '0) ? '0 : ctrl_all_qcfg.group;
+        sq_cqid_q[cfg_index]   <= (ctrl_all_qcfg.qid == '0) ? '0 : ctrl_all_qcfg.cqid;
       end
     end
   end
@@ -444,6 +721,7 @@ module okn_queue_state
       logic       fetched_here;
       logic       own_release_here;
       logic       cfg_here;
+      logic       create_here;
       admit_cnt_t add_count;
       admit_cnt_t sub_count;
       admit_cnt_t add_own;
@@ -452,12 +730,13 @@ module okn_queue_state
       fetched_here = fetch_arb_fetched_valid && (fetch_arb_fetched.qid == QID_W'(i));
       own_release_here = release_to_own && (release_index_s1 == QIDX_W'(i));
       cfg_here = (cfg_sq_delete || cfg_sq_create) && (cfg_index == QIDX_W'(i));
+      create_here = cfg_sq_create && (cfg_index == QIDX_W'(i));
       add_count = commit_here ? arb_state_commit_count : '0;
       sub_count = fetched_here ? fetch_arb_fetched.count : '0;
       add_own = commit_here ? arb_state_commit_own : '0;
 
-      unfetched_load[i] = commit_here || fetched_here;
-      unfetched_next[i] = sq_unfetched_q[i] + add_count - sub_count;
+      unfetched_load[i] = create_here || commit_here || fetched_here;
+      unfetched_next[i] = create_here ? '0 : sq_unfetched_q[i] + add_count - sub_count;
       own_used_load[i] = cfg_here || commit_here || own_release_here;
       own_used_next[i] = cfg_here ? '0 :
           sq_own_used_q[i] + add_own - admit_cnt_t'(own_release_here);
@@ -484,120 +763,86 @@ module okn_queue_state
   end
 
   // IN FLIGHT
-  // One port adds an admission, the other takes off a release, each with its own adder.
-  logic                  release_with_commit;
-  logic [INFLIGHT_W-1:0] inflight_commit_next;
-  logic [INFLIGHT_W-1:0] inflight_release_next;
+  logic stat_in_range_q;
 
-  assign release_with_commit = release_valid_s1 && arb_state_commit_valid &&
-      (release_index_s1 == commit_sq_index);
-  assign inflight_commit_next = sq_inflight_q[commit_sq_index] +
-      INFLIGHT_W'(arb_state_commit_count) - INFLIGHT_W'(release_with_commit);
-  assign inflight_release_next = sq_inflight_q[release_index_s1] - 1'b1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < NUM_QUEUES; i++) begin
-        sq_inflight_q[i] <= '0;
-      end
-    end else if (ctrl_all_clear) begin
-      for (int i = 0; i < NUM_QUEUES; i++) begin
-        sq_inflight_q[i] <= '0;
-      end
-    end else begin
-      if (release_valid_s1) begin
-        sq_inflight_q[release_index_s1] <= inflight_release_next;
-      end
-      if (arb_state_commit_valid) begin
-        sq_inflight_q[commit_sq_index] <= inflight_commit_next;
-      end
-    end
-  end
+  assign stat_in_range = (mbx_arb_stat_qid < QID_W'(NUM_QUEUES));
+  assign stat_index = stat_in_range ? QIDX_W'(mbx_arb_stat_qid) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inflight_total_q <= '0;
-      stat_inflight_q  <= '0;
+      stat_in_range_q  <= 1'b0;
     end else if (ctrl_all_clear) begin
       inflight_total_q <= '0;
-      stat_inflight_q  <= '0;
+      stat_in_range_q  <= 1'b0;
     end else begin
       if (arb_state_commit_valid || release_valid_s1) begin
         inflight_total_q <= inflight_total_q +
             INFLIGHT_W'(arb_state_commit_valid ? arb_state_commit_count : '0) -
             INFLIGHT_W'(release_valid_s1);
       end
-      stat_inflight_q <= (mbx_arb_stat_qid < QID_W'(NUM_QUEUES)) ?
-          sq_inflight_q[QIDX_W'(mbx_arb_stat_qid)] : '0;
+      stat_in_range_q <= stat_in_range;
     end
   end
 
-  assign arb_mbx_stat_inflight = stat_inflight_q;
+  assign arb_mbx_stat_inflight = stat_in_range_q ? admit_rd[2].total - release_rd[1] : '0;
   assign arb_ctrl_inflight = inflight_total_q;
 
-  // CQ CONFIGURATION AND POINTERS
+  // CQ CONFIGURATION, HEAD AND LEVEL
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cq_enable_q <= '0;
       for (int i = 0; i < NUM_QUEUES; i++) begin
-        cq_size_q[i] <= '0;
-        cq_head_q[i] <= '0;
-        cq_room_q[i] <= '0;
+        cq_head_q[i]  <= '0;
+        cq_level_q[i] <= '0;
       end
     end else if (ctrl_all_clear) begin
       cq_enable_q <= '0;
       for (int i = 0; i < NUM_QUEUES; i++) begin
-        cq_head_q[i] <= '0;
-        cq_room_q[i] <= '0;
+        cq_head_q[i]  <= '0;
+        cq_level_q[i] <= '0;
       end
     end else begin
-      if (arb_state_commit_valid && arb_state_commit_io) begin
-        cq_room_q[commit_cq_index] <= room_commit_next;
-      end
-      if (db_cq_write) begin
-        cq_head_q[db_index] <= db_value;
-      end
-      if (db_cq_apply_s1) begin
-        cq_room_q[db_index_s1] <= room_db_next;
+      for (int i = 0; i < NUM_QUEUES; i++) begin
+        if (cfg_cq_create && (cfg_index == QIDX_W'(i))) begin
+          cq_head_q[i]  <= '0;
+          cq_level_q[i] <= capped(ctrl_all_qcfg.size);
+        end else begin
+          if (db_cq_write && (db_index_s2 == QIDX_W'(i))) begin
+            cq_head_q[i]  <= db_value;
+            cq_level_q[i] <= db_level;
+          end else if (level_valid_s5 && level_io_s5 && (level_cq_index_s5 == QIDX_W'(i))) begin
+            cq_level_q[i] <= level_cq;
+          end
+        end
       end
       if (cfg_cq_delete) begin
         cq_enable_q[cfg_index] <= 1'b0;
       end
       if (cfg_cq_create) begin
         cq_enable_q[cfg_index] <= 1'b1;
-        cq_size_q[cfg_index]   <= ctrl_all_qcfg.size;
-        cq_head_q[cfg_index]   <= '0;
-        cq_room_q[cfg_index]   <= ctrl_all_qcfg.size;
       end
     end
   end
 
   assign arb_cpl_cq_head = cq_head_q;
 
-  // CAPPED COUNTS
+  // OUTPUTS
   always_comb begin
     for (int i = 0; i < NUM_QUEUES; i++) begin
-      state_sq_avail[i] = (sq_avail_q[i] >= QPTR_W'(ADMIT_MAX)) ? ADMIT_MAX :
-          admit_cnt_t'(sq_avail_q[i]);
-      state_sq_pending[i] = (sq_avail_q[i] != '0) || db_sq_onehot_s1[i];
-      state_cq_room_ok[i] = cq_enable_q[i] && (cq_room_q[i] != '0);
-      if (!cq_enable_q[i]) begin
-        state_cq_room[i] = '0;
-      end else if (cq_room_q[i] >= QPTR_W'(ADMIT_MAX)) begin
-        state_cq_room[i] = ADMIT_MAX;
-      end else begin
-        state_cq_room[i] = admit_cnt_t'(cq_room_q[i]);
-      end
+      state_sq_pending[i] = (sq_level_q[i] != '0) || db_sq_early_s2[i];
+      state_cq_room_ok[i] = cq_enable_q[i] && (cq_level_q[i] != '0);
+      state_cq_room[i] = cq_enable_q[i] ? cq_level_q[i] : '0;
     end
   end
 
-  // OUTPUTS
   assign state_sq_enable = sq_enable_q;
   assign state_sq_stop = sq_stop_q;
   assign state_sq_reserved = sq_reserved;
   assign state_sq_prio = sq_prio_q;
   assign state_sq_group = sq_group_q;
   assign state_sq_cqid = sq_cqid_q;
+  assign state_sq_avail = sq_level_q;
   assign state_sq_unfetched = sq_unfetched_q;
   assign state_sq_own_used = sq_own_used_q;
 

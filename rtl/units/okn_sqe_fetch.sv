@@ -63,7 +63,8 @@ module okn_sqe_fetch
   // PER-QUEUE STATE
   qptr_t queue_size_q[NUM_QUEUES];
   qptr_t fetch_ptr_q[NUM_QUEUES];
-  limit_t fetch_limit_q[NUM_QUEUES];  // min(8, ring end, page end)
+  limit_t fetch_limit_q[NUM_QUEUES];  // min(8, ring end)
+  limit_t page_limit_q[NUM_QUEUES];  // min(8, page end)
   pending_t pending_q[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] reserved_q;  // enabled admin or urgent SQ
   logic [NUM_QUEUES-1:0] queued_q;
@@ -242,6 +243,7 @@ module okn_sqe_fetch
   qid_t         req_qid_s1;
   qptr_t        req_index_s1;
   limit_t       req_count_s1;
+  limit_t       req_rest_s1;  // entries of the second read of a split fetch
   fidx_t        req_tag_s1;
   logic         issue_slot_free;
   logic         tag_free_found;
@@ -254,6 +256,8 @@ module okn_sqe_fetch
   pending_t     issue_pending;
   limit_t       issue_limit;
   limit_t       issue_count;
+  limit_t       issue_page_limit;
+  limit_t       issue_first;
 
   always_comb begin
     tag_free_found = 1'b0;
@@ -268,7 +272,7 @@ module okn_sqe_fetch
 
   // Admin and urgent queues each keep one tag back, so normal queues stop short of them.
   assign normal_room = (normal_busy_q + reserved_count_q) < fcount_t'(NUM_FETCH_TAGS);
-  assign issue_slot_free = !req_valid_s1 || rd_fetch_req_ready;
+  assign issue_slot_free = !req_valid_s1 || (rd_fetch_req_ready && (req_rest_s1 == '0));
 
   always_comb begin
     issue       = 1'b0;
@@ -294,6 +298,8 @@ module okn_sqe_fetch
   assign issue_limit = fetch_limit_q[issue_idx];
   assign issue_count = (issue_pending < pending_t'(issue_limit)) ?
       limit_t'(issue_pending) : issue_limit;
+  assign issue_page_limit = page_limit_q[issue_idx];
+  assign issue_first = (issue_count < issue_page_limit) ? issue_count : issue_page_limit;
   assign urgent_pop = issue && (issue_class == CLASS_URGENT);
   assign normal_pop = issue && (issue_class == CLASS_NORMAL);
 
@@ -315,7 +321,6 @@ module okn_sqe_fetch
   qptr_t                         advance_ring_left;
   limit_t                        advance_ring_cap;
   limit_t                        advance_page_cap;
-  limit_t                        advance_limit;
   logic         [PAGE_ENTRY_W:0] advance_page_left;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -354,7 +359,6 @@ module okn_sqe_fetch
   assign advance_page_left = (PAGE_ENTRY_W + 1)'(1 << PAGE_ENTRY_W) - (PAGE_ENTRY_W + 1)'(advance_ptr_s2[PAGE_ENTRY_W-1:0]);
   assign advance_page_cap = (advance_page_left >= (PAGE_ENTRY_W + 1)'(MAX_FETCH_ENTRIES)) ?
       limit_t'(MAX_FETCH_ENTRIES) : limit_t'(advance_page_left);
-  assign advance_limit = (advance_ring_cap < advance_page_cap) ? advance_ring_cap : advance_page_cap;
 
   // PER-QUEUE UPDATE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -363,6 +367,7 @@ module okn_sqe_fetch
         queue_size_q[q]  <= '0;
         fetch_ptr_q[q]   <= '0;
         fetch_limit_q[q] <= '0;
+        page_limit_q[q]  <= '0;
         pending_q[q]     <= '0;
       end
       reserved_q       <= '0;
@@ -375,6 +380,7 @@ module okn_sqe_fetch
         queue_size_q[q]  <= '0;
         fetch_ptr_q[q]   <= '0;
         fetch_limit_q[q] <= '0;
+        page_limit_q[q]  <= '0;
         pending_q[q]     <= '0;
       end
       reserved_q       <= '0;
@@ -388,6 +394,7 @@ module okn_sqe_fetch
           queue_size_q[q]  <= ctrl_all_qcfg.size;
           fetch_ptr_q[q]   <= '0;
           fetch_limit_q[q] <= cfg_limit;
+          page_limit_q[q]  <= limit_t'(MAX_FETCH_ENTRIES);
           pending_q[q]     <= '0;
           reserved_q[q]    <= cfg_reserved;
         end else begin
@@ -395,7 +402,8 @@ module okn_sqe_fetch
             fetch_ptr_q[q] <= advance_next;
           end
           if (advance_valid_s2 && (advance_idx_s2 == QIDX_W'(q))) begin
-            fetch_limit_q[q] <= advance_limit;
+            fetch_limit_q[q] <= advance_ring_cap;
+            page_limit_q[q]  <= advance_page_cap;
           end
           if ((arb_fetch_admit_valid && (admit_idx == QIDX_W'(q)))
               || (advance_valid_s1 && (advance_idx_s1 == QIDX_W'(q)))) begin
@@ -457,13 +465,21 @@ module okn_sqe_fetch
   );
 
   // READ REQUEST
+  // A fetch past the page end goes out as two reads on one tag, and so on one
+  // ARID, because an AXI burst cannot cross 4 KB. The second starts at the page
+  // end in the cycle after the first is accepted, and nothing issues between.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_valid_s1 <= 1'b0;
+      req_rest_s1  <= '0;
     end else if (ctrl_all_clear) begin
       req_valid_s1 <= 1'b0;
+      req_rest_s1  <= '0;
     end else if (issue_slot_free) begin
       req_valid_s1 <= issue;
+      req_rest_s1  <= issue ? issue_count - issue_first : '0;
+    end else if (rd_fetch_req_ready) begin
+      req_rest_s1 <= '0;
     end
   end
 
@@ -471,8 +487,11 @@ module okn_sqe_fetch
     if (issue) begin
       req_qid_s1   <= issue_qid;
       req_index_s1 <= fetch_ptr_q[issue_idx];
-      req_count_s1 <= issue_count;
+      req_count_s1 <= issue_first;
       req_tag_s1   <= tag_free_idx;
+    end else if (req_valid_s1 && rd_fetch_req_ready && (req_rest_s1 != '0)) begin
+      req_index_s1 <= req_index_s1 + qptr_t'(req_count_s1);
+      req_count_s1 <= req_rest_s1;
     end
   end
 

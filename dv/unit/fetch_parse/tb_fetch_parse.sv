@@ -227,6 +227,8 @@ module tb_fetch_parse;
     int              used;
     int unsigned     start;
     int unsigned     count;
+    int unsigned     first;       // entries of the first read of a split fetch
+    int unsigned     rest;        // entries of its second read, not yet requested
     int unsigned     beats_sent;
     int unsigned     emitted;
     longint          ready_cycle;
@@ -261,7 +263,7 @@ module tb_fetch_parse;
   int                           sqe_back_to_back = 0;
   int                           interleaved_beats = 0;
   int                           wrap_fetches = 0;
-  int                           page_limited_fetches = 0;
+  int                           page_limited_fetches = 0;  // split at the page end
   int                           recycled_tags = 0;
   int                           forwarded = 0;
   int                           errored = 0;
@@ -628,7 +630,7 @@ module tb_fetch_parse;
   // the controller reset drain leaves admitted entries unfetched
   function automatic bit drain_quiet();
     for (int t = 0; t < 64; t++) begin
-      if (rd[t].active) begin
+      if (rd[t].active && !(rd[t].rest != 0 && rd[t].beats_sent == 2 * rd[t].first)) begin
         return 1'b0;
       end
     end
@@ -656,6 +658,20 @@ module tb_fetch_parse;
     tag   = int'(fetch_rd_req.tag);
     n     = (int'(fetch_rd_req.len) + 1) / 2;
     found = 1'b0;
+
+    // second read of a split fetch, on the same tag at the page end
+    if (rd[tag].active && rd[tag].rest != 0) begin
+      if (addr != rd[tag].addr + 64 * longint'(rd[tag].first) || addr[11:0] != 0 || n != rd[tag].rest)
+      begin
+        fail($sformatf("second read of tag %0d at %h of %0d entries, expected %h and %0d", tag,
+                       addr, n, rd[tag].addr + 64 * longint'(rd[tag].first), rd[tag].rest));
+      end
+      if (!fetch_arb_fetched_valid || int'(fetch_arb_fetched.count) != n) begin
+        fail("fetched report does not match the second read");
+      end
+      rd[tag].rest = 0;
+      return;
+    end
     u     = 0;
     for (int unsigned k = 0; k < NUM_USED; k++) begin
       if (sqm[k].enabled && addr == entry_addr(k, fetch_ptr[k])) begin
@@ -670,6 +686,7 @@ module tb_fetch_parse;
     if (fetch_rd_req.len[0] != 1'b1) begin
       fail($sformatf("read length %0d is not a whole number of entries", fetch_rd_req.len));
     end
+
     if (rd[tag].active) begin
       fail($sformatf("fetch tag %0d reused while outstanding", tag));
     end
@@ -678,23 +695,22 @@ module tb_fetch_parse;
     pending  = admitted_upto(u, req_first_cycle - 2) - issued_cnt[u];
     expect_n = 8;
     if (ring_end < expect_n) expect_n = ring_end;
-    if (page_end < expect_n) expect_n = page_end;
     if (pending < expect_n) expect_n = pending;
-    if (n != expect_n) begin
+    if (n != ((page_end < expect_n) ? page_end : expect_n)) begin
       fail($sformatf(
            "queue %0d read of %0d entries, expected %0d (pending %0d ring %0d page %0d)",
            sqm[u].qid,
            n,
-           expect_n,
+           (page_end < expect_n) ? page_end : expect_n,
            pending,
            ring_end,
            page_end
            ));
     end
-    if (ring_end == n && n < 8 && n < pending) begin
+    if (ring_end == expect_n && expect_n < 8 && expect_n < pending) begin
       wrap_fetches++;
     end
-    if (page_end == n && n < 8 && n < pending) begin
+    if (page_end < expect_n) begin
       page_limited_fetches++;
     end
     if (!fetch_arb_fetched_valid || fetch_arb_fetched.qid != qid_t'(sqm[u].qid)
@@ -706,7 +722,9 @@ module tb_fetch_parse;
     rd[tag].done         = 1'b0;
     rd[tag].used         = u;
     rd[tag].start        = fetch_ptr[u];
-    rd[tag].count        = n;
+    rd[tag].count        = expect_n;
+    rd[tag].first        = n;
+    rd[tag].rest         = expect_n - n;
     rd[tag].beats_sent   = 0;
     rd[tag].emitted      = 0;
     rd[tag].ready_cycle  = cyc + longint'($urandom_range(latency_min, latency_max));
@@ -716,7 +734,7 @@ module tb_fetch_parse;
     rd[tag].discard_seen = 1'b0;
     rd[tag].normal       = !sqm[u].urgent;
     if ($urandom_range(0, 999) < error_per_mille) begin
-      rd[tag].error_beat = $urandom_range(0, 2 * n - 1);
+      rd[tag].error_beat = $urandom_range(0, 2 * expect_n - 1);
     end
     if (rd[tag].normal) begin
       normal_reads_active++;
@@ -740,8 +758,8 @@ module tb_fetch_parse;
     if (record_order) begin
       request_order.push_back(u);
     end
-    issued_cnt[u] += n;
-    fetch_ptr[u] = (fetch_ptr[u] + n) % ring_entries(u);
+    issued_cnt[u] += expect_n;
+    fetch_ptr[u] = (fetch_ptr[u] + expect_n) % ring_entries(u);
   endtask
 
   task automatic check_sqe();
@@ -1055,7 +1073,8 @@ module tb_fetch_parse;
     static int last_tag = -1;
     rd_fetch_rsp_valid <= 1'b0;
     for (int k = 0; k < 64; k++) begin
-      if (rd[k].active && rd[k].beats_sent < 2 * rd[k].count && rd[k].ready_cycle <= cyc) begin
+      if (rd[k].active && rd[k].beats_sent < 2 * (rd[k].rest != 0 ? rd[k].first : rd[k].count)
+          && rd[k].ready_cycle <= cyc) begin
         candidates.push_back(k);
       end
     end
@@ -1073,7 +1092,7 @@ module tb_fetch_parse;
     rd_fetch_rsp_valid   <= 1'b1;
     rd_fetch_rsp.tag     <= rd_tag_t'(t);
     rd_fetch_rsp.data    <= host_mem.exists(a >> 5) ? host_mem[a>>5] : '0;
-    rd_fetch_rsp.last    <= (beat == int'(2 * rd[t].count - 1));
+    rd_fetch_rsp.last    <= (beat == int'(2 * rd[t].count - 1)) || (beat == int'(2 * rd[t].first - 1));
     rd_fetch_rsp.discard <= ctrl_all_quiesce;
     rd_fetch_rsp.resp    <= AXI_RESP_OKAY;
     if (beat == rd[t].error_beat) begin

@@ -438,23 +438,30 @@ module tb_reg_arb;
   endtask
 
   task automatic test_dr13();
+    // The fetch unit sends a batch that crosses the page end as two reads on one tag.
+    u_env.page_split = 1'b0;
     add_group(1, contract(0, 0, 575, 0));
     add_group(2, contract(150, 50, 200, 400));
     add_group(3, contract(0, 0, 0, 0));
+    add_group(4, contract(0, 0, 150, 0));
     add_queue(1, 1, 1150, 1150);
     add_queue(2, 2, 1150, 1150);
     add_queue(3, 3, 1150, 1150);
-    for (int g = 1; g <= 3; g++) u_mon.rate_from[g] = 20;
+    add_queue(4, 4, 1150, 1150);
+    for (int g = 1; g <= 4; g++) u_mon.rate_from[g] = 20;
     u_env.start_run();
     foreach (used_queues[i]) u_env.keep_backlogged(used_queues[i]);
     wait_entries(1, 1020, 2_000_000);
     wait_entries(2, 2520, 2_000_000);
+    wait_entries(4, 3340, 2_000_000);
     drain_all(100_000);
     check_rate("one_queue_575", 1);
     check_rate("one_queue_200", 2);
+    check_rate("one_queue_150", 4);
     $display("MEASURE %s_open_queue commands_per_1150_cycles=%0.3f", test_name, u_mon.rate(3
              ) * 1150.0);
     for (int g = 1; g <= 2; g++) report_windows(g);
+    report_windows(4);
   endtask
 
   task automatic test_bytes();
