@@ -119,6 +119,29 @@ the next slot of its CQ with the right phase and never on an unconsumed
 entry, that tags are conserved, and that every rung entry can still be
 admitted and completed.
 
+Queue state model
+-----------------
+
+The queue state model follows the state RAMs of the queue unit cycle by
+cycle. It has two SQs and two CQs of three entries, shared or one each, and
+the level cap is lowered from 8 to 1 so that capping is reached. Each RAM
+word has its written bit, and the RAM contents at the start are arbitrary.
+In every cycle the rule chooses a doorbell entering D1 (SQ tail or CQ head,
+moving its pointer by one or two), the SQ entering P3 and its count, and
+whether the completion unit posts one owed CQE. D2, P3, P4 and P5 then act
+as the queue note states, with every bypass it lists. Firmware can stop,
+delete and create SQ 1, and the controller reset clear can fall in any
+cycle. The pick stages before P3, the tag pools, the regulators and the
+release counts are left out.
+
+The model checks that P4 reads the true admitted and reserve pointers, that
+no admission passes the SQ tail or the CQ room, that no deleted SQ is
+admitted, that a doorbell and an admission that write one level in one
+cycle agree, that every written RAM word holds the true pointer, and that
+with nothing in the pipeline every level equals the capped distance of the
+true pointers. A lost update leaves a level wrong for good, so the last
+check finds it once the inputs stop.
+
 Decisions
 ---------
 
@@ -158,6 +181,21 @@ Writing the models forced the following choices, which the RTL must follow.
 - The data B and the CQE B of one command return in AW order on one ID, so the
   tag is still owned when the data B arrives, and it is released only by the
   CQE B.
+- A level is never adjusted by adding to the old level. The doorbell and
+  the admission each recompute it from both pointers, taking the other
+  pointer from the RAM or from a bypass. With the CQ head doorbell value
+  taken from the head flop of the ring cycle instead of the host's own
+  head, two head doorbells in consecutive cycles moved the head back, which
+  the model caught as an admission past the CQ room. The host model rings
+  from its own head, as a host does.
+- CREATE must write the levels and clear the written bits in the same
+  cycle, and no doorbell of a deleted queue may still be in D1 or D2 when it
+  is created again. CREATE comes many cycles after DELETE, so the model
+  forbids only that overlap. Without it a stale doorbell moved the tail
+  backwards and the model reported an admission past the SQ tail.
+- The message model splits a fetch at the page end into two reads on one
+  ID. The second is never accepted during the drain, so the fetch can stay
+  outstanding after the drain and is retired by the final clear.
 - During the drain a discarded SQE returns its reserved tag and its owed CQ
   entry. Entries that were admitted but not fetched have no response to
   retire them, so their reservations are returned only by the final clear,

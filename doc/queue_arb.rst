@@ -149,7 +149,10 @@ which ``okn_cpl`` reads for every CQ through ``arb_cpl_cq_head``.
      - release R2
      - release R1, Q_INFLIGHT read
 
-Copies share the write port and serve one reader each. Each RAM except the
+Copies share the write port and serve one reader each. At release size no
+state RAM is larger than 129 words of 23 bits, below the 4096 bits at which
+``okn_ram_1r1w`` takes a macro, so the stock flow builds each copy from flops
+with one read mux. Each RAM except the
 size RAMs has one written bit per queue in flops. CREATE of the queue, the
 controller reset clear and ``rst_n`` clear it, and a write sets it. A word
 counts as zero when its bit was clear in the read cycle or is clear in the
@@ -458,12 +461,13 @@ setup slack.
        to ``shared_free_q``, 28 levels. The count stage has 260 ps left,
        pick stage 1 265 ps
 
-At release size the speed script spends over 1.5 hours in ABC on
-``okn_queue_state`` on a shared machine. Its netlist holds about 115,000
+These rows were measured before the state RAMs, with every pointer and
+count in flops. At release size the speed script spends over 1.5 hours in
+ABC on ``okn_queue_state`` on a shared machine. Its netlist holds about 115,000
 generic cells, more than half of them muxes, for about 14,000 flops of
 per-queue state with some twenty 129-way read ports and per-queue write
-selects. None of these arrays fits a RAM, because each has two or three
-reads and writes in one cycle. We therefore looked for the failing paths at
+selects. With one writer per array the state now fits 1R1W RAMs. We
+looked for the failing paths at
 33 queues with the speed script and checked the release size with the
 single-pass area script, which maps to slower logic than the speed script.
 
@@ -552,6 +556,14 @@ allows.
      - The first poll equals the entries admitted, no admission at or after
        B, nothing admitted twice, and the entry is admitted when the STOP
        comes four or more cycles after the doorbell.
+   * - ``unit_queue_arb_recreate``
+     - CQ of 16 entries and an SQ on it created after reset, one entry rung.
+       Then the SQ is stopped, five entries are rung, the SQ and CQ are
+       deleted and created again with a CQ of three entries, Q_INFLIGHT is
+       read, and four entries are rung.
+     - The first entry is admitted, nothing is admitted on the stopped SQ or
+       before the first doorbell of the new one, Q_INFLIGHT reads zero, and
+       exactly two entries are admitted on the new CQ.
    * - ``unit_queue_arb_group_allowance``
      - Two SQs of one group on their own CQs of eight entries, allowance 1,
        verdict written back two cycles after each admission (also five and

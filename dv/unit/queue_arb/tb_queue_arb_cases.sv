@@ -627,6 +627,54 @@ module tb_queue_arb_cases;
     allowance_case(1, 3, "write-back after three cycles");
   endtask
 
+  // RECREATE
+  // A queue deleted with rung entries and its CQ deleted with room left are
+  // created again smaller, and the new queue must start from nothing.
+  task automatic test_recreate();
+    int unsigned entries;
+    auto_cqe = 1'b0;
+
+    // first I/O command after reset
+    create_cq(1, 15);
+    create_sq(1, 31, 1, 1);
+    next_cycle();
+    ring_sq(1, 1);
+    admitted_within(1, 16, entries);
+    if (entries != 1) fail($sformatf("first command after reset: %0d of 1 entry admitted", entries));
+    drain_cq(1);
+
+    // entries rung on a stopped SQ stay unadmitted through DELETE
+    next_cycle();
+    queue_cmd(1, 1'b0, QOP_STOP);
+    wait_cycles(2);
+    ring_sq(1, 5);
+    admitted_within(1, 16, entries);
+    if (entries != 0) fail($sformatf("%0d entries admitted on a stopped SQ", entries));
+    next_cycle();
+    queue_cmd(1, 1'b0, QOP_DELETE);
+    next_cycle();
+    queue_cmd(1, 1'b1, QOP_DELETE);
+    wait_cycles(2);
+
+    // created again with a CQ of two entries
+    create_cq(1, 2);
+    create_sq(1, 31, 1, 1);
+    admitted_within(1, 16, entries);
+    if (entries != 0) fail($sformatf("%0d entries admitted before any doorbell", entries));
+    mbx_arb_stat_qid = qid_t'(1);
+    wait_cycles(2);
+    if (arb_mbx_stat_inflight != '0) begin
+      fail($sformatf("Q_INFLIGHT reads %0d after CREATE", arb_mbx_stat_inflight));
+    end
+    next_cycle();
+    ring_sq(1, 4);
+    admitted_within(1, 16, entries);
+    if (entries != 2) fail($sformatf("%0d entries admitted against a new CQ of two", entries));
+    $display("[%0d] recreate: first command admitted, new SQ admitted %0d on a CQ of three entries", cycle,
+             entries);
+    drain_cq(1);
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "unit_queue_arb_owed_collision";
@@ -681,6 +729,7 @@ module tb_queue_arb_cases;
       "unit_queue_arb_owed_collision": test_owed_collision();
       "unit_queue_arb_stop_race": test_stop_race();
       "unit_queue_arb_group_allowance": test_group_allowance();
+      "unit_queue_arb_recreate": test_recreate();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(10);
