@@ -129,8 +129,8 @@ module okn_queue_state
     logic  [PTR_SUM_W-1:0] diff;
     qptr_t                 ahead;
     qptr_t                 behind;
-    diff = PTR_SUM_W'(reserve) - PTR_SUM_W'(head);
-    ahead = size + head - reserve;
+    diff   = PTR_SUM_W'(reserve) - PTR_SUM_W'(head);
+    ahead  = size + head - reserve;
     behind = head - reserve - 1'b1;
     return diff[PTR_SUM_W-1] ? behind : ahead;
   endfunction
@@ -191,33 +191,33 @@ module okn_queue_state
   // STATE RAMS
   // Read port 0 serves the doorbell, port 1 the admission lookup, and the
   // admission and release RAMs have one more port for Q_INFLIGHT.
-  logic                         db_read;
-  qidx_t                        db_read_index;
-  logic                         lookup_read;
-  qidx_t                        lookup_sq_index;
-  qidx_t                        lookup_cq_index;
-  logic                         stat_in_range;
-  qidx_t                        stat_index;
+  logic              db_read;
+  qidx_t             db_read_index;
+  logic              lookup_read;
+  qidx_t             lookup_sq_index;
+  qidx_t             lookup_cq_index;
+  logic              stat_in_range;
+  qidx_t             stat_index;
 
-  logic                         tail_write;
-  qidx_t                        tail_write_index;
-  qptr_t                        tail_write_value;
-  logic                         admit_write;
-  qidx_t                        admit_write_index;
-  admit_word_t                  admit_write_word;
-  logic                         reserve_write;
-  qidx_t                        reserve_write_index;
-  qptr_t                        reserve_write_value;
-  logic                         release_write;
-  qidx_t                        release_write_index;
-  inflight_t                    release_write_value;
+  logic              tail_write;
+  qidx_t             tail_write_index;
+  qptr_t             tail_write_value;
+  logic              admit_write;
+  qidx_t             admit_write_index;
+  admit_word_t       admit_write_word;
+  logic              reserve_write;
+  qidx_t             reserve_write_index;
+  qptr_t             reserve_write_value;
+  logic              release_write;
+  qidx_t             release_write_index;
+  inflight_t         release_write_value;
 
-  qptr_t       [           1:0] sq_size_rd;
-  qptr_t       [           1:0] cq_size_rd;
-  qptr_t       [           0:0] sq_tail_rd;
-  admit_word_t [           2:0] admit_rd;
-  qptr_t       [           1:0] reserve_rd;
-  inflight_t   [           1:0] release_rd;
+  qptr_t       [1:0] sq_size_rd;
+  qptr_t       [1:0] cq_size_rd;
+  qptr_t       [0:0] sq_tail_rd;
+  admit_word_t [2:0] admit_rd;
+  qptr_t       [1:0] reserve_rd;
+  inflight_t   [1:0] release_rd;
 
   okn_queue_state_ram #(
       .WIDTH(QPTR_W),
@@ -366,7 +366,7 @@ module okn_queue_state
       release_valid_s2  <= 1'b0;
       release_bypass_s2 <= 1'b0;
     end else begin
-      release_valid_s2  <= release_valid_s1;
+      release_valid_s2 <= release_valid_s1;
       release_bypass_s2 <= release_valid_s1 && release_write &&
           (release_write_index == release_index_s1);
       if (release_valid_s1) begin
@@ -378,16 +378,15 @@ module okn_queue_state
 
   assign release_write = release_valid_s2;
   assign release_write_index = release_index_s2;
-  assign release_write_value = (release_bypass_s2 ? release_bypass_value_s2 : release_rd[0]) +
-      1'b1;
+  assign release_write_value = (release_bypass_s2 ? release_bypass_value_s2 : release_rd[0]) + 1'b1;
 
   // DOORBELL STAGE 1
-  logic  db_in_range_s1;
-  logic  db_valid_s2;
-  qid_t  db_qid_s2;
-  logic  db_in_range_s2;
+  logic db_in_range_s1;
+  logic db_valid_s2;
+  qid_t db_qid_s2;
+  logic db_in_range_s2;
   qidx_t db_index_s2;
-  logic  db_is_cq_s2;
+  logic db_is_cq_s2;
   logic [DB_VALUE_W-1:0] db_value_s2;
   qptr_t db_cq_tail_s2;
   logic db_other_bypass_s2;  // admitted or reserve pointer written by an admission in stage 1
@@ -447,17 +446,17 @@ module okn_queue_state
   end
 
   // DOORBELL STAGE 2 CHECK
-  logic  db_enabled;
+  logic db_enabled;
   qptr_t db_size;
   qptr_t db_head;
   qptr_t db_other;
   qptr_t db_value;
-  logic  db_value_fits;
-  logic  db_in_posted;
-  logic  db_register_error;
-  logic  db_value_error;
-  logic  db_sq_write;
-  logic  db_cq_write;
+  logic db_value_fits;
+  logic db_in_posted;
+  logic db_register_error;
+  logic db_value_error;
+  logic db_sq_write;
+  logic db_cq_write;
   admit_cnt_t db_level;
 
   assign db_enabled = db_in_range_s2 &&
@@ -484,8 +483,11 @@ module okn_queue_state
       (!db_value_fits || (db_is_cq_s2 && !db_in_posted));
   assign db_sq_write = db_valid_s2 && db_enabled && !db_is_cq_s2 && db_value_fits;
   assign db_cq_write = db_valid_s2 && db_enabled && db_is_cq_s2 && db_value_fits && db_in_posted;
-  assign db_level = db_is_cq_s2 ? capped(ring_room(db_value, db_other, db_size)) :
-      capped(ring_sub(db_value, db_other, db_size));
+  assign db_level = db_is_cq_s2 ? capped(
+      ring_room(db_value, db_other, db_size)
+  ) : capped(
+      ring_sub(db_value, db_other, db_size)
+  );
 
   assign tail_write = db_sq_write;
   assign tail_write_index = db_index_s2;
@@ -592,8 +594,8 @@ module okn_queue_state
   assign reserve_write_value = reserve_next;
 
   // ADMISSION LEVELS
-  logic  level_valid_s5;
-  logic  level_io_s5;
+  logic level_valid_s5;
+  logic level_io_s5;
   qidx_t level_sq_index_s5;
   qidx_t level_cq_index_s5;
   qptr_t level_admitted_s5;
@@ -622,13 +624,13 @@ module okn_queue_state
     end else begin
       level_valid_s5 <= arb_state_commit_valid;
       if (arb_state_commit_valid) begin
-        level_io_s5       <= arb_state_commit_io;
+        level_io_s5 <= arb_state_commit_io;
         level_sq_index_s5 <= commit_sq_index;
         level_cq_index_s5 <= commit_cq_index;
         level_admitted_s5 <= admitted_next;
-        level_reserve_s5  <= reserve_next;
-        level_sq_size_s5  <= commit_sq_size;
-        level_cq_size_s5  <= commit_cq_size;
+        level_reserve_s5 <= reserve_next;
+        level_sq_size_s5 <= commit_sq_size;
+        level_cq_size_s5 <= commit_cq_size;
         level_tail_s5 <= (tail_write && (tail_write_index == commit_sq_index)) ?
             tail_write_value : commit_tail;
       end

@@ -13,13 +13,13 @@ module okn_queue_state_ram #(
     input logic              wr_en,
     input logic [ADDR_W-1:0] wr_addr,
     input logic [ WIDTH-1:0] wr_data,
-    input logic              forget_en,    // the queue was created again
+    input logic              forget_en,   // the queue was created again
     input logic [ADDR_W-1:0] forget_addr,
 
     // READ COPIES
-    input  logic [ READS-1:0]             rd_en,
-    input  logic [ READS-1:0][ADDR_W-1:0] rd_addr,
-    output logic [ READS-1:0][ WIDTH-1:0] rd_data
+    input  logic [READS-1:0]             rd_en,
+    input  logic [READS-1:0][ADDR_W-1:0] rd_addr,
+    output logic [READS-1:0][ WIDTH-1:0] rd_data
 );
 
   // WRITTEN BITS
