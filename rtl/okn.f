@@ -31,6 +31,7 @@ rtl/units/okn_prp_cache.sv
 rtl/units/okn_queue_arb_count.sv
 rtl/units/okn_queue_arb.sv
 rtl/units/okn_queue_state_ram.sv
+rtl/units/okn_queue_doorbell.sv
 rtl/units/okn_queue_state.sv
 rtl/units/okn_regulator.sv
 rtl/units/okn_regulator_pipe.sv

@@ -510,4 +510,42 @@ package okn_pkg;
   localparam logic [15:0] BAR_MSIX_TABLE = 16'h2000;
   localparam logic [15:0] BAR_MSIX_PBA = 16'h3000;
 
+  // QUEUE POINTER ARITHMETIC
+  // Pointers wrap at size + 1. Each function is one add or subtract with a select.
+  localparam int unsigned QPTR_SUM_W = QPTR_W + 2;
+
+  function automatic qptr_t ring_add(qptr_t base, admit_cnt_t count, qptr_t size);
+    qptr_t                  sum;
+    logic  [QPTR_SUM_W-1:0] wrapped;
+    sum = base + QPTR_W'(count);
+    wrapped = QPTR_SUM_W'(base) + QPTR_SUM_W'(count) - QPTR_SUM_W'(size) - 1'b1;
+    return wrapped[QPTR_SUM_W-1] ? sum : wrapped[QPTR_W-1:0];
+  endfunction
+
+  // entries from one pointer forward to another
+  function automatic qptr_t ring_distance(qptr_t to_ptr, qptr_t from_ptr, qptr_t size);
+    logic  [QPTR_SUM_W-1:0] diff;
+    qptr_t                  wrapped;
+    diff = QPTR_SUM_W'(to_ptr) - QPTR_SUM_W'(from_ptr);
+    wrapped = to_ptr + size + 1'b1 - from_ptr;
+    return diff[QPTR_SUM_W-1] ? wrapped : diff[QPTR_W-1:0];
+  endfunction
+
+  // CQ room, the size less the entries from the head to the reserve pointer
+  function automatic qptr_t ring_room(qptr_t head, qptr_t reserve, qptr_t size);
+    logic  [QPTR_SUM_W-1:0] diff;
+    qptr_t                  ahead;
+    qptr_t                  behind;
+    diff   = QPTR_SUM_W'(reserve) - QPTR_SUM_W'(head);
+    ahead  = size + head - reserve;
+    behind = head - reserve - 1'b1;
+    return diff[QPTR_SUM_W-1] ? behind : ahead;
+  endfunction
+
+  // a count capped at the largest admission
+  function automatic admit_cnt_t admit_level(qptr_t value);
+    return (value >= QPTR_W'(MAX_FETCH_ENTRIES)) ? admit_cnt_t'(MAX_FETCH_ENTRIES) :
+        admit_cnt_t'(value);
+  endfunction
+
 endpackage

@@ -71,10 +71,8 @@ module okn_queue_state
     output logic       state_urgent_refused
 );
 
-  localparam int unsigned PTR_SUM_W = QPTR_W + 2;
   localparam int unsigned INFLIGHT_W = CMD_TAG_W + 1;
   localparam int unsigned QIDX_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
-  localparam admit_cnt_t ADMIT_MAX = admit_cnt_t'(MAX_FETCH_ENTRIES);
   localparam admit_cnt_t OWN_TAGS = admit_cnt_t'(8);
   localparam int unsigned URGENT_CNT_W = $clog2(MAX_URGENT_QUEUES + 1);
   localparam int unsigned ADMIT_WORD_W = QPTR_W + INFLIGHT_W;
@@ -105,52 +103,19 @@ module okn_queue_state
 
   logic       [URGENT_CNT_W-1:0] urgent_count_q;
   inflight_t                     inflight_total_q;
-  logic       [            15:0] event_drops_q;
-
-  function automatic qptr_t ring_add(qptr_t base, admit_cnt_t count, qptr_t size);
-    qptr_t                 sum;
-    logic  [PTR_SUM_W-1:0] wrapped;
-    sum = base + QPTR_W'(count);
-    wrapped = PTR_SUM_W'(base) + PTR_SUM_W'(count) - PTR_SUM_W'(size) - 1'b1;
-    return wrapped[PTR_SUM_W-1] ? sum : wrapped[QPTR_W-1:0];
-  endfunction
-
-  // entries from one pointer forward to another
-  function automatic qptr_t ring_sub(qptr_t to_ptr, qptr_t from_ptr, qptr_t size);
-    logic  [PTR_SUM_W-1:0] diff;
-    qptr_t                 wrapped;
-    diff = PTR_SUM_W'(to_ptr) - PTR_SUM_W'(from_ptr);
-    wrapped = to_ptr + size + 1'b1 - from_ptr;
-    return diff[PTR_SUM_W-1] ? wrapped : diff[QPTR_W-1:0];
-  endfunction
-
-  // CQ room, the size less the entries from the head to the reserve pointer
-  function automatic qptr_t ring_room(qptr_t head, qptr_t reserve, qptr_t size);
-    logic  [PTR_SUM_W-1:0] diff;
-    qptr_t                 ahead;
-    qptr_t                 behind;
-    diff   = PTR_SUM_W'(reserve) - PTR_SUM_W'(head);
-    ahead  = size + head - reserve;
-    behind = head - reserve - 1'b1;
-    return diff[PTR_SUM_W-1] ? behind : ahead;
-  endfunction
-
-  function automatic admit_cnt_t capped(qptr_t value);
-    return (value >= QPTR_W'(ADMIT_MAX)) ? ADMIT_MAX : admit_cnt_t'(value);
-  endfunction
 
   // CONFIGURATION DECODE
-  logic     cfg_in_range;
-  qidx_t    cfg_index;
-  logic     cfg_sq_create;
-  logic     cfg_sq_delete;
-  logic     cfg_sq_stop;
-  logic     cfg_sq_start;
-  logic     cfg_cq_create;
-  logic     cfg_cq_delete;
-  logic     cfg_urgent_ok;
-  sq_prio_e cfg_prio;
-  logic     cfg_reserved;
+  logic                          cfg_in_range;
+  qidx_t                         cfg_index;
+  logic                          cfg_sq_create;
+  logic                          cfg_sq_delete;
+  logic                          cfg_sq_stop;
+  logic                          cfg_sq_start;
+  logic                          cfg_cq_create;
+  logic                          cfg_cq_delete;
+  logic                          cfg_urgent_ok;
+  sq_prio_e                      cfg_prio;
+  logic                          cfg_reserved;
 
   assign cfg_in_range = (ctrl_all_qcfg.qid < QID_W'(NUM_QUEUES));
   assign cfg_index = cfg_in_range ? QIDX_W'(ctrl_all_qcfg.qid) : '0;
@@ -380,174 +345,61 @@ module okn_queue_state
   assign release_write_index = release_index_s2;
   assign release_write_value = (release_bypass_s2 ? release_bypass_value_s2 : release_rd[0]) + 1'b1;
 
-  // DOORBELL STAGE 1
-  logic db_in_range_s1;
-  logic db_valid_s2;
-  qid_t db_qid_s2;
-  logic db_in_range_s2;
-  qidx_t db_index_s2;
-  logic db_is_cq_s2;
-  logic [DB_VALUE_W-1:0] db_value_s2;
-  qptr_t db_cq_tail_s2;
-  logic db_other_bypass_s2;  // admitted or reserve pointer written by an admission in stage 1
-  qptr_t db_other_value_s2;
-  logic db_create_bypass_s2;  // the queue was created in stage 1
-  qptr_t db_create_size_s2;
-  logic [NUM_QUEUES-1:0] db_sq_early_s2;
-  qptr_t admitted_next;
-  qptr_t reserve_next;
-  qidx_t commit_sq_index;
-  qidx_t commit_cq_index;
+  // DOORBELL
+  logic                        db_sq_write;
+  logic                        db_cq_write;
+  qidx_t                       db_index_s2;
+  qptr_t                       db_value;
+  admit_cnt_t                  db_level;
+  logic       [NUM_QUEUES-1:0] db_sq_early_s2;
+  qptr_t                       admitted_next;
+  qptr_t                       reserve_next;
+  qidx_t                       commit_sq_index;
+  qidx_t                       commit_cq_index;
 
-  assign db_in_range_s1 = (arb_state_db.qid < QID_W'(NUM_QUEUES));
-  assign db_read = arb_state_db_valid;
-  assign db_read_index = db_in_range_s1 ? QIDX_W'(arb_state_db.qid) : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      db_valid_s2         <= 1'b0;
-      db_qid_s2           <= '0;
-      db_in_range_s2      <= 1'b0;
-      db_index_s2         <= '0;
-      db_is_cq_s2         <= 1'b0;
-      db_value_s2         <= '0;
-      db_cq_tail_s2       <= '0;
-      db_other_bypass_s2  <= 1'b0;
-      db_other_value_s2   <= '0;
-      db_create_bypass_s2 <= 1'b0;
-      db_create_size_s2   <= '0;
-      db_sq_early_s2      <= '0;
-    end else if (ctrl_all_clear) begin
-      db_valid_s2    <= 1'b0;
-      db_sq_early_s2 <= '0;
-    end else begin
-      db_valid_s2 <= arb_state_db_valid;
-      for (int i = 0; i < NUM_QUEUES; i++) begin
-        db_sq_early_s2[i] <= arb_state_db_valid && !arb_state_db.is_cq &&
-            (arb_state_db.qid == QID_W'(i));
-      end
-      if (arb_state_db_valid) begin
-        db_qid_s2 <= arb_state_db.qid;
-        db_in_range_s2 <= db_in_range_s1;
-        db_index_s2 <= db_read_index;
-        db_is_cq_s2 <= arb_state_db.is_cq;
-        db_value_s2 <= arb_state_db.value;
-        db_cq_tail_s2 <= arb_state_db_cq_tail;
-        db_other_bypass_s2 <= arb_state_commit_valid && (arb_state_db.is_cq ?
-            (arb_state_commit_io && (commit_cq_index == db_read_index)) :
-            (commit_sq_index == db_read_index));
-        db_other_value_s2 <= arb_state_db.is_cq ? reserve_next : admitted_next;
-        db_create_bypass_s2 <= ctrl_all_qcfg_valid && cfg_in_range &&
-            (ctrl_all_qcfg.op == QOP_CREATE) && (ctrl_all_qcfg.is_cq == arb_state_db.is_cq) &&
-            (cfg_index == db_read_index);
-        db_create_size_s2 <= ctrl_all_qcfg.size;
-      end
-    end
-  end
-
-  // DOORBELL STAGE 2 CHECK
-  logic db_enabled;
-  qptr_t db_size;
-  qptr_t db_head;
-  qptr_t db_other;
-  qptr_t db_value;
-  logic db_value_fits;
-  logic db_in_posted;
-  logic db_register_error;
-  logic db_value_error;
-  logic db_sq_write;
-  logic db_cq_write;
-  admit_cnt_t db_level;
-
-  assign db_enabled = db_in_range_s2 &&
-      (db_is_cq_s2 ? cq_enable_q[db_index_s2] : sq_enable_q[db_index_s2]);
-  assign db_size = db_create_bypass_s2 ? db_create_size_s2 :
-      db_is_cq_s2 ? cq_size_rd[0] : sq_size_rd[0];
-  assign db_other = db_other_bypass_s2 ? db_other_value_s2 :
-      db_is_cq_s2 ? reserve_rd[0] : admit_rd[0].admitted;
-  assign db_head = cq_head_q[db_index_s2];
-  assign db_value = db_value_s2[QPTR_W-1:0];
-  assign db_value_fits = (db_value_s2 <= DB_VALUE_W'(db_size));
-
-  // the posted region runs from the head forward to the tail, tail included
-  always_comb begin
-    if (db_head <= db_cq_tail_s2) begin
-      db_in_posted = (db_value >= db_head) && (db_value <= db_cq_tail_s2);
-    end else begin
-      db_in_posted = (db_value >= db_head) || (db_value <= db_cq_tail_s2);
-    end
-  end
-
-  assign db_register_error = db_valid_s2 && !db_enabled;
-  assign db_value_error = db_valid_s2 && db_enabled &&
-      (!db_value_fits || (db_is_cq_s2 && !db_in_posted));
-  assign db_sq_write = db_valid_s2 && db_enabled && !db_is_cq_s2 && db_value_fits;
-  assign db_cq_write = db_valid_s2 && db_enabled && db_is_cq_s2 && db_value_fits && db_in_posted;
-  assign db_level = db_is_cq_s2 ? capped(
-      ring_room(db_value, db_other, db_size)
-  ) : capped(
-      ring_sub(db_value, db_other, db_size)
+  okn_queue_doorbell #(
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_doorbell (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctrl_all_clear      (ctrl_all_clear),
+      .arb_state_db_valid  (arb_state_db_valid),
+      .arb_state_db        (arb_state_db),
+      .arb_state_db_cq_tail(arb_state_db_cq_tail),
+      .cfg_create          (cfg_sq_create || cfg_cq_create),
+      .cfg_create_is_cq    (ctrl_all_qcfg.is_cq),
+      .cfg_create_index    (cfg_index),
+      .cfg_create_size     (ctrl_all_qcfg.size),
+      .commit_valid        (arb_state_commit_valid),
+      .commit_io           (arb_state_commit_io),
+      .commit_sq_index     (commit_sq_index),
+      .commit_cq_index     (commit_cq_index),
+      .commit_admitted     (admitted_next),
+      .commit_reserve      (reserve_next),
+      .sq_enable           (sq_enable_q),
+      .cq_enable           (cq_enable_q),
+      .cq_head             (cq_head_q),
+      .ram_read            (db_read),
+      .ram_read_index      (db_read_index),
+      .ram_sq_size         (sq_size_rd[0]),
+      .ram_cq_size         (cq_size_rd[0]),
+      .ram_admitted        (admit_rd[0].admitted),
+      .ram_reserve         (reserve_rd[0]),
+      .db_sq_early_s2      (db_sq_early_s2),
+      .db_sq_write         (db_sq_write),
+      .db_cq_write         (db_cq_write),
+      .db_index_s2         (db_index_s2),
+      .db_value            (db_value),
+      .db_level            (db_level),
+      .arb_mbx_event_valid (arb_mbx_event_valid),
+      .mbx_arb_event_ready (mbx_arb_event_ready),
+      .arb_mbx_event       (arb_mbx_event),
+      .state_event_drops   (state_event_drops)
   );
 
   assign tail_write = db_sq_write;
   assign tail_write_index = db_index_s2;
   assign tail_write_value = db_value;
-
-  // EVENTS
-  logic                                  event_push;
-  logic                                  event_push_ready;
-  fw_event_t                             event_data;
-  // fill level is not needed, push_ready already tells when the FIFO is full
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic      [$clog2(EVENT_DEPTH+1)-1:0] event_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // events are pushed a cycle after the check, off the doorbell path
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_push <= 1'b0;
-      event_data <= '0;
-    end else if (ctrl_all_clear) begin
-      event_push <= 1'b0;
-    end else begin
-      event_push <= db_register_error || db_value_error;
-      if (db_register_error || db_value_error) begin
-        event_data                 <= '0;
-        event_data.kind            <= db_register_error ? EVT_DB_REGISTER : EVT_DB_VALUE;
-        event_data.data[QID_W-1:0] <= db_qid_s2;
-        event_data.data[QID_W]     <= db_is_cq_s2;
-      end
-    end
-  end
-
-  okn_fifo #(
-      .WIDTH($bits(fw_event_t)),
-      .DEPTH(EVENT_DEPTH)
-  ) u_event_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (ctrl_all_clear),
-      .push_valid(event_push),
-      .push_ready(event_push_ready),
-      .push_data (event_data),
-      .pop_valid (arb_mbx_event_valid),
-      .pop_ready (mbx_arb_event_ready),
-      .pop_data  (arb_mbx_event),
-      .count     (event_count)
-  );
-
-  // Events past the FIFO are dropped and counted because the doorbell path has no stall.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_drops_q <= '0;
-    end else if (ctrl_all_clear) begin
-      event_drops_q <= '0;
-    end else if (event_push && !event_push_ready && (event_drops_q != '1)) begin
-      event_drops_q <= event_drops_q + 1'b1;
-    end
-  end
-
-  assign state_event_drops = event_drops_q;
 
   // ADMISSION LOOKUP
   logic  lookup_tail_bypass_s4;  // tail written by a doorbell in the lookup cycle
@@ -641,8 +493,8 @@ module okn_queue_state
       tail_write_value : level_tail_s5;
   assign level_head = (db_cq_write && (db_index_s2 == level_cq_index_s5)) ?
       db_value : cq_head_q[level_cq_index_s5];
-  assign level_sq = capped(ring_sub(level_tail, level_admitted_s5, level_sq_size_s5));
-  assign level_cq = capped(ring_room(level_head, level_reserve_s5, level_cq_size_s5));
+  assign level_sq = admit_level(ring_distance(level_tail, level_admitted_s5, level_sq_size_s5));
+  assign level_cq = admit_level(ring_room(level_head, level_reserve_s5, level_cq_size_s5));
 
   // SQ CONFIGURATION AND LEVELS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -808,7 +660,7 @@ module okn_queue_state
       for (int i = 0; i < NUM_QUEUES; i++) begin
         if (cfg_cq_create && (cfg_index == QIDX_W'(i))) begin
           cq_head_q[i]  <= '0;
-          cq_level_q[i] <= capped(ctrl_all_qcfg.size);
+          cq_level_q[i] <= admit_level(ctrl_all_qcfg.size);
         end else begin
           if (db_cq_write && (db_index_s2 == QIDX_W'(i))) begin
             cq_head_q[i]  <= db_value;

@@ -5,7 +5,7 @@ OUT := $(BUILD)/unit/queue_arb
 SEED ?= 1
 
 RTL := rtl/common/okn_pkg.sv rtl/common/okn_fifo.sv rtl/common/okn_ram_1r1w.sv rtl/units/okn_arb_pick.sv \
-	rtl/units/okn_queue_state_ram.sv rtl/units/okn_queue_state.sv rtl/units/okn_queue_arb_count.sv rtl/units/okn_queue_arb.sv \
+	rtl/units/okn_queue_state_ram.sv rtl/units/okn_queue_doorbell.sv rtl/units/okn_queue_state.sv rtl/units/okn_queue_arb_count.sv rtl/units/okn_queue_arb.sv \
 	rtl/chk/okn_queue_arb_chk.sv
 
 CASES := unit_queue_arb_owed_collision unit_queue_arb_stop_race unit_queue_arb_group_allowance \
