@@ -95,12 +95,11 @@ the two reports of a split fetch add up to n.
 One queue still has one fetch outstanding at a time, and admission stops at
 eight unfetched entries, so one queue gets at most eight commands per fetch
 round trip. From one fetch request to the next of the same queue the round
-trip is the host latency plus about 24 cycles (16 beats, 6 cycles from the
-last beat to the done report, 2 to requeue and issue). At a host latency of
-1150 cycles that is one command per 147 cycles. A contract of one command
-per 144 cycles is therefore carried at about 0.98 of its rate. Admission
-and fetch limit a single queue this way, whereas several queues share the
-round trip.
+trip is the host latency plus the 16 beats of the read and the cycles from
+the last beat through parse back to the next issue. At a host latency of
+1150 cycles this is longer than 8 x 144 cycles, so a single queue cannot
+keep a contract of one command per 144 cycles within 0.5%. Several queues
+share the round trip and are not limited this way.
 
 Fetch tags are taken lowest first from a 64-bit free vector. Every enabled
 admin or urgent SQ keeps one tag back, so a normal queue issues only while
@@ -188,7 +187,8 @@ pages chosen so that the page add carries across the split increment.
        between rows, forwards of admin, other, fused and PSDT commands
    * - ``random``
      - random SQEs on every queue with backpressure on every consumer,
-       ring-end and page-end limited reads, tag reuse, mailbox window reads
+       ring-end limited reads, fetches split at the page end, tag reuse,
+       mailbox window reads
    * - ``burst``
      - no backpressure and short latency, SQEs in consecutive cycles
    * - ``fetch_errors``
@@ -203,7 +203,14 @@ pages chosen so that the page add carries across the split increment.
    * - ``latency``
      - idle admission to read, and last beat to FTL issue
 
-Every test passes at both sizes with the fixed seeds of the run file. The
+The model expects a fetch past the page end as two reads on one tag, the
+second at the page end with the rest of the entries and its own fetched
+report, and it returns no beat of the second read before that read is
+accepted. The top-level host memory model accepts a second read on an SQE
+fetch ID only when it starts at the 4 KB page end of the outstanding one,
+and returns reads of one ID in order. Every test passes at both sizes with
+the fixed seeds of the run file. A controller reset between the two reads of
+a split fetch can occur in ``reset_drain`` but is not forced there. The
 checker module ``okn_sqe_fetch_chk`` asserts the request handshake, a constant
 ``fetch_rd_rsp_ready``, that beats and done reports only name busy tags,
 that no queue is both listed and fetching, and, with a shadow vector, that

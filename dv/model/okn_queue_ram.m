@@ -12,6 +12,7 @@ const
   DROP_TWO : true;          -- P3 drops a pick whose SQ or CQ is in P4 or P5
   FW_RECREATE : true;       -- firmware stops, deletes and creates SQ 1
   RESET_CLEAR : true;       -- controller reset clear at any cycle
+  JUNK_MAX : SQ_SLOTS - 1;  -- RAM contents at the start range over 0..JUNK_MAX
 
 type
   sq_t : 0..NUM_SQ-1;
@@ -187,7 +188,7 @@ begin
 end;
 
 -- START
-ruleset shared : boolean; junk : sq_ptr_t do
+ruleset shared : boolean; junk : 0..JUNK_MAX do
   startstate "queues created over old RAM words"
   begin
     for q : sq_t do
