@@ -201,7 +201,9 @@ Checks
 
 - Host memory: no burst crosses 4 KB, data reads stay within 512 bytes,
   WLAST sits on beat AWLEN, strobes never lie below the AW address, ARID is
-  not reused while outstanding and AWID[7:4] is zero.
+  not reused while outstanding and AWID[7:4] is zero. The one exception is
+  the second read of a split SQE fetch, which must start at the 4 KB page
+  end of the outstanding read on its ID. Reads of one ID return in order.
 - Ordering: the driver lists the host byte ranges of every Read. When a CQE
   with success status lands in a CQ, each of those bytes must already have
   been written, on the CQE's own AWID.
@@ -293,7 +295,11 @@ Tests
    * - ``top_cq_stall_isolation``
      - one tenant stops consuming its CQ, the other's latency is kept
    * - ``top_single_queue_contract``
-     - one queue at one command per 575 cycles with 2 us host latency
+     - one queue of 1024 entries at one command per 575 cycles, then another
+       at one per 150 cycles, with 2 us host latency
+   * - ``top_single_queue_contract_144``
+     - one queue of 1024 entries at one command per 144 cycles with 2 us
+       host latency
    * - ``top_write_fairness``
      - sixteen 1 MB Writes of one tenant, 4 KB Writes of another
    * - ``top_stop_delete_race``

@@ -455,8 +455,10 @@ module okn_queue_state
   qptr_t level_sq_size_s5;
   qptr_t level_cq_size_s5;
   qptr_t level_tail_s5;
-  qptr_t level_tail;
-  qptr_t level_head;
+  admit_cnt_t level_sq_kept;
+  admit_cnt_t level_sq_rung;
+  admit_cnt_t level_cq_kept;
+  admit_cnt_t level_cq_rung;
   admit_cnt_t level_sq;
   admit_cnt_t level_cq;
 
@@ -489,12 +491,20 @@ module okn_queue_state
     end
   end
 
-  assign level_tail = (tail_write && (tail_write_index == level_sq_index_s5)) ?
-      tail_write_value : level_tail_s5;
-  assign level_head = (db_cq_write && (db_index_s2 == level_cq_index_s5)) ?
-      db_value : cq_head_q[level_cq_index_s5];
-  assign level_sq = admit_level(ring_distance(level_tail, level_admitted_s5, level_sq_size_s5));
-  assign level_cq = admit_level(ring_room(level_head, level_reserve_s5, level_cq_size_s5));
+  // Both levels are formed with and without the doorbell of this cycle, so the
+  // doorbell check only selects and does not sit in front of the subtraction.
+  assign level_sq_kept = admit_level(
+      ring_distance(level_tail_s5, level_admitted_s5, level_sq_size_s5)
+  );
+  assign level_sq_rung = admit_level(ring_distance(db_value, level_admitted_s5, level_sq_size_s5));
+  assign level_cq_kept = admit_level(
+      ring_room(cq_head_q[level_cq_index_s5], level_reserve_s5, level_cq_size_s5)
+  );
+  assign level_cq_rung = admit_level(ring_room(db_value, level_reserve_s5, level_cq_size_s5));
+  assign level_sq = (db_sq_write && (db_index_s2 == level_sq_index_s5)) ? level_sq_rung :
+      level_sq_kept;
+  assign level_cq = (db_cq_write && (db_index_s2 == level_cq_index_s5)) ? level_cq_rung :
+      level_cq_kept;
 
   // SQ CONFIGURATION AND LEVELS
   always_ff @(posedge clk or negedge rst_n) begin
