@@ -13,6 +13,7 @@ const
   FW_RECREATE : true;       -- firmware stops, deletes and creates SQ 1
   RESET_CLEAR : true;       -- controller reset clear at any cycle
   JUNK_MAX : SQ_SLOTS - 1;  -- RAM contents at the start range over 0..JUNK_MAX
+  STEP_MAX : 2;             -- entries a doorbell can move its pointer
 
 type
   sq_t : 0..NUM_SQ-1;
@@ -204,7 +205,7 @@ endruleset;
 -- Inputs: a doorbell entering D1 (0 none, 1 SQ tail, 2 CQ head), the pick
 -- entering P3 (NUM_SQ for none) and the count it will get, and a completion
 -- posting one owed CQE (NUM_CQ for none).
-ruleset db_in : 0..2; db_q : sq_t; db_step : 1..2; pick_in : 0..NUM_SQ; n_in : count_t;
+ruleset db_in : 0..2; db_q : sq_t; db_step : 1..STEP_MAX; pick_in : 0..NUM_SQ; n_in : count_t;
         post_cq : 0..NUM_CQ do
   rule "cycle"
     (db_in = 0 -> (db_q = 0 & db_step = 1))
