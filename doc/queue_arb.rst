@@ -460,9 +460,18 @@ setup slack.
      - ``ctrl_all_qcfg`` through the own tags of the queue it names (129-way)
        to ``shared_free_q``, 28 levels. The count stage has 260 ps left,
        pick stage 1 265 ps
+   * - state RAMs
+     - 129 queues, 64 groups
+     - area
+     - +45.5
+     - SQ size RAM read address through the doorbell check and the level
+       to ``sq_level_q``, 49 levels
 
-These rows were measured before the state RAMs, with every pointer and
-count in flops. At release size the speed script spends over 1.5 hours in
+The first four rows were measured before the state RAMs, with every
+pointer and count in flops. With the state RAMs the unit is 259,806 cells
+at release sizes, against 179,780 before, because every RAM copy is built
+from flops. The worst path runs from the read address register of the SQ
+size RAM through the doorbell check and the level to the SQ level flops. At release size the speed script spends over 1.5 hours in
 ABC on ``okn_queue_state`` on a shared machine. Its netlist holds about 115,000
 generic cells, more than half of them muxes, for about 14,000 flops of
 per-queue state with some twenty 129-way read ports and per-queue write

@@ -14,6 +14,7 @@ const
   RESET_CLEAR : true;       -- controller reset clear at any cycle
   JUNK_MAX : SQ_SLOTS - 1;  -- RAM contents at the start range over 0..JUNK_MAX
   STEP_MAX : 2;             -- entries a doorbell can move its pointer
+  SHARED_ONLY : false;      -- both SQs on CQ 0
 
 type
   sq_t : 0..NUM_SQ-1;
@@ -197,7 +198,7 @@ ruleset shared : boolean; junk : 0..JUNK_MAX do
       st.ram_adm[q] := junk;
       st.ram_rsv[q] := junk;
     endfor;
-    clear_all(st, shared);
+    clear_all(st, shared | SHARED_ONLY);
   end;
 endruleset;
 

@@ -16,7 +16,7 @@ runs=(
   "model_pipe_regulated|okn_pipe_cycle.m|s/REGULATED : false;/REGULATED : true;/;s/SQ_SIZE : 3;/SQ_SIZE : 2;/;s/CQ_SIZE : 3;/CQ_SIZE : 2;/"
   "model_queue_msg_split|okn_queue_msg.m|s/SQ_SIZE : 2;/SQ_SIZE : 3;/;s/CQ_SIZE : 2;/CQ_SIZE : 3;/;s/NUM_CIDS : 3;/NUM_CIDS : 4;/;s/ALL_KINDS : true;/ALL_KINDS : false;/;s/PAGE_ENTRIES : 2;/PAGE_ENTRIES : 1;/"
   "model_queue_ram|okn_queue_ram.m|s/FW_RECREATE : true;/FW_RECREATE : false;/"
-  "model_queue_ram_recreate|okn_queue_ram.m|s/RESET_CLEAR : true;/RESET_CLEAR : false;/;s/JUNK_MAX : SQ_SLOTS - 1;/JUNK_MAX : 0;/;s/STEP_MAX : 2;/STEP_MAX : 1;/"
+  "model_queue_ram_recreate|okn_queue_ram.m|s/RESET_CLEAR : true;/RESET_CLEAR : false;/;s/JUNK_MAX : SQ_SLOTS - 1;/JUNK_MAX : 0;/;s/STEP_MAX : 2;/STEP_MAX : 1;/;s/SHARED_ONLY : false;/SHARED_ONLY : true;/"
 )
 
 status=0

@@ -108,7 +108,8 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | admitted rate, three backlogged dual contracts of 100,000+ commands each, behind the real arbiter | within 0.5% of sustained | 1.00000, 1.00000, 1.00000 of contract | `make test` (reg_arb_rate) |
 | longest run at the peak spacing | at most MBS | at most MBS in every case | `make test` (reg_arb_burst) |
 | commands in any window w | at most 1 + (w + tau)/T | never exceeded | `make test` (reg_arb_window, every reg_arb test) |
-| one queue, 2 us host latency, one command per 575 cycles, tau_s = 0 | within 0.5% of contract | 1.00000 (reg_arb), 0.17% off over 400 commands (top level) | `make test` (reg_arb_dr13, top_single_queue_contract) |
+| one queue, 2 us host latency, one command per 575 or 150 cycles, tau_s = 0 | within 0.5% of contract | 1.00000 and 1.00000 (reg_arb, 1,063 and 3,950 commands), 0.01% and 0.03% off over 400 commands (top level) | `make test` (reg_arb_dr13, top_single_queue_contract) |
+| same, one command per 144 cycles | within 0.5% of contract | 2.14% off over 400 commands | `make test` (top_single_queue_contract_144, known issue) |
 | byte contracts, mixed lengths | byte bound plus one 1 MB transfer per queue | within it | `make test` (reg_arb_bytes) |
 | group idle past 2^39 cycles | conforms | first admission 4 cycles after the doorbell, then at contract | `make test` (reg_arb_idle) |
 | line and branch coverage of rtl/units and rtl/common | 90% each | 99.6% lines, 98.7% branches | `make coverage` |
@@ -151,10 +152,16 @@ target and missing feature is listed here with its reason.
   admission, so a zero-limit contract with an increment below about 44
   cycles loses rate (0.76 of contract at 24 cycles, 0.994 at 40.5). These
   are the known-issue tests reg_arb_rate_tau0 and reg_arb_rate_tau0_short.
-- One queue with a 2 us host latency holds at eight admitted but unfetched
-  entries, and its fetch stops at the queue's page end, so a contract of one
-  command per 200 cycles reaches 0.99470 of its rate (reg_arb_dr13, known
-  issue). One per 575 cycles is met exactly.
+- One queue with a 2 us host latency gets at most eight commands per fetch
+  round trip, which is longer than 8 x 144 cycles, so a contract of one
+  command per 144 cycles is 2.14% slow (top_single_queue_contract_144). A
+  batch that crosses the SQ page end no longer costs a round trip, and one
+  command per 150 cycles is met.
+- `okn_queue_arb` alone at release sizes (area script, before placement) is
+  259,806 cells with +45.5 ps of slack, against 179,780 cells with the queue
+  state in flops. Its thirteen state RAM copies hold at most 129 x 23 bits,
+  below the 4,096 bits at which `okn_ram_1r1w` takes a macro, so the flow
+  builds them from flops.
 - The Write bandwidth margin is small. 64 read tags held for the 1,150-cycle
   latency cap Write data near 27.7 bytes/cycle.
 - The formal proofs of `okn_cpl` and the write port are bounded (depth 11 to
