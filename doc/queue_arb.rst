@@ -447,13 +447,13 @@ setup slack.
      - speed
      - -38.1
      - ``bar_arb_db`` through the doorbell check to ``db_sq_onehot_s1``
-   * - level-vector count, doorbell registered (as shipped)
+   * - level-vector count, doorbell registered
      - 33 queues, 16 groups
      - speed
      - +193.7
      - ``ctrl_all_qcfg`` through the own tags of the queue it names to
        ``shared_free_q``, 20 levels
-   * - as shipped
+   * - level-vector count, doorbell registered
      - 129 queues, 64 groups
      - area
      - +120.4
@@ -467,18 +467,19 @@ setup slack.
      - SQ size RAM read address through the doorbell check and the level
        to ``sq_level_q``, 49 levels
 
-The first four rows were measured before the state RAMs, with every
-pointer and count in flops. With the state RAMs the unit is 259,806 cells
-at release sizes, against 179,780 before, because every RAM copy is built
-from flops. The worst path runs from the read address register of the SQ
-size RAM through the doorbell check and the level to the SQ level flops. At release size the speed script spends over 1.5 hours in
-ABC on ``okn_queue_state`` on a shared machine. Its netlist holds about 115,000
-generic cells, more than half of them muxes, for about 14,000 flops of
-per-queue state with some twenty 129-way read ports and per-queue write
-selects. With one writer per array the state now fits 1R1W RAMs. We
-looked for the failing paths at
-33 queues with the speed script and checked the release size with the
-single-pass area script, which maps to slower logic than the speed script.
+The first four rows were measured with every pointer and count in flops.
+At release size the speed script then spent over 1.5 hours in ABC on
+``okn_queue_state``, whose netlist held about 115,000 generic cells, more
+than half of them muxes, for about 14,000 flops of per-queue state with some
+twenty 129-way read ports and per-queue write selects. We therefore looked
+for the failing paths at 33 queues with the speed script and checked the
+release size with the single-pass area script, which maps to slower logic
+than the speed script.
+
+With the state RAMs the unit is 259,806 cells at release sizes, against
+179,780 before, because every RAM copy is below the macro threshold and is
+built from flops. The worst path runs from the read address register of the
+SQ size RAM through the doorbell check and the level to the SQ level flops.
 
 Verification
 ------------
