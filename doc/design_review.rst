@@ -264,7 +264,7 @@ fetch cross the SQ page end was reviewed before its RTL was written.
        would remove the limit but changes the tracker and the done report.
        The round trip and the contract it carries are stated in the fetch
        note, and the case is a known issue.
-     - top_single_queue_contract (1/144 case)
+     - top_single_queue_contract_144 (known issue)
    * - QS-03
      - Q_INFLIGHT reads the count RAMs without a bypass. A first write in
        the read cycle set the written bit before the data was used, so the
@@ -272,7 +272,8 @@ fetch cross the SQ page end was reviewed before its RTL was written.
      - low
      - A word counts as zero when its written bit was clear in the read
        cycle or is clear in the use cycle.
-     - model_queue_ram, unit_queue_arb_recreate
+     - unit_queue_arb_recreate (Q_INFLIGHT after CREATE). A first write in
+       the read cycle is not forced by any test.
    * - QS-04
      - The bridge model failed every split fetch as an ARID reused while
        outstanding, and the reg_arb fetch model still issued the rest of a
@@ -281,11 +282,12 @@ fetch cross the SQ page end was reviewed before its RTL was written.
      - The bridge model accepts a second read on an SQE fetch ID that starts
        at the 4 KB page end of the outstanding one and checks same-ID order.
        The one-queue regulator case models the split fetch.
-     - top_single_queue_contract, top_many_queues, unit_reg_arb_dr13
+     - top_single_queue_contract, top_many_queues, reg_arb_dr13
    * - QS-05
      - CC.EN cleared between the two reads of a split fetch. The second
        read is never accepted and the tracker never sees its last entry.
      - low
      - Stated in the fetch note. The tracker and its tag are freed by the
        final clear, and the queue fetches normally after re-enable.
-     - unit_fetch_parse reset_drain
+     - model_queue_msg_split. In unit_fetch_parse reset_drain the case can
+       occur but is not forced.
