@@ -240,8 +240,31 @@ thread per core on eight cores.
      - 78,914
      - 24 s
      - pass
+   * - model_queue_msg_split
+     - SQ 3, CQ 3, 2 tags, 4 CIDs, Read and Flush, pages of one entry
+     - 776,748
+     - 91 s on two threads
+     - pass
+   * - model_queue_ram
+     - 2 SQs of 3, 2 CQs of 3 shared or one each, level cap 1, reset clear
+     - 978,345
+     - 223 s on two threads
+     - pass
+   * - model_queue_ram_recreate
+     - 2 SQs of 3 on one CQ of 3, level cap 1, doorbells of one entry, RAM
+       words zero at the start, STOP, DELETE and CREATE of SQ 1
+     - 808,056
+     - 120 s on two threads
+     - pass
 
-Three runs are cut down to stay inside five minutes. The regulated run with
+The queue state runs and the split message run were run on two threads,
+and the message runs were repeated there with the split fetch at 46,832 and
+192,756 states, unchanged, because their fetches never cross a page end.
+The queue state run with firmware recreating SQ 1, a CQ per SQ, doorbells of
+two entries and the reset clear passed 3.6 million states in 630 s without
+finishing, so the recreate run keeps one shared CQ, doorbells of one entry
+and no reset clear, and the other run has no firmware. Three older runs are
+also cut down to stay inside five minutes. The regulated run with
 SQs of three did not finish its liveness proof in fifteen minutes. With every command kind
 the SQ-of-three message run reaches 1,712,016 states and takes over three
 minutes on a loaded machine. The stop run passes at 783,072 states in 221 s
@@ -284,6 +307,16 @@ We also ran each model with one rule broken, to see that the checks catch it.
        consecutive cycles
    * - allowance not cleared at the commit
      - admitted past the group allowance
+   * - no bypass of the P4 pointers into D2
+     - doorbell and admission disagree on a level
+   * - no bypass of the P3 tail into P4
+     - a level left wrong once the pipeline empties (a lost doorbell)
+   * - no bypass of the P4 and P5 tails into P5
+     - doorbell and admission disagree on a level
+   * - no bypass of the CQ head into P5
+     - CQ doorbell and admission disagree on a level
+   * - count stage drops only picks admitted one cycle before
+     - admitted past the SQ tail
 
 The counterexamples are kept as test cases with the other directed cases.
 
@@ -297,6 +330,10 @@ What the models leave out
 - The pair is admitted with the I/O rules (CQ room applies) but keeps its
   configuration through the reset as the admin pair does. Admin admission
   without CQ room is not modeled.
+- The queue state model leaves out the pick stages before P3, the tag
+  pools, the regulators, the release and in-flight counts and the
+  Q_INFLIGHT read. A completion can post an owed CQE in any cycle. The host
+  rings only values that pass the doorbell check.
 - The pipeline model keeps regulators open except in the regulated run, and
   there the GCRA arithmetic, the byte GCRA and the charge at parse are
   replaced by a count of conforming admissions. The arbiter's rotation is a
