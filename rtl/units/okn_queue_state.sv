@@ -318,7 +318,7 @@ module okn_queue_state
   // RELEASE STAGE 2
   logic      release_valid_s2;
   qidx_t     release_index_s2;
-  logic      release_bypass_s2;  // the release before wrote this queue in our read cycle
+  logic      release_bypass_s2;  // the previous release wrote this queue in the read cycle
   inflight_t release_bypass_value_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
