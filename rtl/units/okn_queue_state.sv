@@ -1,9 +1,8 @@
-// Queue configuration, doorbell checks, per-queue pointers in RAMs and the levels the pick scans.
+// Queue configuration, per-queue pointers in RAMs and the levels the pick scans.
 module okn_queue_state
   import okn_pkg::*;
 #(
-    parameter  int unsigned NUM_QUEUES  = 129,
-    localparam int unsigned EVENT_DEPTH = 4
+    parameter int unsigned NUM_QUEUES = 129
 ) (
     input logic clk,
     input logic rst_n,
