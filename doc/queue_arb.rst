@@ -357,7 +357,8 @@ Every enabled admin or urgent SQ holds back 8 command tags. The shared pool
 starts at ``NUM_CMD_TAGS`` and loses 8 at each such CREATE. An admission to
 a reserved SQ takes its own tags first and the rest from the shared pool. A
 release for a reserved SQ with own tags in use returns one of them, and any
-other release returns a shared tag. A DELETE returns the unused own tags.
+other release returns a shared tag. A DELETE returns the unused own tags one cycle later, which keeps the
+configuration port out of the pool adder.
 
 The pool register takes an admission in cycle 4, one cycle after it is
 decided. The count stage and the eligibility check therefore see the pool

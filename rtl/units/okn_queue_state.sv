@@ -568,9 +568,28 @@ module okn_queue_state
     end
   end
 
+  // The own tags of a deleted queue return to the shared pool a cycle late,
+  // which keeps the configuration port out of the pool adder.
+  logic       unhold_q;
+  admit_cnt_t unhold_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unhold_q       <= 1'b0;
+      unhold_count_q <= '0;
+    end else if (ctrl_all_clear) begin
+      unhold_q <= 1'b0;
+    end else begin
+      unhold_q <= cfg_sq_delete && sq_reserved[cfg_index];
+      if (cfg_sq_delete) begin
+        unhold_count_q <= OWN_TAGS - sq_own_used_q[cfg_index];
+      end
+    end
+  end
+
   assign state_pool_hold = cfg_sq_create && cfg_reserved;
-  assign state_pool_unhold = cfg_sq_delete && sq_reserved[cfg_index];
-  assign state_pool_unhold_count = OWN_TAGS - sq_own_used_q[cfg_index];
+  assign state_pool_unhold = unhold_q;
+  assign state_pool_unhold_count = unhold_count_q;
 
   // PER-SQ COUNTS
   admit_cnt_t [NUM_QUEUES-1:0] unfetched_next;
