@@ -243,25 +243,25 @@ thread per core on eight cores.
    * - model_queue_msg_split
      - SQ 3, CQ 3, 2 tags, 4 CIDs, Read and Flush, pages of one entry
      - 776,748
-     - 91 s on two threads
+     - 58 s
      - pass
    * - model_queue_ram
      - 2 SQs of 3, 2 CQs of 3 shared or one each, level cap 1, reset clear
      - 978,345
-     - 223 s on two threads
+     - 152 s
      - pass
    * - model_queue_ram_recreate
      - 2 SQs of 3 on one CQ of 3, level cap 1, doorbells of one entry, RAM
        words zero at the start, STOP, DELETE and CREATE of SQ 1
      - 808,056
-     - 120 s on two threads
+     - 67 s
      - pass
 
-The queue state runs and the split message run were run on two threads,
-and the message runs were repeated there with the split fetch at 46,832 and
-192,756 states, unchanged, because their fetches never cross a page end.
-The queue state run with firmware recreating SQ 1, a CQ per SQ, doorbells of
-two entries and the reset clear passed 3.6 million states in 630 s without
+The last three rows come from ``make model`` on a shared machine. The two
+older message runs keep 46,832 and 192,756 states with the split fetch,
+because their fetches never cross a page end. On two threads the queue
+state run with firmware recreating SQ 1, a CQ per SQ, doorbells of two
+entries and the reset clear passed 3.6 million states in 630 s without
 finishing, so the recreate run keeps one shared CQ, doorbells of one entry
 and no reset clear, and the other run has no firmware. Three older runs are
 also cut down to stay inside five minutes. The regulated run with
