@@ -461,12 +461,12 @@ setup slack.
      - ``ctrl_all_qcfg`` through the own tags of the queue it names (129-way)
        to ``shared_free_q``, 28 levels. The count stage has 260 ps left,
        pick stage 1 265 ps
-   * - state RAMs
+   * - state RAMs (as shipped)
      - 129 queues, 64 groups
      - area
-     - +45.5
-     - SQ size RAM read address through the doorbell check and the level
-       to ``sq_level_q``, 49 levels
+     - +115.8
+     - ``arb_fetch_admit_valid`` through the count stage drops to
+       ``group_state_q``, 35 levels
 
 The first four rows were measured with every pointer and count in flops.
 At release size the speed script then spent over 1.5 hours in ABC on
@@ -477,10 +477,11 @@ for the failing paths at 33 queues with the speed script and checked the
 release size with the single-pass area script, which maps to slower logic
 than the speed script.
 
-With the state RAMs the unit is 259,806 cells at release sizes, against
+With the state RAMs the unit is 264,187 cells at release sizes, against
 179,780 before, because every RAM copy is below the macro threshold and is
-built from flops. The worst path runs from the read address register of the
-SQ size RAM through the doorbell check and the level to the SQ level flops.
+built from flops. The return of a deleted queue's own tags to the shared
+pool is registered, because the path from ``ctrl_all_qcfg`` through those
+tags to ``shared_free_q`` had fallen to -27.7 ps.
 
 Verification
 ------------

@@ -158,8 +158,8 @@ target and missing feature is listed here with its reason.
   batch that crosses the SQ page end no longer costs a round trip, and one
   command per 150 cycles is met.
 - `okn_queue_arb` alone at release sizes (area script, before placement) is
-  259,806 cells with +45.5 ps of slack, against 179,780 cells with the queue
-  state in flops. Its thirteen state RAM copies hold at most 129 x 23 bits,
+  264,187 cells with +115.8 ps of slack, against 179,780 cells with the
+  queue state in flops. Its thirteen state RAM copies hold at most 129 x 23 bits,
   below the 4,096 bits at which `okn_ram_1r1w` takes a macro, so the flow
   builds them from flops.
 - The Write bandwidth margin is small. 64 read tags held for the 1,150-cycle
