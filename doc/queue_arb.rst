@@ -3,12 +3,14 @@ Queue state and arbitration
 
 ``okn_queue_arb`` decides which submission queue is fetched next and how
 many of its entries. It checks the doorbells, reserves CQ room and command
-tags for each admission, and applies the regulator verdicts. The unit has
-four pieces. ``okn_queue_state`` holds the per-queue state, in RAMs apart
-from the few bits the pick reads from every queue in every cycle.
-``okn_arb_pick`` is the rotating find-first, ``okn_queue_arb_count`` works out
-how many entries the picked queue gets, and ``okn_queue_arb`` forms the
-eligibility, picks and owns the shared tag pool.
+tags for each admission, and applies the regulator verdicts.
+``okn_queue_state`` holds the per-queue state, in RAMs
+(``okn_queue_state_ram``) apart from the few bits the pick reads from every
+queue in every cycle, and ``okn_queue_doorbell`` checks the doorbells
+against it. ``okn_arb_pick`` is the rotating find-first,
+``okn_queue_arb_count`` works out how many entries the picked queue gets,
+and ``okn_queue_arb`` forms the eligibility, picks and owns the shared tag
+pool.
 
 Ports
 -----
