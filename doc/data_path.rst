@@ -245,6 +245,56 @@ already raised stay valid (the muxes stop taking them), owed W beats are
 sent and R beats with ``discard`` are consumed without a buffer write.
 ``ctrl_all_clear`` returns every control flop of both units to reset.
 
+Firmware data tasks
+-------------------
+
+A firmware task enters the data path as a dispatch and one chunk, so it
+runs through the same planner, turn engine, PRP lookups, read tags and
+write port as a fast-path chunk. The mailbox sends ``mbx_all_task``
+(``fw_task_t``: tag, direction, command transfer length, task end, PRP1,
+PRP2, chunk, slot, bytes). The top gives ``parse_all_xfer`` priority, so
+``all_mbx_task_ready`` is low in a cycle with a fast-path dispatch and
+while the data mover still holds the previous task (``dm_mbx_task_ready``).
+
+- ``okn_prp`` gets the task as an ordinary dispatch with the command's
+  transfer length, so PRP2 means a page or a list exactly as it would for
+  the whole command. Each task dispatches again, which clears the tag's
+  cached windows and its request bit.
+- The data mover gets the same dispatch with the length replaced by the
+  task end (offset plus length) and AWID 0. The task's chunk is then always
+  the transfer's last, so no read crosses into a next chunk and the done
+  comes after that chunk.
+- A sixth per-tag bit, ``tag_task_q``, is written at every dispatch. The
+  done register carries it, and a task's done leaves on ``dm_mbx_task_done``
+  instead of ``dm_cpl_done``. The status rules are those of a command.
+
+Device to host
+  The dispatch cycle loads a one-entry post register with {tag, chunk,
+  slot, bytes}. From the next cycle it is offered to the Read ring ahead of
+  ``ftl_nvme_rd_post``, which is held not ready while it waits. The planner
+  reads the context two or more cycles after the dispatch wrote it, so no
+  bypass is needed. The beat generator frees the slot as usual, and the
+  pool ignores the free because firmware owns the slot.
+
+Host to device
+  The dispatch cycle loads a one-entry enqueue register with the tag. The
+  enqueue stage takes it ahead of ``parse_dm_write`` (which waits a cycle)
+  and puts it on the list of group 0 without a group RAM read. The write
+  context RAM has three more fields, written at every dispatch: task,
+  first chunk and slot. When a task's first turn loads its state it starts
+  from the first chunk instead of chunk 0, and in the allocation stage it
+  takes its own slot without asking the pool or touching the claim. The
+  task's chunk starts on PRP1's offset in page k, like chunk 0 does in page
+  0, so the start rule tests "chunk 0 or task" instead of "chunk 0". The
+  chunk record is created in that cycle with no previous chunk to wait for.
+  When the record is posted, the top takes the post itself because the
+  tag's task bit is set, and ``nvme_ftl_wr_post_valid`` stays low. The done
+  follows that handshake as for a Write.
+
+A task is never cancelled, since ``okn_cpl`` cancels only fast-path tags.
+Under ``ctrl_all_quiesce`` the mailbox posts nothing, and a task already in
+the data path stops like a chunk and is cleared by ``ctrl_all_clear``.
+
 Staging buffer
 --------------
 
@@ -260,8 +310,22 @@ of ``slot_next``. Write data is rotated to the lanes, and read data is
 rotated back and returned two cycles after acceptance. Media requests are
 whole rows and return three cycles after acceptance. Both return in order.
 
+The media side serves the FTL and firmware's slot window. A waiting window
+request takes a media cycle the FTL does not use. A 4-bit age counts the
+FTL accesses made while the window waits, and at 8 the window is picked
+ahead of the FTL. Window reads return through the same three-stage pipe
+with a bit that routes the data to ``buf_mbx_win_rdata``. That bit and its
+valid are reset by ``rst_n`` only, so a window read made just before a
+``ctrl_all_clear`` still returns and the mailbox never waits forever.
+
 The pool keeps a free vector and registered candidates: the lowest free
 slot for the data mover and the highest for the FTL grant register.
+Firmware allocations (``mbx_buf_fw_alloc``) also take the highest
+candidate. They go ahead of the grant register, which loads a cycle later,
+and need two free slots when the data mover allocates in the same cycle. A
+per-slot firmware owner bit is set at the allocation. Frees and releases
+of a slot with that bit set are ignored, and only ``mbx_buf_fw_free``
+returns it. ``ctrl_all_clear`` returns every slot.
 
 .. list-table::
    :header-rows: 1
@@ -279,6 +343,11 @@ slot for the data mover and the highest for the FTL grant register.
    * - owner of a returned slot
      - a per-slot bit, set at grant and cleared at allocation, picks the
        count that falls
+   * - firmware slots held
+     - at most FW_SLOT_LIMIT, counted apart from the other two
+   * - firmware allocation
+     - one slot free, firmware below its limit, two free when the data
+       mover allocates in the same cycle
 
 Verification
 ------------

@@ -186,7 +186,8 @@ Firmware mailbox slave
 An AXI4-Lite slave with the same signals and types as BAR0, prefixed
 ``fw_mbx_`` (inputs) and ``mbx_fw_`` (outputs), and a level interrupt
 ``mbx_fw_irq``. Its registers are in `Mailbox registers`_. Unlike BAR0, a
-completion post can answer SLVERR.
+completion post, SLOT_FREE, TASK_POST and SLOT_DATA accesses can answer
+SLVERR.
 
 FTL channels
 ~~~~~~~~~~~~
@@ -248,6 +249,14 @@ Dword k of the row is data[32k+31:32k] and is written when dword_en[k] is
 set. Read data returns exactly three cycles after the request is accepted,
 in request order. The FTL must accept it.
 
+Firmware's slot window (`Firmware data`_) makes its accesses on the same
+media side. The FTL goes first. A window access that is waiting takes a
+media cycle that the FTL leaves unused, and after the FTL has been given 8
+media accesses while it waited, it is made ahead of the FTL's next request.
+``buf_ftl_req_ready`` is low in that cycle. While firmware keeps the window
+busy the FTL therefore gets at least 8 of every 9 media accesses it asks
+for.
+
 FTL protocol
 ------------
 
@@ -287,7 +296,9 @@ Slots
   The block grants slots while fewer than the FTL grant limit are
   outstanding (16 at reset). Write data uses at most the write slot limit
   (16 at reset, never less than 2). One write slot is held in reserve for
-  reads that cross a chunk boundary.
+  reads that cross a chunk boundary. Firmware takes slots from the same
+  pool, up to its own limit. A slot that firmware holds is never granted to
+  the FTL or posted to it, and the FTL must not access it.
 
 Abort
   During a controller reset the block raises ``nvme_ftl_abort_req``. The FTL
@@ -523,6 +534,10 @@ Mailbox registers
      - SLOT_LIMITS
      - RW
      - [5:0] write slot limit, [13:8] FTL grant limit, 16 each at reset
+   * - 0x0C4
+     - FW_SLOT_LIMIT
+     - RW
+     - [5:0] most slots firmware may hold, 4 at reset
    * - 0x100
      - WIN_TAG
      - RW
@@ -531,11 +546,53 @@ Mailbox registers
      - WIN_DATA k
      - RO
      - dword k (0 to 15) of the SQE of command WIN_TAG
+   * - 0x180
+     - SLOT_ALLOC
+     - RO, allocates
+     - [31] valid, [4:0] a slot now held by firmware
+   * - 0x184
+     - SLOT_FREE
+     - WO
+     - [4:0] slot to return to the pool; SLVERR if refused
+   * - 0x188
+     - SLOT_HELD
+     - RO
+     - bit s set while firmware holds slot s
+   * - 0x18C
+     - SLOT_ROW
+     - RW
+     - [4:0] slot and [13:8] row (0 to 63) shown in SLOT_DATA
+   * - 0x190
+     - TASK_XFER
+     - RW
+     - [20:0] transfer length of the command in bytes
+   * - 0x194
+     - TASK_OFFSET
+     - RW
+     - [20:0] byte offset of the task within the transfer
+   * - 0x198
+     - TASK_LEN
+     - RW
+     - [12:0] task length in bytes
+   * - 0x19C
+     - TASK_POST
+     - WO
+     - [9:0] command tag, [20:16] slot, [24] 1 device to host, 0 host to
+       device; posts a task; SLVERR if refused
+   * - 0x1A0
+     - TASK_BUSY
+     - RO
+     - [3:0] tasks in flight
+   * - 0x1C0 + 4k
+     - SLOT_DATA k
+     - RW
+     - dword k (0 to 15) of row SLOT_ROW of the slot; SLVERR if refused
 
 Undefined offsets read as zero, ignore writes and respond OKAY. Registers
 that firmware sets (queue attributes, arbitration, groups, namespaces,
-coalescing, tick, slot limits) reset to zero under ``rst_n``, except
-INTR_TICK and SLOT_LIMITS, and keep their values through a controller reset.
+coalescing, tick, slot limits, SLOT_ROW and the TASK_* fields) reset to zero
+under ``rst_n``, except INTR_TICK, SLOT_LIMITS and FW_SLOT_LIMIT, and keep
+their values through a controller reset.
 
 Queues
   Firmware creates an I/O queue by writing Q_QID, Q_BASE_LO, Q_BASE_HI,
@@ -554,8 +611,8 @@ Firmware completions
   if the completion was taken and SLVERR if it was refused because the admin
   CQ is full, in which case firmware posts it again later. Completions for
   I/O queues are never refused, because admission reserved their CQ entry.
-  A firmware completion carries no data and may be posted once firmware's
-  own data transfers for the command are done.
+  A firmware completion carries no data. For a command with data it is
+  posted after the done events of the command's tasks (`Firmware data`_).
 
 Events
   Events queue in order of arrival. Event data depends on the kind:
@@ -581,7 +638,9 @@ Events
        - [23:16] SQ id, [15:0] CID
      * - 5
        - firmware data task done
-       - reserved for the firmware data tasks, not produced yet
+       - [9:0] command tag, [14:10] slot, [15] 1 device to host, [17:16]
+         result: 0 done, 1 data transfer error, 2 invalid PRP offset,
+         3 discarded by a controller reset
      * - 6
        - controller reset requested
        - none
@@ -591,6 +650,90 @@ Events
      * - 8
        - controller enabled
        - none
+
+Firmware data
+~~~~~~~~~~~~~
+
+Firmware moves the data of a forwarded command through staging slots of
+its own. It allocates a slot, fills or reads it through the slot window,
+and posts data tasks that move a slot's contents to or from host memory at
+the command's PRPs. A task ends with a task done event (kind 5). Firmware
+posts the command's completion only after the done events of all its
+tasks, and the CQE then follows the data.
+
+Slots
+  A read of SLOT_ALLOC takes a slot from the staging pool and returns it
+  with bit 31 set. It returns zero, and takes nothing, when firmware
+  already holds FW_SLOT_LIMIT slots or no slot is free in that cycle.
+  Firmware then reads again later. The read never waits for a slot.
+  SLOT_FREE returns a slot. It answers SLVERR, and changes nothing, when
+  firmware does not hold the slot or a task on it is in flight. The slots
+  firmware holds are counted against FW_SLOT_LIMIT only, never against the
+  write or FTL grant limits. Lowering FW_SLOT_LIMIT below the number held
+  takes no slot back.
+
+Slot window
+  SLOT_ROW selects a slot and a row. A read of SLOT_DATA k reads dword k of
+  that row from the staging buffer, and a write of SLOT_DATA k writes that
+  dword alone, whatever the write strobes. Each access is one media access
+  of the buffer, and its response comes after the access has been made, so
+  a read issued after a write's B response sees the written value. When a
+  read and a write wait at once, the write is made first. An access
+  answers SLVERR, reads as zero and makes no media access when firmware
+  does not hold the selected slot or a task on it is in flight. Slot
+  contents are not cleared between uses.
+
+Tasks
+  Firmware writes TASK_XFER, TASK_OFFSET and TASK_LEN, then TASK_POST with
+  the command tag, the slot and the direction. A device-to-host task moves
+  bytes 0 to TASK_LEN - 1 of the slot to transfer bytes TASK_OFFSET to
+  TASK_OFFSET + TASK_LEN - 1 of the command. A host-to-device task moves
+  them the other way. The host addresses come from PRP1 and PRP2 of the
+  command's SQE and from its PRP lists, by the rules of `Command
+  processing`_, with TASK_XFER as the transfer length. The block reads PRP1
+  and PRP2 from the command table itself. A task is split at 512-byte host
+  address boundaries exactly as a chunk of a fast-path command at the same
+  offset would be. Device-to-host writes carry AWID 0.
+
+  A task is refused with SLVERR, and nothing is started and no event is
+  sent, when any of these holds:
+
+  - TASK_LEN is zero, above 4096 or not a multiple of 4
+  - TASK_OFFSET is not a multiple of 4096
+  - TASK_OFFSET + TASK_LEN is above TASK_XFER, or TASK_XFER is above
+    1 MB (100000h)
+  - firmware does not hold the slot, or a task on the slot is in flight
+  - a task of the same command tag is in flight
+  - eight tasks are in flight
+
+  A task that is taken answers OKAY. The tag must be that of a forwarded
+  command that firmware has popped and not yet completed. The block does
+  not check this, and a task on any other tag moves data at that tag's
+  PRPs. A task with PRP1 not dword aligned, with PRP2 not page aligned when
+  PRP1's offset plus TASK_XFER needs exactly two pages, or with PRP2 not
+  qword aligned when it points to a list, moves no data and ends at once
+  with result 2.
+
+Task done
+  A device-to-host task is done when the write request of its last data
+  write has been accepted and the B responses of all its data writes have
+  returned. Waiting for the B responses lets the event report write
+  errors, and it puts the CQE that firmware posts afterwards behind the
+  data whatever AWID the CQE carries. A host-to-device task is done when
+  the last R beat of its reads has been written into the slot. The done
+  event is then sent. Its slot
+  stays with firmware. TASK_BUSY counts the tasks taken and not yet
+  reported by a done event.
+
+  The result is 1 when a data write or read of the task returned SLVERR or
+  DECERR, or when a PRP list read for it failed, and 2 when a PRP list entry
+  it used has a nonzero offset. The first error decides. A PRP error moves
+  no data. After a read error the slot holds undefined data at the bytes of
+  that read. Either way the task ends and its command is not held up.
+  Firmware chooses the completion status, normally Data Transfer Error
+  (04h) for result 1 and Invalid PRP Offset (13h) for result 2.
+
+  Done events of different tasks leave in the order the tasks finish.
 
 Command processing
 ------------------
@@ -732,7 +875,8 @@ Enable, shutdown and reset
 --------------------------
 
 Clearing CC.EN starts the controller reset, and firmware gets a reset event.
-Admission stops and no new read or write is started. Write data owed to
+Admission stops and no new read or write is started, for firmware's tasks as
+for fast-path commands. Write data owed to
 accepted writes is sent, and every outstanding read and write response is
 received and dropped. The block raises the FTL abort request and waits for
 the FTL's acknowledge and for firmware's reset acknowledge (CTRL_ACK[0]).
@@ -743,6 +887,23 @@ after the clear. CC, AQA, ASQ, ACQ, the mailbox settings, the
 regulator parameters and the MSI-X table and PBA keep their values, so the
 host can set CC.EN again without rewriting AQA, ASQ or ACQ. Setting CC.EN
 while the reset is still running takes effect once it has finished.
+
+From the cycle the reset event is raised, no task done event is sent and
+no new task starts. A task posted during the reset is checked and taken as
+usual but moves no data. At the clear every slot firmware holds returns to
+the pool, and SLOT_HELD reads zero. Each task not reported
+before the reset started then gets a done event with result 3, one per
+cycle after the clear. Such a task may have moved part of its data. A done
+event offered just before the reset can still enter the event FIFO after the
+reset event, so firmware pops EVT_POP until its valid bit is clear before it
+writes CTRL_ACK[0], or the clear empties the FIFO under it.
+
+The slot window keeps working during the reset. An access to a slot that
+firmware holds is made until the clear, and refused after it.
+
+A shutdown does not stop tasks. They run and report done as usual, and
+firmware acknowledges the shutdown once the tasks of the commands it
+completes are done.
 
 Writing CC.SHN with 01b or 10b stops admission, sets CSTS.SHST to 01b and
 sends firmware the shutdown event at once. SHST becomes 10b when no
@@ -785,3 +946,25 @@ Where requests meet
      - accepted; CSTS reads the state before the sequence has progressed
    * - firmware's stop and an admission of the same SQ in one cycle
      - the admission goes ahead and is counted in Q_INFLIGHT
+   * - a slot window access and an FTL media request in one cycle
+     - the FTL's request is made first, unless the window access has
+       already waited through 8 FTL accesses; one access per cycle, so the
+       two never mix within a dword, and a read returns the row as it was
+       when that read was made
+   * - a slot window access and an FTL access to the same row
+     - cannot happen in correct use, because the FTL never holds a
+       firmware slot; the buffer does not check slot ownership on the media
+       port, and the two accesses are made one after the other in the
+       order above
+   * - SLOT_ALLOC and a data mover or FTL grant allocation in one cycle
+     - firmware's allocation goes first and the FTL grant waits a cycle;
+       the data mover is served in the same cycle when two slots are free,
+       otherwise SLOT_ALLOC reads zero
+   * - a completion post for a command whose task is still in flight
+     - taken as usual; the CQE may then reach host memory ahead of the
+       task's data, so firmware must wait for the done event
+   * - TASK_POST and a fast-path dispatch in one cycle
+     - the dispatch goes first and the task starts a cycle later
+   * - a controller reset and a TASK_POST write
+     - the task is taken if it passes its checks and is discarded with
+       result 3 after the clear

@@ -180,6 +180,81 @@ GRP_* writes, VEC_COAL writes and CTRL_ACK bits become one-cycle pulses.
 The namespace table and every other setting sit in flops. A write slot
 limit below 2 is stored as 2.
 
+Slots, window and tasks
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The slot window and the data tasks sit in ``okn_fw_task``, inside the
+mailbox. The mailbox decodes the registers and keeps the AXI4-Lite states.
+New waits are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Answer
+   * - SLOT_ALLOC read
+     - one cycle of ``mbx_buf_fw_alloc_valid``; the data is the slot if
+       ``buf_mbx_fw_alloc_ready`` was high, else zero
+   * - SLOT_FREE write
+     - checked against the held and task bits in the cycle after the write
+       is decoded, then ``mbx_buf_fw_free_valid`` for one cycle
+   * - SLOT_DATA read or write
+     - ``mbx_buf_win_req_valid`` until the buffer takes it, then three
+       cycles for read data
+   * - TASK_POST write
+     - B after ``okn_fw_task`` answers, about ten cycles
+
+The read and write channels share the media request. When both wait, the
+write goes first. The task engine shares the SQE window port to
+``okn_parse`` with WIN_DATA reads. A WIN_DATA read has the port in the cycle
+after its AR, and the engine sends a dword request only in a cycle the read
+channel leaves free. A two-stage shift of owner bits routes each answer,
+which comes back two cycles after its request.
+
+``okn_fw_task`` keeps the firmware slot bits and the task table in flops:
+
+- ``slot_held_q`` (one bit per slot), set by a SLOT_ALLOC that was served
+  and cleared by an accepted SLOT_FREE or ``ctrl_all_clear``.
+- Eight task entries, each with busy, discard, tag, slot, direction, done,
+  result and a 4-bit count of data writes without their B response. A task
+  of at most 4096 bytes has at most nine writes.
+
+A post runs through these steps, one per cycle unless it waits:
+
+#. CHECK registers TASK_OFFSET + TASK_LEN, the length and offset tests,
+   whether a live entry holds the tag or the slot, a free entry, and the
+   held bit of the slot. Entries waiting to report a discard are not live.
+#. DECIDE compares the sum with TASK_XFER and 1 MB. A refusal answers
+   SLVERR here.
+#. SQE sends four requests (dwords 6 to 9) through the window port, and
+   WAIT collects PRP1 and PRP2.
+#. PRP computes PRP1 offset plus TASK_XFER and tests PRP1[1:0].
+#. ALIGN tests PRP2 against the one-page and list cases.
+#. DISPATCH holds ``mbx_all_task_valid`` until ``all_mbx_task_ready``. A bad
+   PRP, or ``ctrl_all_quiesce``, skips the dispatch. The entry is written
+   in the cycle the step ends, and the post is answered OKAY.
+
+Each cycle the engine applies to the table, all together:
+
+- ``dm_mbx_task_done``, matched by tag among live entries, sets done and
+  the result from the status (Data Transfer Error 1, Invalid PRP Offset 2).
+- A data write request accepted on the data mover's port
+  (``dm_mbx_aw_valid``) adds one to the count of the entry with its tag.
+- A data B response (``wr_mbx_data_rsp``) subtracts one. SLVERR or DECERR
+  sets result 1 unless a result is already set. Both in one cycle leave the
+  count unchanged.
+
+An entry is ready when it is done and its count is zero. While the event
+register is empty and ``ctrl_all_quiesce`` is low, the lowest ready entry
+is loaded into it. The event is offered to the event FIFO as a fourth
+source, and the entry is freed in the cycle the FIFO takes it.
+``ctrl_all_clear`` empties the event register, sets done, discard and
+result 3 in every busy entry, zeroes their counts and clears every held
+bit. Those entries then leave one per cycle once quiesce is low. A post
+that sees quiesce high in any of its steps dispatches nothing and writes its
+entry already discarded, so a post that meets the clear halfway still
+reports once.
+
 ``ctrl_all_clear`` empties the forwarded tag FIFO and the event FIFO and
 zeroes FW_HELD. Every register that firmware writes keeps its value. A
 completion post still waiting for its result when the clear comes is
