@@ -327,6 +327,14 @@ per-slot firmware owner bit is set at the allocation. Frees and releases
 of a slot with that bit set are ignored, and only ``mbx_buf_fw_free``
 returns it. ``ctrl_all_clear`` returns every slot.
 
+The FTL's cap (FTL limit minus FW_SLOT_LIMIT) is registered, so a change of
+either limit reaches the grant register a cycle late. Because writes, FTL
+grants and firmware slots are capped at 32 together, a write's crossing
+allocation and a firmware allocation below its limit always find a free
+slot. Without the reservation an idle FTL could hold the slots that a
+crossing read needs while firmware holds the rest, and the turn engine
+would wait for a slot that never comes.
+
 .. list-table::
    :header-rows: 1
 
@@ -339,7 +347,7 @@ returns it. ``ctrl_all_clear`` returns every slot.
    * - crossing allocation (``cont`` = 1)
      - one slot free and writes held below the limit
    * - FTL grants held, the grant register included
-     - at most the FTL limit
+     - at most the FTL limit minus FW_SLOT_LIMIT
    * - owner of a returned slot
      - a per-slot bit, set at grant and cleared at allocation, picks the
        count that falls

@@ -296,9 +296,11 @@ Slots
   The block grants slots while fewer than the FTL grant limit are
   outstanding (16 at reset). Write data uses at most the write slot limit
   (16 at reset, never less than 2). One write slot is held in reserve for
-  reads that cross a chunk boundary. Firmware takes slots from the same
-  pool, up to its own limit. A slot that firmware holds is never granted to
-  the FTL or posted to it, and the FTL must not access it.
+  reads that cross a chunk boundary. Firmware's slots come out of the FTL's
+  share: the FTL holds at most the FTL grant limit minus FW_SLOT_LIMIT
+  grants (16 at reset, because FW_SLOT_LIMIT resets to 0). A slot that
+  firmware holds is never granted to the FTL or posted to it, and the FTL
+  must not access it.
 
 Abort
   During a controller reset the block raises ``nvme_ftl_abort_req``. The FTL
@@ -537,7 +539,7 @@ Mailbox registers
    * - 0x0C4
      - FW_SLOT_LIMIT
      - RW
-     - [5:0] most slots firmware may hold, 4 at reset
+     - [5:0] most slots firmware may hold, 0 at reset
    * - 0x100
      - WIN_TAG
      - RW
@@ -662,15 +664,21 @@ posts the command's completion only after the done events of all its
 tasks, and the CQE then follows the data.
 
 Slots
+  Firmware sets FW_SLOT_LIMIT before it uses slots. The FW_SLOT_LIMIT slots
+  are reserved out of the FTL grant limit, so the limit must be below the
+  FTL grant limit, and the FTL grant limit plus the write slot limit must
+  not exceed 32.
+
   A read of SLOT_ALLOC takes a slot from the staging pool and returns it
   with bit 31 set. It returns zero, and takes nothing, when firmware
-  already holds FW_SLOT_LIMIT slots or no slot is free in that cycle.
-  Firmware then reads again later. The read never waits for a slot.
-  SLOT_FREE returns a slot. It answers SLVERR, and changes nothing, when
-  firmware does not hold the slot or a task on it is in flight. The slots
-  firmware holds are counted against FW_SLOT_LIMIT only, never against the
-  write or FTL grant limits. Lowering FW_SLOT_LIMIT below the number held
-  takes no slot back.
+  already holds FW_SLOT_LIMIT slots or no slot is free in that cycle. With
+  the limits set as above a slot is always free for firmware below its
+  limit, except just after FW_SLOT_LIMIT was raised while the FTL held more
+  grants than its new share. Firmware then reads again later. The read
+  never waits for a slot. SLOT_FREE returns a slot. It answers SLVERR, and
+  changes nothing, when firmware does not hold the slot or a task on it is
+  in flight. Lowering FW_SLOT_LIMIT below the number held takes no slot
+  back.
 
 Slot window
   SLOT_ROW selects a slot and a row. A read of SLOT_DATA k reads dword k of
@@ -958,8 +966,8 @@ Where requests meet
        order above
    * - SLOT_ALLOC and a data mover or FTL grant allocation in one cycle
      - firmware's allocation goes first and the FTL grant waits a cycle;
-       the data mover is served in the same cycle when two slots are free,
-       otherwise SLOT_ALLOC reads zero
+       the data mover is served in the same cycle, and SLOT_ALLOC takes a
+       slot only if a second one is free
    * - a completion post for a command whose task is still in flight
      - taken as usual; the CQE may then reach host memory ahead of the
        task's data, so firmware must wait for the done event
