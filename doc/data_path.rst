@@ -256,14 +256,18 @@ PRP2, chunk, slot, bytes). The top gives ``parse_all_xfer`` priority, so
 ``all_mbx_task_ready`` is low in a cycle with a fast-path dispatch and
 while the data mover still holds the previous task (``dm_mbx_task_ready``).
 
-- ``okn_prp`` gets the task as an ordinary dispatch with the command's
-  transfer length, so PRP2 means a page or a list exactly as it would for
-  the whole command. Each task dispatches again, which clears the tag's
-  cached windows and its request bit.
-- The data mover gets the same dispatch with the length replaced by the
-  task end (offset plus length) and AWID 0. The task's chunk is then always
-  the transfer's last, so no read crosses into a next chunk and the done
-  comes after that chunk.
+- ``okn_prp`` gets the task as a dispatch with the command's transfer
+  length, so PRP2 means a page or a list exactly as it would for the whole
+  command. The top sends it with direction ``DIR_NONE``, which parse never
+  uses, and ``okn_prp`` then writes the cursor but offers no windows. A
+  task's first lookup can land anywhere in the list, so windows offered for
+  the list start would mostly stay marked as fetched ahead. A task that
+  continues its command's list position (``mbx_all_task.prp_reload`` = 0)
+  sends no PRP dispatch at all.
+- The data mover gets the dispatch with the length replaced by the task end
+  (offset plus length) and the AWID of the command's CQ. The task's chunk
+  is then always the transfer's last, so no read crosses into a next chunk
+  and the done comes after that chunk.
 - A sixth per-tag bit, ``tag_task_q``, is written at every dispatch. The
   done register carries it, and a task's done leaves on ``dm_mbx_task_done``
   instead of ``dm_cpl_done``. The status rules are those of a command.
@@ -327,8 +331,12 @@ per-slot firmware owner bit is set at the allocation. Frees and releases
 of a slot with that bit set are ignored, and only ``mbx_buf_fw_free``
 returns it. ``ctrl_all_clear`` returns every slot.
 
-The FTL's cap (FTL limit minus FW_SLOT_LIMIT) is registered, so a change of
-either limit reaches the grant register a cycle late. Because writes, FTL
+The FTL's cap (FTL limit minus the larger of FW_SLOT_LIMIT and the firmware
+slots held) is registered, so a change reaches the grant register a cycle
+late. A firmware allocation also needs the FTL count at or below the FTL
+limit minus FW_SLOT_LIMIT, so raising FW_SLOT_LIMIT while the FTL holds more
+than its new share waits for the FTL instead of taking the slot a crossing
+read needs. Because writes, FTL
 grants and firmware slots are capped at 32 together, a write's crossing
 allocation and a firmware allocation below its limit always find a free
 slot. Without the reservation an idle FTL could hold the slots that a
@@ -347,15 +355,17 @@ would wait for a slot that never comes.
    * - crossing allocation (``cont`` = 1)
      - one slot free and writes held below the limit
    * - FTL grants held, the grant register included
-     - at most the FTL limit minus FW_SLOT_LIMIT
+     - at most the FTL limit minus the larger of FW_SLOT_LIMIT and the
+       firmware slots held
    * - owner of a returned slot
      - a per-slot bit, set at grant and cleared at allocation, picks the
        count that falls
    * - firmware slots held
      - at most FW_SLOT_LIMIT, counted apart from the other two
    * - firmware allocation
-     - one slot free, firmware below its limit, two free when the data
-       mover allocates in the same cycle
+     - one slot free, firmware below its limit, FTL grants held at most
+       the FTL limit minus FW_SLOT_LIMIT, two free when the data mover
+       allocates in the same cycle
 
 Verification
 ------------

@@ -81,7 +81,8 @@ First review
      - Data tasks report done by event after their last AW. Firmware posts
        the completion after that, and firmware completions start with
        data-done set.
-     - open (firmware data tasks are not built yet)
+     - unit_data_mover (tasks), unit_fw_mailbox; the top-level DR-07 case
+       is not written yet
    * - DR-08
      - One tenant stops consuming its CQ. Its SQs keep being fetched and the
        parked completions hold every unreserved tag, starving other tenants.
@@ -229,3 +230,74 @@ Second review
        zero, then deletes it.
      - model_pipe_stop, unit_queue_arb, unit_queue_arb_stop_race,
        top_stop_delete_race
+
+Firmware data tasks
+-------------------
+
+The slot window and the data tasks were reviewed before their RTL. The
+faults below were fixed in the specification first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FT-01
+     - Every task dispatched ``okn_prp`` again, which dropped the list
+       position and offered the list's first windows. A 128 KB Get Log Page
+       sent as 32 tasks missed the window cache on nearly every task, and
+       each miss held the PRP engine, and with it the fast-path lookups of
+       every tenant, for a host round trip. The unused offers stayed marked
+       as fetched ahead and closed the cache to dispatch offers.
+     - high
+     - Partly fixed. A task that continues its command's list position
+       sends no PRP dispatch and finds its entries fetched ahead by the
+       previous task's lookups. Task dispatches offer no windows. The first
+       task of a list command, and a task that goes back in the list, can
+       still hold the engine for one list read, which the specification
+       states. Holding the data mover dispatch until the task's windows
+       have landed would remove that too, but needs a fill report from the
+       window cache and is not built.
+     - unit_prp (task_lookups), unit_fw_mailbox (list positions),
+       unit_data_mover (tasks); the top-level case beside a Read stream is
+       not written yet
+   * - FT-02
+     - Device-to-host task writes carried AWID 0. A vendor command on an
+       I/O queue whose CQ has another vector has its CQE on a different ID
+       from its data, and the bridge model's ordering check fails it. The
+       B-response wait alone relies on a visibility rule the host port does
+       not state.
+     - medium
+     - Task writes carry the AWID of the command's CQ, taken from a per-tag
+       AWID RAM written at dispatch. The wait for B responses stays, for
+       the error report.
+     - unit_fw_mailbox (AWID in the dispatch), unit_data_mover (tasks)
+   * - FT-03
+     - A change of FW_SLOT_LIMIT broke the 32-slot sum that keeps a slot
+       free for chunk-crossing reads. Lowered while firmware held slots,
+       the FTL took its old share back on top of them. Raised while the FTL
+       held all its grants, firmware took the last free slot.
+     - medium
+     - The FTL is capped at its limit minus the larger of FW_SLOT_LIMIT and
+       the slots firmware holds, and SLOT_ALLOC is served only while the
+       FTL holds no more than its share.
+     - unit_stage_buf (limit raised under a full FTL, firmware slots held)
+   * - FT-04
+     - A completion posted while a task of its tag was in flight let the
+       tag be freed and dispatched again under the running task, which then
+       cleared the new command's data mover state.
+     - low
+     - CPL_POST answers SLVERR while a task of its tag is in flight.
+     - unit_fw_mailbox
+   * - FT-05
+     - The event register takes the lowest ready task entry, so done events
+       did not leave in the order the tasks finished, as the specification
+       said.
+     - low
+     - The specification now leaves the order between tasks free.
+     - no test needed (the order is free)
+

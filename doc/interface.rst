@@ -297,8 +297,9 @@ Slots
   outstanding (16 at reset). Write data uses at most the write slot limit
   (16 at reset, never less than 2). One write slot is held in reserve for
   reads that cross a chunk boundary. Firmware's slots come out of the FTL's
-  share: the FTL holds at most the FTL grant limit minus FW_SLOT_LIMIT
-  grants (16 at reset, because FW_SLOT_LIMIT resets to 0). A slot that
+  share: the FTL holds at most the FTL grant limit minus the larger of
+  FW_SLOT_LIMIT and the number of slots firmware holds (16 at reset,
+  because FW_SLOT_LIMIT resets to 0). A slot that
   firmware holds is never granted to the FTL or posted to it, and the FTL
   must not access it.
 
@@ -610,8 +611,9 @@ Queues
 Firmware completions
   Firmware completes a forwarded command by writing CPL_DW0 and then
   CPL_POST with the tag and the 15-bit status. The write response is OKAY
-  if the completion was taken and SLVERR if it was refused because the admin
-  CQ is full, in which case firmware posts it again later. Completions for
+  if the completion was taken and SLVERR if it was refused, in which case
+  firmware posts it again later. A post is refused when the admin CQ is
+  full, and when a data task of the same tag is in flight. Completions for
   I/O queues are never refused, because admission reserved their CQ entry.
   A firmware completion carries no data. For a command with data it is
   posted after the done events of the command's tasks (`Firmware data`_).
@@ -671,11 +673,13 @@ Slots
 
   A read of SLOT_ALLOC takes a slot from the staging pool and returns it
   with bit 31 set. It returns zero, and takes nothing, when firmware
-  already holds FW_SLOT_LIMIT slots or no slot is free in that cycle. With
-  the limits set as above a slot is always free for firmware below its
-  limit, except just after FW_SLOT_LIMIT was raised while the FTL held more
-  grants than its new share. Firmware then reads again later. The read
-  never waits for a slot. SLOT_FREE returns a slot. It answers SLVERR, and
+  already holds FW_SLOT_LIMIT slots, when the FTL holds more grants than
+  the FTL grant limit minus FW_SLOT_LIMIT, or when no slot is free in that
+  cycle. With the limits set as above a slot is always free for firmware
+  below its limit, so SLOT_ALLOC reads zero below the limit only after
+  FW_SLOT_LIMIT was raised while the FTL held more grants than its new
+  share, until the FTL has returned them. Firmware then reads again later.
+  The read never waits for a slot. SLOT_FREE returns a slot. It answers SLVERR, and
   changes nothing, when firmware does not hold the slot or a task on it is
   in flight. Lowering FW_SLOT_LIMIT below the number held takes no slot
   back.
@@ -701,7 +705,20 @@ Tasks
   processing`_, with TASK_XFER as the transfer length. The block reads PRP1
   and PRP2 from the command table itself. A task is split at 512-byte host
   address boundaries exactly as a chunk of a fast-path command at the same
-  offset would be. Device-to-host writes carry AWID 0.
+  offset would be. Device-to-host writes carry the AWID of the command's
+  CQ, the vector number modulo 16, as the data writes of a fast-path Read
+  do.
+
+  The block keeps the PRP list position of the last eight commands that
+  had tasks. A task whose tag, TASK_XFER and offset continue one of them
+  (same tag and TASK_XFER, offset above that of the previous task)
+  goes on from that position, and its list entries are normally already
+  in the window cache, because every lookup fetches the next two windows
+  of its list ahead. Any other task reloads the command's PRP state. The
+  first task of a command with a PRP list, and a reloading task, can hold
+  the PRP engine for one list read, one host round trip, and the fast-path
+  lookups behind it wait as long. A completion post for the tag forgets its
+  position.
 
   A task is refused with SLVERR, and nothing is started and no event is
   sent, when any of these holds:
@@ -726,8 +743,7 @@ Task done
   A device-to-host task is done when the write request of its last data
   write has been accepted and the B responses of all its data writes have
   returned. Waiting for the B responses lets the event report write
-  errors, and it puts the CQE that firmware posts afterwards behind the
-  data whatever AWID the CQE carries. A host-to-device task is done when
+  errors. A host-to-device task is done when
   the last R beat of its reads has been written into the slot. The done
   event is then sent. Its slot
   stays with firmware. TASK_BUSY counts the tasks taken and not yet
@@ -741,7 +757,7 @@ Task done
   Firmware chooses the completion status, normally Data Transfer Error
   (04h) for result 1 and Invalid PRP Offset (13h) for result 2.
 
-  Done events of different tasks leave in the order the tasks finish.
+  The order of done events between tasks is free.
 
 Command processing
 ------------------
@@ -969,8 +985,7 @@ Where requests meet
        the data mover is served in the same cycle, and SLOT_ALLOC takes a
        slot only if a second one is free
    * - a completion post for a command whose task is still in flight
-     - taken as usual; the CQE may then reach host memory ahead of the
-       task's data, so firmware must wait for the done event
+     - refused with SLVERR; firmware posts it again after the done event
    * - TASK_POST and a fast-path dispatch in one cycle
      - the dispatch goes first and the task starts a cycle later
    * - a controller reset and a TASK_POST write

@@ -218,12 +218,19 @@ which comes back two cycles after its request.
 - Eight task entries, each with busy, discard, tag, slot, direction, done,
   result and a 4-bit count of data writes without their B response. A task
   of at most 4096 bytes has at most nine writes.
+- Eight list positions, each a tag, its TASK_XFER and the chunk of its last
+  task, replaced round robin. A CPL_POST write or ``ctrl_all_clear``
+  forgets the position of its tag.
+- ``cq_awid_q``, the low four bits of each CQ's vector, written from the
+  queue broadcast when a CQ is created, and a RAM of one AWID per tag
+  written from ``parse_cpl_ctx`` at every dispatch.
 
 A post runs through these steps, one per cycle unless it waits:
 
 #. CHECK registers TASK_OFFSET + TASK_LEN, the length and offset tests,
-   whether a live entry holds the tag or the slot, a free entry, and the
-   held bit of the slot. Entries waiting to report a discard are not live.
+   whether a live entry holds the tag or the slot, a free entry, the held
+   bit of the slot and a matching list position. Entries waiting to report
+   a discard are not live. The AWID RAM is read at the tag.
 #. DECIDE compares the sum with TASK_XFER and 1 MB. A refusal answers
    SLVERR here.
 #. SQE sends four requests (dwords 6 to 9) through the window port, and
@@ -231,8 +238,12 @@ A post runs through these steps, one per cycle unless it waits:
 #. PRP computes PRP1 offset plus TASK_XFER and tests PRP1[1:0].
 #. ALIGN tests PRP2 against the one-page and list cases.
 #. DISPATCH holds ``mbx_all_task_valid`` until ``all_mbx_task_ready``. A bad
-   PRP, or ``ctrl_all_quiesce``, skips the dispatch. The entry is written
-   in the cycle the step ends, and the post is answered OKAY.
+   PRP, or ``ctrl_all_quiesce``, skips the dispatch. The entry and the list
+   position are written in the cycle the step ends, and the post is
+   answered OKAY.
+
+A CPL_POST whose tag is held by a live entry is answered SLVERR without
+reaching ``okn_cpl``.
 
 Each cycle the engine applies to the table, all together:
 
@@ -246,7 +257,7 @@ Each cycle the engine applies to the table, all together:
 
 An entry is ready when it is done and its count is zero. While the event
 register is empty and ``ctrl_all_quiesce`` is low, the lowest ready entry
-is loaded into it. The event is offered to the event FIFO as a fourth
+is loaded into it, so the order between tasks is free. The event is offered to the event FIFO as a fourth
 source, and the entry is freed in the cycle the FIFO takes it.
 ``ctrl_all_clear`` empties the event register, sets done, discard and
 result 3 in every busy entry, zeroes their counts and clears every held

@@ -93,6 +93,22 @@ module tb_data_mover;
   buf_row_t buf_ftl_rdata;
   logic [SLOT_W:0] mbx_buf_wr_limit = (SLOT_W + 1)'(16);
   logic [SLOT_W:0] mbx_buf_ftl_limit = (SLOT_W + 1)'(16);
+  logic [SLOT_W:0] mbx_buf_fw_limit = '0;
+  logic mbx_dm_task_valid = 1'b0;
+  logic dm_mbx_task_ready;
+  fw_task_t mbx_dm_task = '0;
+  logic dm_mbx_task_done_valid;
+  tag_status_t dm_mbx_task_done;
+  logic mbx_buf_fw_alloc_valid = 1'b0;
+  logic buf_mbx_fw_alloc_ready;
+  slot_t buf_mbx_fw_alloc_slot;
+  logic mbx_buf_fw_free_valid = 1'b0;
+  slot_t mbx_buf_fw_free = '0;
+  logic mbx_buf_win_req_valid = 1'b0;
+  logic buf_mbx_win_req_ready;
+  media_req_t mbx_buf_win_req = '0;
+  logic buf_mbx_win_rdata_valid;
+  buf_row_t buf_mbx_win_rdata;
 
   okn_data_mover #(
       .NUM_CMD_TAGS      (NUM_CMD_TAGS),
@@ -146,7 +162,12 @@ module tb_data_mover;
       .dm_buf_free_valid     (dm_buf_free_valid),
       .dm_buf_free           (dm_buf_free),
       .dm_cpl_done_valid     (dm_cpl_done_valid),
-      .dm_cpl_done           (dm_cpl_done)
+      .dm_cpl_done           (dm_cpl_done),
+      .mbx_dm_task_valid     (mbx_dm_task_valid),
+      .dm_mbx_task_ready     (dm_mbx_task_ready),
+      .mbx_dm_task           (mbx_dm_task),
+      .dm_mbx_task_done_valid(dm_mbx_task_done_valid),
+      .dm_mbx_task_done      (dm_mbx_task_done)
   );
 
   okn_stage_buf #(
@@ -178,7 +199,18 @@ module tb_data_mover;
       .buf_ftl_req_ready     (buf_ftl_req_ready),
       .ftl_buf_req           (ftl_buf_req),
       .buf_ftl_rdata_valid   (buf_ftl_rdata_valid),
-      .buf_ftl_rdata         (buf_ftl_rdata)
+      .buf_ftl_rdata         (buf_ftl_rdata),
+      .mbx_buf_fw_limit       (mbx_buf_fw_limit),
+      .mbx_buf_fw_alloc_valid (mbx_buf_fw_alloc_valid),
+      .buf_mbx_fw_alloc_ready (buf_mbx_fw_alloc_ready),
+      .buf_mbx_fw_alloc_slot  (buf_mbx_fw_alloc_slot),
+      .mbx_buf_fw_free_valid  (mbx_buf_fw_free_valid),
+      .mbx_buf_fw_free        (mbx_buf_fw_free),
+      .mbx_buf_win_req_valid  (mbx_buf_win_req_valid),
+      .buf_mbx_win_req_ready  (buf_mbx_win_req_ready),
+      .mbx_buf_win_req        (mbx_buf_win_req),
+      .buf_mbx_win_rdata_valid(buf_mbx_win_rdata_valid),
+      .buf_mbx_win_rdata      (buf_mbx_win_rdata)
   );
 
   // COMMAND TABLE
@@ -206,6 +238,10 @@ module tb_data_mover;
     int unsigned bytes_written;
     longint unsigned last_aw_cycle;
     int unsigned seed;
+    bit task_cmd;  // moved by a firmware task rather than by the FTL
+    int unsigned task_offset;
+    int unsigned task_len;
+    slot_t task_slot;
   } cmd_t;
 
   cmd_t cmds[NUM_CMD_TAGS];
@@ -520,7 +556,8 @@ module tb_data_mover;
       if (!cmds[tag].live || !cmds[tag].is_read)
         fail($sformatf("write for tag %0d that is not a live Read", tag));
       else if (cmds[tag].done) fail($sformatf("write request for tag %0d after its done", tag));
-      if (dm_wr_req.awid != cmds[tag].awid) fail("write with the wrong AWID");
+      if (dm_wr_req.awid != (cmds[tag].task_cmd ? awid_t'(0) : cmds[tag].awid))
+        fail("write with the wrong AWID");
       if (((base + 32 * (int'(dm_wr_req.len) + 1) - 1) >> 9) != (dm_wr_req.addr >> 9)) begin
         fail($sformatf("write %h len %0d crosses 512 bytes", dm_wr_req.addr, dm_wr_req.len));
       end
@@ -647,6 +684,7 @@ module tb_data_mover;
       last_post_cycle = cycle;
       if (!cmds[tag].live || cmds[tag].is_read)
         fail($sformatf("post for tag %0d that is not a live Write", tag));
+      else if (cmds[tag].task_cmd) fail($sformatf("firmware task of tag %0d posted to the FTL", tag));
       else begin
         int unsigned expect_bytes;
         if (cmds[tag].first_post_cycle == 0) cmds[tag].first_post_cycle = cycle;
@@ -803,6 +841,7 @@ module tb_data_mover;
       int tag;
       tag = int'(dm_cpl_done.tag);
       if (!cmds[tag].live) fail($sformatf("done for idle tag %0d", tag));
+      else if (cmds[tag].task_cmd) fail($sformatf("task of tag %0d done towards completion", tag));
       else if (cmds[tag].done) fail($sformatf("second done for tag %0d", tag));
       else begin
         cmds[tag].done = 1'b1;
@@ -824,6 +863,218 @@ module tb_data_mover;
       end
     end
   end
+
+  // FIRMWARE TASK SIDE
+  always @(posedge clk) begin
+    if (rst_n && dm_mbx_task_done_valid) begin
+      int tag;
+      tag = int'(dm_mbx_task_done.tag);
+      if (!cmds[tag].live || !cmds[tag].task_cmd)
+        fail($sformatf("task done for tag %0d without a task", tag));
+      else if (cmds[tag].done) fail($sformatf("second task done for tag %0d", tag));
+      else begin
+        cmds[tag].done = 1'b1;
+        pending_done--;
+        cmds[tag].done_cycle  = cycle;
+        cmds[tag].done_status = dm_mbx_task_done.status;
+      end
+    end
+  end
+
+  function automatic logic [7:0] fw_pattern(input int tag, input int unsigned i);
+    return 8'((i * 13) ^ (i >> 8) ^ (cmds[tag].seed * 7) ^ 8'hA5);
+  endfunction
+
+  buf_row_t win_rdata_q[$];
+  always @(posedge clk) begin
+    if (rst_n && buf_mbx_win_rdata_valid) win_rdata_q.push_back(buf_mbx_win_rdata);
+  end
+
+  // One window access, as the mailbox makes it: the request holds until the buffer takes it.
+  task automatic win_access(input media_req_t req);
+    mbx_buf_win_req_valid = 1'b1;
+    mbx_buf_win_req = req;
+    #1;
+    while (!buf_mbx_win_req_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    mbx_buf_win_req_valid = 1'b0;
+  endtask
+
+  task automatic fw_alloc(output slot_t slot);
+    @(negedge clk);
+    mbx_buf_fw_alloc_valid = 1'b1;
+    #1;
+    while (!buf_mbx_fw_alloc_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    slot = buf_mbx_fw_alloc_slot;
+    @(negedge clk);
+    mbx_buf_fw_alloc_valid = 1'b0;
+  endtask
+
+  task automatic fw_free(input slot_t slot);
+    @(negedge clk);
+    mbx_buf_fw_free_valid = 1'b1;
+    mbx_buf_fw_free = slot;
+    @(negedge clk);
+    mbx_buf_fw_free_valid = 1'b0;
+  endtask
+
+  // Sets up the command table entry of a forwarded command; the task itself carries the dispatch.
+  task automatic task_command(input int tag, input bit to_host, input int unsigned xfer_len,
+                              input int unsigned offset);
+    if (cmds[tag].live) fail($sformatf("tag %0d set up while live", tag));
+    cmds[tag].live = 1'b1;
+    cmds[tag].task_cmd = 1'b1;
+    cmds[tag].is_read = to_host;
+    cmds[tag].length = xfer_len;
+    cmds[tag].offset = offset;
+    cmds[tag].awid = '0;
+    cmds[tag].pages = (offset + xfer_len + PAGE_BYTES - 1) / PAGE_BYTES;
+    for (int i = 0; i < cmds[tag].pages; i++) begin
+      next_page += $urandom_range(1, 3);
+      cmds[tag].page[i] = next_page;
+      page_owner[next_page] = '{tag, i};
+    end
+    cmds[tag].prp_err_index = -1;
+    cmds[tag].prp_err_status = PRP_OK;
+    cmds[tag].read_err_page = -1;
+    cmds[tag].cancel_after_chunk = -1;
+    cmds[tag].cancelled = 1'b0;
+    cmds[tag].done = 1'b1;
+    cmds[tag].chunks_posted = 0;
+    cmds[tag].posted_error = 1'b0;
+    cmds[tag].bytes_written = 0;
+    cmds[tag].last_aw_cycle = 0;
+    cmds[tag].first_post_cycle = 0;
+    cmds[tag].seed = $urandom;
+    live_count++;
+  endtask
+
+  // Fills the slot for a device-to-host task, posts the task and returns at once.
+  task automatic post_task(input int tag, input int unsigned task_offset, input int unsigned task_len,
+                           input slot_t slot);
+    media_req_t req;
+    if (!cmds[tag].done) fail($sformatf("task posted on tag %0d with one in flight", tag));
+    if (cmds[tag].is_read) begin
+      @(negedge clk);
+      for (int row = 0; row < (task_len + 63) / 64; row++) begin
+        req.write = 1'b1;
+        req.slot = slot;
+        req.row = row_t'(row);
+        req.dword_en = '1;
+        for (int b = 0; b < 64; b++) req.data[b*8+:8] = fw_pattern(tag, row * 64 + b);
+        win_access(req);
+      end
+    end
+    cmds[tag].task_offset = task_offset;
+    cmds[tag].task_len = task_len;
+    cmds[tag].task_slot = slot;
+    cmds[tag].done = 1'b0;
+    cmds[tag].bytes_written = 0;
+    prp_last_index[tag] = 0;
+    pending_done++;
+    @(negedge clk);
+    mbx_dm_task_valid = 1'b1;
+    mbx_dm_task.tag = cmd_tag_t'(tag);
+    mbx_dm_task.dir = cmds[tag].is_read ? DIR_TO_HOST : DIR_TO_DEV;
+    mbx_dm_task.xfer_len = xfer_len_t'(cmds[tag].length);
+    mbx_dm_task.task_end = xfer_len_t'(task_offset + task_len);
+    mbx_dm_task.prp1 = (cmds[tag].page[0] << PAGE_SHIFT) + cmds[tag].offset;
+    mbx_dm_task.prp2 = (cmds[tag].pages > 1) ? (cmds[tag].page[1] << PAGE_SHIFT) : '0;
+    mbx_dm_task.chunk = chunk_t'(task_offset / CHUNK_BYTES);
+    mbx_dm_task.slot = slot;
+    mbx_dm_task.bytes = chunk_bytes_t'(task_len);
+    // a fast-path dispatch in the same cycle goes first
+    #1;
+    while (!dm_mbx_task_ready || parse_all_xfer_valid) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    mbx_dm_task_valid = 1'b0;
+  endtask
+
+  // Checks one finished task: status, data in host memory or in the slot.
+  task automatic check_task(input int tag, input nvme_status_t expect_status, input string scenario);
+    int unsigned toff;
+    int unsigned tlen;
+    toff = cmds[tag].task_offset;
+    tlen = cmds[tag].task_len;
+    if (!cmds[tag].done) begin
+      fail($sformatf("%s: task of tag %0d never done", scenario, tag));
+      return;
+    end
+    if (cmds[tag].done_status != expect_status) begin
+      fail($sformatf("%s: task of tag %0d status %h, expected %h", scenario, tag,
+                     cmds[tag].done_status, expect_status));
+    end
+    if (cmds[tag].is_read && cmds[tag].last_aw_cycle > cmds[tag].done_cycle) begin
+      fail($sformatf("%s: task of tag %0d done before its last write request", scenario, tag));
+    end
+    if (cmds[tag].chunks_posted != 0) fail($sformatf("%s: task of tag %0d posted", scenario, tag));
+    if (expect_status != STATUS_SUCCESS) return;
+    if (cmds[tag].is_read) begin
+      if (cmds[tag].bytes_written != tlen) begin
+        fail($sformatf("%s: task of tag %0d wrote %0d of %0d bytes", scenario, tag,
+                       cmds[tag].bytes_written, tlen));
+      end
+      for (int unsigned i = 0; i < tlen; i++) begin
+        longint unsigned a;
+        a = host_addr(tag, toff + i);
+        if (!host_mem.exists(a) || host_mem[a] !== fw_pattern(tag, i)) begin
+          fail($sformatf("%s: task of tag %0d host byte %0d (%h) wrong", scenario, tag, toff + i, a));
+          break;
+        end
+      end
+    end else begin
+      media_req_t req;
+      int unsigned rows;
+      rows = (tlen + 63) / 64;
+      win_rdata_q.delete();
+      @(negedge clk);
+      for (int row = 0; row < rows; row++) begin
+        req = '0;
+        req.slot = cmds[tag].task_slot;
+        req.row = row_t'(row);
+        win_access(req);
+      end
+      repeat (MEDIA_READ_LATENCY + 1) @(posedge clk);
+      for (int row = 0; row < rows; row++) begin
+        buf_row_t data;
+        data = win_rdata_q.pop_front();
+        for (int b = 0; b < 64; b++) begin
+          int unsigned i;
+          i = row * 64 + b;
+          if (i < tlen && data[b*8+:8] !== host_pattern(host_addr(tag, toff + i))) begin
+            fail($sformatf("%s: task of tag %0d slot byte %0d: %h, expected %h", scenario, tag, i,
+                           data[b*8+:8], host_pattern(host_addr(tag, toff + i))));
+            row = rows;
+            break;
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic retire_task_command(input int tag);
+    for (int i = 0; i < int'(cmds[tag].pages); i++) begin
+      for (int unsigned b = 0; b < PAGE_BYTES; b++) begin
+        longint unsigned a;
+        a = (cmds[tag].page[i] << PAGE_SHIFT) + b;
+        if (host_mem.exists(a)) host_mem.delete(a);
+      end
+      page_owner.delete(cmds[tag].page[i]);
+    end
+    cmds[tag].live = 1'b0;
+    cmds[tag].task_cmd = 1'b0;
+    prp_last_index[tag] = 0;
+    live_count--;
+  endtask
 
   // SCENARIO HELPERS
   int unsigned next_tag = 0;
@@ -895,7 +1146,7 @@ module tb_data_mover;
   // Checks every finished command against the model, then forgets it.
   task automatic check_and_retire(input string scenario);
     for (int t = 0; t < NUM_CMD_TAGS; t++) begin
-      if (!cmds[t].live) continue;
+      if (!cmds[t].live || cmds[t].task_cmd) continue;
       begin
         nvme_status_t expect_status;
         expect_status = STATUS_SUCCESS;
@@ -1135,6 +1386,127 @@ module tb_data_mover;
     check_and_retire("fairness");
   endtask
 
+  // FIRMWARE TASKS
+  bit win_lock = 1'b0;
+  bit alloc_lock = 1'b0;
+  bit post_lock = 1'b0;
+
+  typedef struct {
+    int unsigned offset;
+    int unsigned len;
+    int prp_err_index;
+    prp_status_e prp_err_status;
+    int read_err_page;
+  } task_spec_t;
+
+  function automatic task_spec_t task_of(input int unsigned offset, input int unsigned len);
+    task_spec_t t;
+    t.offset = offset;
+    t.len = len;
+    t.prp_err_index = -1;
+    t.prp_err_status = PRP_OK;
+    t.read_err_page = -1;
+    return t;
+  endfunction
+
+  // One forwarded command: a slot of its own, its tasks one after another, then the slot back.
+  task automatic run_task_command(input bit to_host, input int unsigned xfer_len,
+                                  input int unsigned offset, input task_spec_t tasks[$],
+                                  input string scenario);
+    int tag;
+    slot_t slot;
+    tag = alloc_tag();
+    task_command(tag, to_host, xfer_len, offset);
+    while (alloc_lock) @(negedge clk);
+    alloc_lock = 1'b1;
+    fw_alloc(slot);
+    alloc_lock = 1'b0;
+    foreach (tasks[i]) begin
+      nvme_status_t expect_status;
+      expect_status = STATUS_SUCCESS;
+      cmds[tag].prp_err_index = tasks[i].prp_err_index;
+      cmds[tag].prp_err_status = tasks[i].prp_err_status;
+      cmds[tag].read_err_page = tasks[i].read_err_page;
+      if (tasks[i].prp_err_index >= 0) begin
+        expect_status.sc = (tasks[i].prp_err_status == PRP_INVALID_OFFS) ? SC_INVALID_PRP_OFFSET :
+            SC_DATA_XFER_ERROR;
+      end else if (tasks[i].read_err_page >= 0) begin
+        expect_status.sc = SC_DATA_XFER_ERROR;
+      end
+      while (post_lock || win_lock) @(negedge clk);
+      post_lock = 1'b1;
+      win_lock  = 1'b1;
+      post_task(tag, tasks[i].offset, tasks[i].len, slot);
+      win_lock  = 1'b0;
+      post_lock = 1'b0;
+      while (!cmds[tag].done) @(posedge clk);
+      // let the last write beats reach the host model
+      while (to_host && writes.size() != 0) @(posedge clk);
+      while (win_lock) @(negedge clk);
+      win_lock = 1'b1;
+      check_task(tag, expect_status, scenario);
+      win_lock = 1'b0;
+    end
+    fw_free(slot);
+    retire_task_command(tag);
+  endtask
+
+  // Identify, Get Log Page through a list, a host-to-device vendor command, short and late
+  // tasks of a 1 MB command, PRP and read errors, all beside fast-path traffic.
+  task automatic scenario_tasks();
+    task_spec_t t[$];
+    task_spec_t e;
+    mbx_buf_fw_limit = (SLOT_W + 1)'(4);
+    start_mixed_traffic();
+    fork
+      begin
+        t = '{task_of(0, 4096)};
+        run_task_command(1'b1, 4096, 12'h100, t, "task_identify");
+      end
+      begin
+        automatic task_spec_t l[$] = '{task_of(0, 4096), task_of(4096, 4096),
+                                       task_of(8192, 4096), task_of(12288, 2048)};
+        run_task_command(1'b1, 14336, 12'h040, l, "task_log_page");
+      end
+      begin
+        automatic task_spec_t w[$] = '{task_of(0, 4096), task_of(4096, 4096)};
+        run_task_command(1'b0, 8192, 12'h1FC, w, "task_to_device");
+      end
+      begin
+        automatic task_spec_t m[$] = '{task_of(3 * 4096, 400), task_of(255 * 4096, 4096),
+                                       task_of(7 * 4096, 4)};
+        run_task_command(1'b0, MDTS_BYTES, 12'hFFC, m, "task_mdts_to_device");
+      end
+    join
+    fork
+      begin
+        automatic task_spec_t l[$] = '{task_of(0, 4096), task_of(8192, 4096)};
+        l[1].prp_err_index = 2;
+        l[1].prp_err_status = PRP_XFER_ERROR;
+        run_task_command(1'b1, 16384, 12'h000, l, "task_list_error");
+      end
+      begin
+        automatic task_spec_t l[$] = '{task_of(4096, 1024)};
+        l[0].prp_err_index = 1;
+        l[0].prp_err_status = PRP_INVALID_OFFS;
+        run_task_command(1'b0, 16384, 12'h200, l, "task_bad_entry");
+      end
+      begin
+        automatic task_spec_t w[$] = '{task_of(4096, 4096), task_of(8192, 4096)};
+        w[0].read_err_page = 2;
+        run_task_command(1'b0, 16384, 12'h100, w, "task_read_error");
+      end
+      begin
+        automatic task_spec_t m[$] = '{task_of(4096, 512), task_of(0, 4096)};
+        run_task_command(1'b1, MDTS_BYTES, 12'hFFC, m, "task_mdts_to_host");
+      end
+    join
+    wait_all_done(300000);
+    check_and_retire("tasks_beside_traffic");
+    if (u_buf.u_pool.fw_count_q != 0) fail("firmware slots held after the tasks");
+    mbx_buf_fw_limit = '0;
+  endtask
+
   // Turns given to other Writes between the watched Write's dispatch and its first chunk
   int turns_watch_tag = -1;
   int unsigned big_turns = 0;
@@ -1173,6 +1545,7 @@ module tb_data_mover;
         end
       end
       cmds[t].live = 1'b0;
+      cmds[t].task_cmd = 1'b0;
       prp_last_index[t] = 0;
     end
     live_count   = 0;
@@ -1284,6 +1657,7 @@ module tb_data_mover;
     if (!$value$plusargs("scenario=%s", only)) only = "";
     for (int t = 0; t < NUM_CMD_TAGS; t++) begin
       cmds[t].live = 1'b0;
+      cmds[t].task_cmd = 1'b0;
       prp_last_index[t] = 0;
     end
     for (int t = 0; t < NUM_DATA_READ_TAGS; t++) read_tag_busy[t] = 1'b0;
@@ -1303,6 +1677,7 @@ module tb_data_mover;
     if (only == "" || only == "fairness") scenario_fairness();
     if (only == "" || only == "quiesce") scenario_quiesce();
     if (only == "" || only == "reset") scenario_reset();
+    if (only == "" || only == "tasks") scenario_tasks();
     if (only == "wstream") scenario_throughput(1'b0, 12'h140);
     if (only == "" || only == "throughput") begin
       scenario_throughput(1'b1, 12'h000);

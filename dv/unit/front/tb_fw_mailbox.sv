@@ -42,6 +42,18 @@ module tb_fw_mailbox;
   localparam logic [15:0] A_SLOT_LIMITS = 16'h0C0;
   localparam logic [15:0] A_WIN_TAG = 16'h100;
   localparam logic [15:0] A_WIN_DATA = 16'h140;
+  localparam logic [15:0] A_FW_SLOT_LIMIT = 16'h0C4;
+  localparam logic [15:0] A_SLOT_ALLOC = 16'h180;
+  localparam logic [15:0] A_SLOT_FREE = 16'h184;
+  localparam logic [15:0] A_SLOT_HELD = 16'h188;
+  localparam logic [15:0] A_SLOT_ROW = 16'h18C;
+  localparam logic [15:0] A_TASK_XFER = 16'h190;
+  localparam logic [15:0] A_TASK_OFFSET = 16'h194;
+  localparam logic [15:0] A_TASK_LEN = 16'h198;
+  localparam logic [15:0] A_TASK_POST = 16'h19C;
+  localparam logic [15:0] A_TASK_BUSY = 16'h1A0;
+  localparam logic [15:0] A_SLOT_DATA = 16'h1C0;
+  localparam int unsigned MAX_TASKS = 8;
   localparam logic [31:0] EXP_VERSION = 32'h0001_0000;
   localparam logic [31:0] EXP_TICK_RESET = 32'd57500;
   localparam logic [31:0] EXP_SLOT_LIMITS_RESET = 32'h0000_1010;
@@ -95,6 +107,27 @@ module tb_fw_mailbox;
   logic                            mbx_ctrl_shutdown_ack;
   logic       [       CMD_TAG_W:0] mbx_ctrl_fw_held;
   logic                            mbx_fw_irq;
+  logic                            ctrl_all_quiesce;
+  logic       [          SLOT_W:0] mbx_buf_fw_limit;
+  logic                            mbx_buf_fw_alloc_valid;
+  logic                            buf_mbx_fw_alloc_ready;
+  slot_t                           buf_mbx_fw_alloc_slot;
+  logic                            mbx_buf_fw_free_valid;
+  slot_t                           mbx_buf_fw_free;
+  logic                            mbx_buf_win_req_valid;
+  logic                            buf_mbx_win_req_ready;
+  media_req_t                      mbx_buf_win_req;
+  logic                            buf_mbx_win_rdata_valid;
+  buf_row_t                        buf_mbx_win_rdata;
+  logic                            mbx_all_task_valid;
+  logic                            all_mbx_task_ready;
+  fw_task_t                        mbx_all_task;
+  logic                            dm_mbx_task_done_valid;
+  tag_status_t                     dm_mbx_task_done;
+  logic                            dm_mbx_aw_valid;
+  cmd_tag_t                        dm_mbx_aw_tag;
+  logic                            wr_mbx_data_rsp_valid;
+  wr_rsp_t                         wr_mbx_data_rsp;
 
   okn_fw_mailbox #(
       .NUM_QUEUES    (NUM_QUEUES),
@@ -106,6 +139,7 @@ module tb_fw_mailbox;
       .clk                    (clk),
       .rst_n                  (rst_n),
       .ctrl_all_clear         (ctrl_all_clear),
+      .ctrl_all_quiesce       (ctrl_all_quiesce),
       .fw_mbx_awvalid         (m_awvalid),
       .mbx_fw_awready         (m_awready),
       .fw_mbx_aw              (m_aw),
@@ -160,7 +194,27 @@ module tb_fw_mailbox;
       .cpl_mbx_event          (src_event[2]),
       .mbx_ctrl_reset_ack     (mbx_ctrl_reset_ack),
       .mbx_ctrl_shutdown_ack  (mbx_ctrl_shutdown_ack),
-      .mbx_ctrl_fw_held       (mbx_ctrl_fw_held)
+      .mbx_ctrl_fw_held       (mbx_ctrl_fw_held),
+      .mbx_buf_fw_limit       (mbx_buf_fw_limit),
+      .mbx_buf_fw_alloc_valid (mbx_buf_fw_alloc_valid),
+      .buf_mbx_fw_alloc_ready (buf_mbx_fw_alloc_ready),
+      .buf_mbx_fw_alloc_slot  (buf_mbx_fw_alloc_slot),
+      .mbx_buf_fw_free_valid  (mbx_buf_fw_free_valid),
+      .mbx_buf_fw_free        (mbx_buf_fw_free),
+      .mbx_buf_win_req_valid  (mbx_buf_win_req_valid),
+      .buf_mbx_win_req_ready  (buf_mbx_win_req_ready),
+      .mbx_buf_win_req        (mbx_buf_win_req),
+      .buf_mbx_win_rdata_valid(buf_mbx_win_rdata_valid),
+      .buf_mbx_win_rdata      (buf_mbx_win_rdata),
+      .mbx_all_task_valid     (mbx_all_task_valid),
+      .all_mbx_task_ready     (all_mbx_task_ready),
+      .mbx_all_task           (mbx_all_task),
+      .dm_mbx_task_done_valid (dm_mbx_task_done_valid),
+      .dm_mbx_task_done       (dm_mbx_task_done),
+      .dm_mbx_aw_valid        (dm_mbx_aw_valid),
+      .dm_mbx_aw_tag          (dm_mbx_aw_tag),
+      .wr_mbx_data_rsp_valid  (wr_mbx_data_rsp_valid),
+      .wr_mbx_data_rsp        (wr_mbx_data_rsp)
   );
 
   // CLOCK, CYCLE COUNT, WATCHDOG
@@ -217,6 +271,8 @@ module tb_fw_mailbox;
   logic               win_pipe_valid[WIN_LATENCY];
   int unsigned        win_requests;
 
+  logic [31:0] sqe_table[cmd_tag_t][16];
+
   always @(negedge clk) begin
     parse_mbx_win_valid = win_pipe_valid[WIN_LATENCY-1];
     parse_mbx_win_data  = win_pipe_valid[WIN_LATENCY-1] ? win_pipe_data[WIN_LATENCY-1] : $urandom;
@@ -226,8 +282,170 @@ module tb_fw_mailbox;
     end
     #1;
     win_pipe_valid[0] = mbx_parse_win_valid;
-    win_pipe_data[0]  = win_pattern(mbx_parse_win_tag, mbx_parse_win_dword);
+    if (sqe_table.exists(mbx_parse_win_tag)) begin
+      win_pipe_data[0] = sqe_table[mbx_parse_win_tag][mbx_parse_win_dword];
+    end else begin
+      win_pipe_data[0] = win_pattern(mbx_parse_win_tag, mbx_parse_win_dword);
+    end
     if (mbx_parse_win_valid) win_requests++;
+  end
+
+  // STAGING BUFFER STUB
+  // Slots come from a free list unless refused; the media side takes window requests with
+  // random ready and returns read rows three cycles later from a dword model.
+  int unsigned pool_ready_percent;
+  int unsigned win_ready_percent;
+  bit pool_free[32];
+  logic [31:0] buf_model[32][64][16];
+  buf_row_t win_pipe_row[3];
+  logic win_pipe_rd[3];
+  int unsigned win_buf_accesses;
+  longint win_buf_last_write_cycle;
+  longint win_buf_last_read_cycle;
+
+  always @(negedge clk) begin
+    int unsigned pick;
+    buf_row_t row;
+    buf_mbx_win_rdata_valid = win_pipe_rd[2];
+    buf_mbx_win_rdata = win_pipe_rd[2] ? win_pipe_row[2] : buf_row_t'({16{$urandom}});
+    win_pipe_rd[2] = win_pipe_rd[1];
+    win_pipe_row[2] = win_pipe_row[1];
+    win_pipe_rd[1] = win_pipe_rd[0];
+    win_pipe_row[1] = win_pipe_row[0];
+    win_pipe_rd[0] = 1'b0;
+    buf_mbx_win_req_ready = ($urandom_range(0, 99) < win_ready_percent);
+    // the lowest free slot at or above a random start
+    pick = $urandom_range(0, 31);
+    buf_mbx_fw_alloc_slot = slot_t'(pick);
+    for (int k = 0; k < 32; k++) begin
+      if (pool_free[(pick+k)%32]) begin
+        buf_mbx_fw_alloc_slot = slot_t'((pick + k) % 32);
+        break;
+      end
+    end
+    buf_mbx_fw_alloc_ready = pool_free[buf_mbx_fw_alloc_slot] &&
+        ($urandom_range(0, 99) < pool_ready_percent);
+    #1;
+    if (rst_n && mbx_buf_fw_alloc_valid && buf_mbx_fw_alloc_ready) begin
+      pool_free[buf_mbx_fw_alloc_slot] = 1'b0;
+    end
+    if (rst_n && mbx_buf_fw_free_valid) begin
+      if (pool_free[mbx_buf_fw_free]) fail($sformatf("free of slot %0d that is free", mbx_buf_fw_free));
+      pool_free[mbx_buf_fw_free] = 1'b1;
+    end
+    if (rst_n && mbx_buf_win_req_valid && buf_mbx_win_req_ready) begin
+      win_buf_accesses++;
+      for (int k = 0; k < 16; k++) begin
+        row[k*32+:32] = buf_model[mbx_buf_win_req.slot][mbx_buf_win_req.row][k];
+      end
+      if (mbx_buf_win_req.write) begin
+        if ($countones(mbx_buf_win_req.dword_en) != 1) fail("window write of more than one dword");
+        for (int k = 0; k < 16; k++) begin
+          if (mbx_buf_win_req.dword_en[k]) begin
+            buf_model[mbx_buf_win_req.slot][mbx_buf_win_req.row][k] = mbx_buf_win_req.data[k*32+:32];
+          end
+        end
+        win_buf_last_write_cycle = cycle;
+      end else begin
+        win_pipe_rd[0]  = 1'b1;
+        win_pipe_row[0] = row;
+        win_buf_last_read_cycle = cycle;
+      end
+    end
+  end
+
+  // DATA PATH STUB
+  // Takes task dispatches with random ready, and plays each task's writes, B responses and done.
+  int unsigned task_ready_percent;
+  fw_task_t dispatched[$];
+  typedef struct {
+    fw_task_t    task_value;
+    int unsigned writes;
+    int unsigned bad_b;   // index of the B that returns SLVERR, or writes for none
+    logic [7:0]  done_sc;
+  } dp_job_t;
+  dp_job_t dp_jobs[$];
+  int unsigned dp_writes_plan;
+  int unsigned dp_bad_b_plan;
+  logic [7:0] dp_done_sc_plan;
+  bit dp_hold;
+
+  always @(negedge clk) begin
+    all_mbx_task_ready = ($urandom_range(0, 99) < task_ready_percent);
+    #1;
+    if (rst_n && mbx_all_task_valid && all_mbx_task_ready) begin
+      dp_job_t job;
+      dispatched.push_back(mbx_all_task);
+      job.task_value = mbx_all_task;
+      job.writes = (mbx_all_task.dir == DIR_TO_HOST) ? dp_writes_plan : 0;
+      job.bad_b = dp_bad_b_plan;
+      job.done_sc = dp_done_sc_plan;
+      dp_jobs.push_back(job);
+    end
+  end
+
+  // one job at a time: its writes, its done, then its B responses in random order with the done
+  initial begin
+    dm_mbx_task_done_valid = 1'b0;
+    dm_mbx_task_done = '0;
+    dm_mbx_aw_valid = 1'b0;
+    dm_mbx_aw_tag = '0;
+    wr_mbx_data_rsp_valid = 1'b0;
+    wr_mbx_data_rsp = '0;
+    forever begin
+      dp_job_t job;
+      int unsigned b_left;
+      int unsigned b_index;
+      @(negedge clk);
+      if (dp_jobs.size() == 0 || dp_hold) continue;
+      job = dp_jobs.pop_front();
+      repeat ($urandom_range(0, 6)) @(negedge clk);
+      for (int w = 0; w < job.writes; w++) begin
+        dm_mbx_aw_valid = 1'b1;
+        dm_mbx_aw_tag = job.task_value.tag;
+        @(negedge clk);
+        dm_mbx_aw_valid = 1'b0;
+        repeat ($urandom_range(0, 2)) @(negedge clk);
+      end
+      b_left = job.writes;
+      b_index = 0;
+      // B responses of early writes may come back before the done
+      while (b_left != 0 && $urandom_range(0, 1) == 0) begin
+        wr_mbx_data_rsp_valid = 1'b1;
+        wr_mbx_data_rsp.tag = job.task_value.tag;
+        wr_mbx_data_rsp.resp = (b_index == job.bad_b) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        wr_mbx_data_rsp.discard = 1'b0;
+        @(negedge clk);
+        wr_mbx_data_rsp_valid = 1'b0;
+        b_left--;
+        b_index++;
+      end
+      dm_mbx_task_done_valid = 1'b1;
+      dm_mbx_task_done.tag = job.task_value.tag;
+      dm_mbx_task_done.status = STATUS_SUCCESS;
+      dm_mbx_task_done.status.sc = job.done_sc;
+      // a B response in the cycle of the done
+      if (b_left != 0 && $urandom_range(0, 1) == 0) begin
+        wr_mbx_data_rsp_valid = 1'b1;
+        wr_mbx_data_rsp.tag = job.task_value.tag;
+        wr_mbx_data_rsp.resp = (b_index == job.bad_b) ? AXI_RESP_DECERR : AXI_RESP_OKAY;
+        b_left--;
+        b_index++;
+      end
+      @(negedge clk);
+      dm_mbx_task_done_valid = 1'b0;
+      wr_mbx_data_rsp_valid = 1'b0;
+      while (b_left != 0) begin
+        repeat ($urandom_range(0, 20)) @(negedge clk);
+        wr_mbx_data_rsp_valid = 1'b1;
+        wr_mbx_data_rsp.tag = job.task_value.tag;
+        wr_mbx_data_rsp.resp = (b_index == job.bad_b) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        @(negedge clk);
+        wr_mbx_data_rsp_valid = 1'b0;
+        b_left--;
+        b_index++;
+      end
+    end
   end
 
   // completion unit: random ready, result after 0 to 3 cycles, refusals on request
@@ -529,7 +747,10 @@ module tb_fw_mailbox;
     read_expect(A_Q_CMD, 32'd0, what);
     read_expect(A_GRP_T_PEAK, 32'd0, what);
     read_expect(A_VEC_COAL, 32'd0, what);
-    read_expect(16'h01FC, 32'd0, what);
+    read_expect(16'h01BC, 32'd0, what);
+    read_expect(A_SLOT_HELD, 32'd0, what);
+    read_expect(A_TASK_BUSY, 32'd0, what);
+    read_expect(A_FW_SLOT_LIMIT, 32'd0, what);
     read_expect(16'h0200, 32'd0, what);
     if (mbx_fw_irq || mbx_ctrl_qcfg_valid || mbx_cpl_fw_valid || mbx_reg_cfg_valid
         || mbx_intr_vec_cfg_valid || mbx_ctrl_reset_ack || mbx_ctrl_shutdown_ack) begin
@@ -572,11 +793,11 @@ module tb_fw_mailbox;
         16'h074,
         16'h09C,
         16'h0BC,
-        16'h0C4,
+        16'h0C8,
         16'h104,
         16'h13C,
-        16'h180,
-        16'h1FC,
+        16'h1A4,
+        16'h1BC,
         16'h200,
         16'h4000,
         16'hFFFC,
@@ -599,7 +820,7 @@ module tb_fw_mailbox;
       cpl_before  = cpl_taken.size();
       write_ok(addrs[i], $urandom, "ignored write");
       if (addrs[i] >= 16'h100)
-        read_expect(addrs[i] < 16'h140 ? addrs[i] : 16'h01FC, 32'd0, "ignored");
+        read_expect(addrs[i] < 16'h140 ? addrs[i] : 16'h01BC, 32'd0, "ignored");
       if (reg_cfg_seen.size() != reg_before || vec_cfg_seen.size() != vec_before
           || qcfg_taken.size() != qcfg_before || cpl_taken.size() != cpl_before) begin
         fail($sformatf("write of %h had an effect", addrs[i]));
@@ -1062,6 +1283,482 @@ module tb_fw_mailbox;
     check_settings("after clear");
   endtask
 
+  // FIRMWARE SLOTS, WINDOW AND TASKS
+  logic [31:0] model_slot_held;
+  int unsigned model_slot_limit;
+
+  task automatic write_resp(input logic [15:0] addr, input logic [31:0] data,
+                            input logic [1:0] expected, input string what);
+    logic [1:0] resp;
+    m_write(addr, data, 4'hF, resp);
+    if (resp != expected) fail($sformatf("%s: write of %h answered %0d, expected %0d", what, addr,
+                                         resp, expected));
+  endtask
+
+  task automatic read_resp(input logic [15:0] addr, input logic [1:0] expected,
+                           output logic [31:0] data, input string what);
+    logic [1:0] resp;
+    m_read(addr, data, resp);
+    if (resp != expected) fail($sformatf("%s: read of %h answered %0d, expected %0d", what, addr,
+                                         resp, expected));
+  endtask
+
+  task automatic alloc_slot(output int slot, input string what);
+    logic [31:0] data;
+    read_resp(A_SLOT_ALLOC, AXI_RESP_OKAY, data, what);
+    if (data[31]) begin
+      slot = int'(data[4:0]);
+      if (data[30:5] != '0) fail($sformatf("%s: SLOT_ALLOC reads %h", what, data));
+      if (model_slot_held[slot]) fail($sformatf("%s: slot %0d given twice", what, slot));
+      model_slot_held[slot] = 1'b1;
+    end else begin
+      slot = -1;
+      if (data != '0) fail($sformatf("%s: SLOT_ALLOC refusal reads %h", what, data));
+    end
+  endtask
+
+  // allocation up to the limit, refusals from the pool, frees and the held bits
+  task automatic slot_alloc_free();
+    int slot;
+    int got[$];
+    model_slot_limit = 5;
+    write_ok(A_FW_SLOT_LIMIT, 32'hFFFF_FFC5, "slot limit");
+    read_expect(A_FW_SLOT_LIMIT, 32'd5, "slot limit");
+    if (mbx_buf_fw_limit != 6'd5) fail("mbx_buf_fw_limit");
+    pool_ready_percent = 0;
+    alloc_slot(slot, "pool refuses");
+    if (slot != -1) fail("slot taken while the pool refused");
+    pool_ready_percent = 100;
+    for (int i = 0; i < 5; i++) begin
+      alloc_slot(slot, "alloc");
+      if (slot < 0) fail("allocation below the limit refused");
+      else got.push_back(slot);
+    end
+    alloc_slot(slot, "at the limit");
+    if (slot != -1) fail("allocation beyond FW_SLOT_LIMIT");
+    read_expect(A_SLOT_HELD, model_slot_held, "held bits");
+    // a free of a slot not held is refused and changes nothing
+    for (int s = 0; s < 32; s++) begin
+      if (!model_slot_held[s]) begin
+        write_resp(A_SLOT_FREE, s, AXI_RESP_SLVERR, "free of a slot not held");
+        break;
+      end
+    end
+    write_resp(A_SLOT_FREE, got[0], AXI_RESP_OKAY, "free");
+    model_slot_held[got[0]] = 1'b0;
+    read_expect(A_SLOT_HELD, model_slot_held, "held bits after free");
+    write_resp(A_SLOT_FREE, got[0], AXI_RESP_SLVERR, "second free");
+    alloc_slot(slot, "alloc after free");
+    if (slot < 0) fail("allocation after a free refused");
+    // lowering the limit takes nothing back
+    write_ok(A_FW_SLOT_LIMIT, 32'd2, "lower limit");
+    alloc_slot(slot, "above the lowered limit");
+    if (slot != -1) fail("allocation above a lowered limit");
+    read_expect(A_SLOT_HELD, model_slot_held, "held bits after lowering");
+    for (int s = 0; s < 32; s++) begin
+      if (model_slot_held[s]) begin
+        write_resp(A_SLOT_FREE, s, AXI_RESP_OKAY, "free all");
+        model_slot_held[s] = 1'b0;
+      end
+    end
+    read_expect(A_SLOT_HELD, 32'd0, "all freed");
+    write_ok(A_FW_SLOT_LIMIT, 32'd6, "limit");
+    model_slot_limit = 6;
+    pool_ready_percent = 70;
+  endtask
+
+  // dword writes and reads of held slots against the buffer model, refusals of other slots
+  task automatic window_accesses(input int unsigned count);
+    int slots[$];
+    int slot;
+    logic [31:0] data;
+    for (int i = 0; i < 2; i++) begin
+      do alloc_slot(slot, "window alloc"); while (slot < 0);
+      slots.push_back(slot);
+    end
+    for (int i = 0; i < count; i++) begin
+      int unsigned row;
+      int unsigned dword;
+      int unsigned accesses_before;
+      slot = slots[$urandom_range(0, 1)];
+      row = $urandom_range(0, 63);
+      dword = $urandom_range(0, 15);
+      write_ok(A_SLOT_ROW, {18'd0, 6'(row), 3'd0, 5'(slot)}, "slot row");
+      read_expect(A_SLOT_ROW, {18'd0, 6'(row), 3'd0, 5'(slot)}, "slot row");
+      accesses_before = win_buf_accesses;
+      if ($urandom_range(0, 1) == 0) begin
+        data = $urandom;
+        write_resp(A_SLOT_DATA + 16'(4 * dword), data, AXI_RESP_OKAY, "window write");
+        if (buf_model[slot][row][dword] !== data) fail("window write not in the buffer");
+      end else begin
+        read_resp(A_SLOT_DATA + 16'(4 * dword), AXI_RESP_OKAY, data, "window read");
+        if (data !== buf_model[slot][row][dword]) begin
+          fail($sformatf("window read slot %0d row %0d dword %0d: %h, expected %h", slot, row,
+                         dword, data, buf_model[slot][row][dword]));
+        end
+      end
+      if (win_buf_accesses != accesses_before + 1) fail("window access not made exactly once");
+    end
+    // a slot firmware does not hold is refused with no media access
+    for (int s = 0; s < 32; s++) begin
+      if (!model_slot_held[s]) begin
+        int unsigned accesses_before;
+        accesses_before = win_buf_accesses;
+        write_ok(A_SLOT_ROW, s, "foreign row");
+        write_resp(A_SLOT_DATA, 32'h1234_5678, AXI_RESP_SLVERR, "foreign write");
+        read_resp(A_SLOT_DATA + 16'd4, AXI_RESP_SLVERR, data, "foreign read");
+        if (data != '0) fail("refused window read not zero");
+        if (win_buf_accesses != accesses_before) fail("refused window access reached the buffer");
+        break;
+      end
+    end
+    // a read and a write waiting together: the write is made first
+    write_ok(A_SLOT_ROW, slots[0], "race row");
+    win_ready_percent = 0;
+    fork
+      write_resp(A_SLOT_DATA + 16'd8, 32'hCAFE_0001, AXI_RESP_OKAY, "race write");
+      begin
+        read_resp(A_SLOT_DATA + 16'd8, AXI_RESP_OKAY, data, "race read");
+        if (data != 32'hCAFE_0001) fail($sformatf("read waiting beside a write saw %h", data));
+      end
+      begin
+        repeat (12) @(negedge clk);
+        win_ready_percent = 60;
+      end
+    join
+    foreach (slots[i]) begin
+      write_resp(A_SLOT_FREE, slots[i], AXI_RESP_OKAY, "window free");
+      model_slot_held[slots[i]] = 1'b0;
+    end
+  endtask
+
+  // task registers and posts
+  typedef struct {
+    cmd_tag_t tag;
+    int slot;
+    bit to_host;
+    int unsigned xfer;
+    int unsigned offset;
+    int unsigned len;
+    logic [63:0] prp1;
+    logic [63:0] prp2;
+  } fw_task_spec_t;
+
+  function automatic logic [63:0] page_addr(input int unsigned page);
+    return {32'h0000_0012, 20'(page), 12'h000};
+  endfunction
+
+  task automatic set_sqe(input cmd_tag_t tag, input logic [63:0] prp1, input logic [63:0] prp2);
+    for (int k = 0; k < 16; k++) sqe_table[tag][k] = $urandom;
+    sqe_table[tag][6] = prp1[31:0];
+    sqe_table[tag][7] = prp1[63:32];
+    sqe_table[tag][8] = prp2[31:0];
+    sqe_table[tag][9] = prp2[63:32];
+  endtask
+
+  task automatic post_task(input fw_task_spec_t t, input logic [1:0] expected, input string what);
+    write_ok(A_TASK_XFER, t.xfer, what);
+    write_ok(A_TASK_OFFSET, t.offset, what);
+    write_ok(A_TASK_LEN, t.len, what);
+    write_resp(A_TASK_POST, {7'd0, t.to_host, 3'd0, 5'(t.slot), 6'd0, t.tag}, expected, what);
+  endtask
+
+  function automatic bit task_fields_ok(input fw_task_spec_t t);
+    return (t.len != 0) && (t.len <= 4096) && (t.len % 4 == 0) && (t.offset % 4096 == 0) &&
+        (t.offset + t.len <= t.xfer) && (t.xfer <= 32'h10_0000);
+  endfunction
+
+  function automatic bit task_prp_ok(input fw_task_spec_t t);
+    int unsigned span;
+    span = int'(t.prp1[11:0]) + t.xfer;
+    if (t.prp1[1:0] != 0) return 1'b0;
+    if (span > 4096 && span <= 8192 && t.prp2[11:0] != 0) return 1'b0;
+    if (span > 8192 && t.prp2[2:0] != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic expect_dispatch(input fw_task_spec_t t, input string what);
+    fw_task_t d;
+    if (dispatched.size() == 0) begin
+      fail($sformatf("%s: no dispatch", what));
+      return;
+    end
+    d = dispatched.pop_front();
+    if (d.tag != t.tag || d.dir != (t.to_host ? DIR_TO_HOST : DIR_TO_DEV)
+        || d.xfer_len != xfer_len_t'(t.xfer) || d.task_end != xfer_len_t'(t.offset + t.len)
+        || d.prp1 != t.prp1 || d.prp2 != t.prp2 || d.chunk != chunk_t'(t.offset / 4096)
+        || d.slot != slot_t'(t.slot) || d.bytes != chunk_bytes_t'(t.len)) begin
+      fail($sformatf("%s: dispatch %p", what, d));
+    end
+  endtask
+
+  function automatic logic [23:0] done_data(input fw_task_spec_t t, input int unsigned result);
+    return {6'd0, 2'(result), t.to_host, 5'(t.slot), t.tag};
+  endfunction
+
+  task automatic expect_done_event(input fw_task_spec_t t, input int unsigned result,
+                                   input string what);
+    logic [31:0] data;
+    longint start;
+    start = cycle;
+    do begin
+      read_value(A_EVT_POP, data);
+      if (!data[31]) repeat (5) @(negedge clk);
+    end while (!data[31] && cycle - start < 3000);
+    if (!data[31]) fail($sformatf("%s: no done event", what));
+    else if (data[27:24] != EVT_TASK_DONE || data[23:0] != done_data(t, result)) begin
+      fail($sformatf("%s: event %h, expected kind 5 data %h", what, data, done_data(t, result)));
+    end
+  endtask
+
+  function automatic fw_task_spec_t good_task(input cmd_tag_t tag, input int slot,
+                                              input bit to_host);
+    fw_task_spec_t t;
+    t.tag = tag;
+    t.slot = slot;
+    t.to_host = to_host;
+    t.offset = 4096 * $urandom_range(0, 3);
+    t.len = 4 * $urandom_range(1, 1024);
+    t.xfer = t.offset + t.len + 4 * $urandom_range(0, 3000);
+    t.prp1 = page_addr($urandom_range(1, 1000)) + 4 * $urandom_range(0, 1023);
+    if (int'(t.prp1[11:0]) + t.xfer <= 8192) t.prp2 = page_addr($urandom_range(1, 1000));
+    else t.prp2 = page_addr($urandom_range(1, 1000)) + 8 * $urandom_range(0, 511);
+    return t;
+  endfunction
+
+  // every refusal reason, then tasks with their events, B counting and error results
+  task automatic task_posts();
+    int slots[$];
+    int slot;
+    fw_task_spec_t t;
+    fw_task_spec_t bad;
+    logic [31:0] data;
+    int unsigned accesses_before;
+    for (int i = 0; i < 3; i++) begin
+      do alloc_slot(slot, "task alloc"); while (slot < 0);
+      slots.push_back(slot);
+    end
+    dp_writes_plan = 3;
+    dp_bad_b_plan = 99;
+    dp_done_sc_plan = 8'h00;
+
+    // refusals
+    t = good_task(10'h011, slots[0], 1'b1);
+    set_sqe(t.tag, t.prp1, t.prp2);
+    bad = t; bad.len = 0; post_task(bad, AXI_RESP_SLVERR, "zero length");
+    bad = t; bad.len = 4100; bad.xfer = 8192; post_task(bad, AXI_RESP_SLVERR, "length over 4096");
+    bad = t; bad.len = 6; post_task(bad, AXI_RESP_SLVERR, "length not dwords");
+    bad = t; bad.offset = 512; bad.xfer = 8192; post_task(bad, AXI_RESP_SLVERR, "offset not chunk");
+    bad = t; bad.xfer = t.offset + t.len - 4; post_task(bad, AXI_RESP_SLVERR, "past the transfer");
+    bad = t; bad.xfer = 32'h10_0004; post_task(bad, AXI_RESP_SLVERR, "transfer over 1 MB");
+    for (int s = 0; s < 32; s++) begin
+      if (!model_slot_held[s]) begin
+        bad = t; bad.slot = s; post_task(bad, AXI_RESP_SLVERR, "slot not held");
+        break;
+      end
+    end
+    if (dispatched.size() != 0) fail("refused task dispatched");
+
+    // a good task, held back from reporting until its B responses are in
+    dp_hold = 1'b1;
+    post_task(t, AXI_RESP_OKAY, "first task");
+    expect_dispatch(t, "first task");
+    read_expect(A_TASK_BUSY, 32'd1, "busy with one task");
+    bad = t; bad.slot = slots[1]; post_task(bad, AXI_RESP_SLVERR, "second task of one tag");
+    bad = t; bad.tag = 10'h012; post_task(bad, AXI_RESP_SLVERR, "second task on one slot");
+    write_ok(A_SLOT_ROW, slots[0], "row of a task slot");
+    accesses_before = win_buf_accesses;
+    read_resp(A_SLOT_DATA, AXI_RESP_SLVERR, data, "window on a task slot");
+    write_resp(A_SLOT_DATA, 32'h55, AXI_RESP_SLVERR, "window write on a task slot");
+    if (win_buf_accesses != accesses_before) fail("window reached a slot with a task");
+    write_resp(A_SLOT_FREE, slots[0], AXI_RESP_SLVERR, "free of a task slot");
+    read_expect(A_EVT_COUNT, 32'd0, "no event before the done");
+    dp_hold = 1'b0;
+    expect_done_event(t, 0, "first task done");
+    read_expect(A_TASK_BUSY, 32'd0, "idle after the done");
+
+    // PRP alignment faults end at once with result 2 and no dispatch
+    bad = t; bad.tag = 10'h020; bad.prp1 = t.prp1 | 64'h2;
+    set_sqe(bad.tag, bad.prp1, bad.prp2);
+    post_task(bad, AXI_RESP_OKAY, "PRP1 not dword aligned");
+    expect_done_event(bad, 2, "PRP1 not dword aligned");
+    bad = t; bad.tag = 10'h021; bad.prp1 = page_addr(7) + 12'h800; bad.xfer = 4096 + 2048;
+    bad.offset = 4096; bad.len = 2048; bad.prp2 = page_addr(9) + 12'h010;
+    set_sqe(bad.tag, bad.prp1, bad.prp2);
+    post_task(bad, AXI_RESP_OKAY, "PRP2 page not aligned");
+    expect_done_event(bad, 2, "PRP2 page not aligned");
+    bad = t; bad.tag = 10'h022; bad.prp1 = page_addr(7) + 12'h800; bad.xfer = 12288;
+    bad.offset = 8192; bad.len = 4096; bad.prp2 = page_addr(9) + 12'h014;
+    set_sqe(bad.tag, bad.prp1, bad.prp2);
+    post_task(bad, AXI_RESP_OKAY, "PRP2 list not qword aligned");
+    expect_done_event(bad, 2, "PRP2 list not qword aligned");
+    // the same layouts with good alignment are dispatched
+    bad.tag = 10'h023; bad.prp2 = page_addr(9) + 12'h018;
+    set_sqe(bad.tag, bad.prp1, bad.prp2);
+    post_task(bad, AXI_RESP_OKAY, "list qword aligned");
+    expect_dispatch(bad, "list qword aligned");
+    expect_done_event(bad, 0, "list qword aligned");
+    if (dispatched.size() != 0) fail("a task with a bad PRP was dispatched");
+
+    // results from the data path: write errors and the done status
+    t = good_task(10'h031, slots[1], 1'b1);
+    set_sqe(t.tag, t.prp1, t.prp2);
+    dp_writes_plan = 9;
+    dp_bad_b_plan = 4;
+    post_task(t, AXI_RESP_OKAY, "write error");
+    expect_dispatch(t, "write error");
+    expect_done_event(t, 1, "write error");
+    dp_bad_b_plan = 8;
+    t.tag = 10'h032;
+    set_sqe(t.tag, t.prp1, t.prp2);
+    post_task(t, AXI_RESP_OKAY, "last write error");
+    expect_dispatch(t, "last write error");
+    expect_done_event(t, 1, "last write error");
+    dp_bad_b_plan = 99;
+    dp_done_sc_plan = SC_DATA_XFER_ERROR;
+    t = good_task(10'h033, slots[2], 1'b0);
+    set_sqe(t.tag, t.prp1, t.prp2);
+    post_task(t, AXI_RESP_OKAY, "read error");
+    expect_dispatch(t, "read error");
+    expect_done_event(t, 1, "read error");
+    dp_done_sc_plan = SC_INVALID_PRP_OFFSET;
+    t.tag = 10'h034;
+    set_sqe(t.tag, t.prp1, t.prp2);
+    post_task(t, AXI_RESP_OKAY, "list entry offset");
+    expect_dispatch(t, "list entry offset");
+    expect_done_event(t, 2, "list entry offset");
+    dp_done_sc_plan = 8'h00;
+    dp_writes_plan = 3;
+
+    // eight tasks in flight, and the ninth refused
+    begin
+      fw_task_spec_t many[$];
+      fw_task_spec_t sorted[$];
+      int more[$];
+      logic [31:0] events[$];
+      write_ok(A_FW_SLOT_LIMIT, 32'd12, "limit for eight");
+      for (int i = 0; i < 9; i++) begin
+        do alloc_slot(slot, "eight alloc"); while (slot < 0);
+        more.push_back(slot);
+      end
+      dp_hold = 1'b1;
+      for (int i = 0; i < 8; i++) begin
+        t = good_task(cmd_tag_t'(10'h100 + i), more[i], i % 2);
+        set_sqe(t.tag, t.prp1, t.prp2);
+        post_task(t, AXI_RESP_OKAY, "one of eight");
+        expect_dispatch(t, "one of eight");
+        many.push_back(t);
+      end
+      read_expect(A_TASK_BUSY, 32'd8, "eight busy");
+      t = good_task(10'h108, more[8], 1'b1);
+      set_sqe(t.tag, t.prp1, t.prp2);
+      post_task(t, AXI_RESP_SLVERR, "ninth task");
+      dp_hold = 1'b0;
+      for (int i = 0; i < 8; i++) begin
+        logic [31:0] ev;
+        longint start;
+        start = cycle;
+        do begin
+          read_value(A_EVT_POP, ev);
+        end while (!ev[31] && cycle - start < 5000);
+        events.push_back(ev);
+      end
+      foreach (many[i]) begin
+        bit found;
+        found = 1'b0;
+        foreach (events[k]) if (events[k] == {1'b1, 3'd0, EVT_TASK_DONE, done_data(many[i], 0)}) found = 1'b1;
+        if (!found) fail($sformatf("no done event for task of tag %h", many[i].tag));
+      end
+      read_expect(A_TASK_BUSY, 32'd0, "eight done");
+      foreach (more[i]) begin
+        write_resp(A_SLOT_FREE, more[i], AXI_RESP_OKAY, "free eight");
+        model_slot_held[more[i]] = 1'b0;
+      end
+      write_ok(A_FW_SLOT_LIMIT, 32'd6, "limit back");
+    end
+    foreach (slots[i]) begin
+      write_resp(A_SLOT_FREE, slots[i], AXI_RESP_OKAY, "task free");
+      model_slot_held[slots[i]] = 1'b0;
+    end
+  endtask
+
+  // task SQE reads share the parse window port with WIN_DATA reads
+  task automatic task_beside_window_reads();
+    int slot;
+    fw_task_spec_t t;
+    do alloc_slot(slot, "beside alloc"); while (slot < 0);
+    t = good_task(10'h2AA, slot, 1'b1);
+    set_sqe(t.tag, t.prp1, t.prp2);
+    fork
+      post_task(t, AXI_RESP_OKAY, "task beside window reads");
+      for (int i = 0; i < 12; i++) begin
+        int unsigned dword;
+        dword = $urandom_range(0, 15);
+        read_expect(A_WIN_DATA + 16'(dword * 4), win_pattern(model_win_tag[9:0], 4'(dword)),
+                    "window beside a task");
+      end
+    join
+    expect_dispatch(t, "task beside window reads");
+    expect_done_event(t, 0, "task beside window reads");
+    write_resp(A_SLOT_FREE, slot, AXI_RESP_OKAY, "beside free");
+    model_slot_held[slot] = 1'b0;
+  endtask
+
+  // a controller reset: no done events under quiesce, every task reported discarded after the
+  // clear, a post during the reset taken and discarded, and the held slots gone
+  task automatic task_controller_reset();
+    int slot;
+    fw_task_spec_t t[$];
+    fw_task_spec_t late;
+    logic [31:0] events[$];
+    dp_hold = 1'b1;
+    for (int i = 0; i < 3; i++) begin
+      fw_task_spec_t one;
+      do alloc_slot(slot, "reset alloc"); while (slot < 0);
+      one = good_task(cmd_tag_t'(10'h300 + i), slot, i != 1);
+      set_sqe(one.tag, one.prp1, one.prp2);
+      post_task(one, AXI_RESP_OKAY, "task before reset");
+      expect_dispatch(one, "task before reset");
+      t.push_back(one);
+    end
+    do alloc_slot(slot, "reset alloc"); while (slot < 0);
+    @(negedge clk);
+    ctrl_all_quiesce = 1'b1;
+    // the data path finishes one of them during the drain; it is still reported as discarded
+    dp_hold = 1'b0;
+    late = good_task(10'h3F0, slot, 1'b1);
+    set_sqe(late.tag, late.prp1, late.prp2);
+    post_task(late, AXI_RESP_OKAY, "task during reset");
+    repeat (200) @(negedge clk);
+    read_expect(A_EVT_COUNT, 32'd0, "no done events during the drain");
+    if (dispatched.size() != 0) fail("task dispatched during the reset");
+    dp_jobs.delete();
+    @(negedge clk);
+    ctrl_all_clear = 1'b1;
+    @(negedge clk);
+    ctrl_all_clear = 1'b0;
+    ctrl_all_quiesce = 1'b0;
+    model_slot_held = '0;
+    for (int s = 0; s < 32; s++) pool_free[s] = 1'b1;
+    t.push_back(late);
+    repeat (3) @(negedge clk);
+    read_expect(A_SLOT_HELD, 32'd0, "held after clear");
+    for (int i = 0; i < 4; i++) begin
+      logic [31:0] ev;
+      read_value(A_EVT_POP, ev);
+      events.push_back(ev);
+    end
+    foreach (t[i]) begin
+      bit found;
+      found = 1'b0;
+      foreach (events[k]) if (events[k] == {1'b1, 3'd0, EVT_TASK_DONE, done_data(t[i], 3)}) found = 1'b1;
+      if (!found) fail($sformatf("no discard event for task of tag %h", t[i].tag));
+    end
+    read_expect(A_EVT_POP, 32'd0, "exactly one event per task");
+    read_expect(A_TASK_BUSY, 32'd0, "no task after the discards");
+    write_resp(A_SLOT_FREE, t[0].slot, AXI_RESP_SLVERR, "free after clear");
+  endtask
+
   // MAIN
   initial begin
     errors = 0;
@@ -1071,6 +1768,18 @@ module tb_fw_mailbox;
     #1 rst_n = 1'b0;
     m_init();
     ctrl_all_clear = 1'b0;
+    ctrl_all_quiesce = 1'b0;
+    pool_ready_percent = 70;
+    win_ready_percent = 60;
+    task_ready_percent = 60;
+    for (int s = 0; s < 32; s++) pool_free[s] = 1'b1;
+    for (int i = 0; i < 3; i++) win_pipe_rd[i] = 1'b0;
+    win_buf_accesses = 0;
+    model_slot_held = '0;
+    dp_hold = 1'b0;
+    dp_writes_plan = 3;
+    dp_bad_b_plan = 99;
+    dp_done_sc_plan = 8'h00;
     parse_mbx_fwd_valid = 1'b0;
     parse_mbx_fwd = '0;
     fwd_valid_percent = 50;
@@ -1121,6 +1830,11 @@ module tb_fw_mailbox;
     events_age_order();
     overlapped_pops_and_posts(40);
     controller_clear();
+    slot_alloc_free();
+    window_accesses(60);
+    task_posts();
+    task_beside_window_reads();
+    task_controller_reset();
     random_settings(50);
 
     // reset alone restores every reset value
@@ -1132,6 +1846,7 @@ module tb_fw_mailbox;
     rst_n = 1'b1;
     model_reset();
     model_fwd.delete();
+    model_slot_held = '0;
     @(negedge clk);
     check_reset_values("after a second rst_n");
 

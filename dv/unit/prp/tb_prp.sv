@@ -641,6 +641,41 @@ module tb_prp;
     run_requests(8);
   endtask
 
+  // Firmware data tasks dispatch the command again for every task and then ask for pages k and
+  // k + 1 only, where k is the task's chunk. The first lookup after a dispatch can therefore land
+  // anywhere in the list, past chain entries that were never read.
+  task automatic task_lookups(input int unsigned commands);
+    command_t c;
+    for (int n = 0; n < commands; n++) begin
+      int unsigned length;
+      int unsigned tasks;
+      cmd_tag_t tag;
+      tag = cmd_tag_t'(920 + n % 64);
+      length = $urandom_range(1, 1 << 20);
+      if (n % 4 == 0) length = 1 << 20;
+      build_command(c, tag, longint'($urandom_range(0, 1023)) * 4, length,
+                    (n % 3 == 0) ? $urandom_range(505, 511) : $urandom_range(0, 511), -1, -1);
+      by_tag[c.tag] = c;
+      tasks = $urandom_range(1, 4);
+      for (int t = 0; t < tasks; t++) begin
+        int unsigned k;
+        k = $urandom_range(0, (length - 1) / 4096);
+        dispatch(c);
+        repeat ($urandom_range(0, 3)) @(negedge clk);
+        for (int i = 0; i < 2; i++) begin
+          if (k + i < c.npages && (i == 0 || (c.prp1 & 64'hFFF) + longint'(length) - 4096 * longint'(k) > 4096)) begin
+            dm_prp_req_valid = 1'b1;
+            dm_prp_req.tag = c.tag;
+            dm_prp_req.index = page_idx_t'(k + i);
+            wait_accept();
+            dm_prp_req_valid = 1'b0;
+          end
+        end
+        while (expected_req.size() > 0) @(negedge clk);
+      end
+    end
+  endtask
+
   initial begin
     errors = 0;
     list_reads = 0;
@@ -693,6 +728,7 @@ module tb_prp;
       latency_max  = 300;
       ar_ready_pct = 70;
       dispatch_during_hops();
+      task_lookups(60);
     end
 
     $display("MEASURE %s_list_reads count=%0d", test_name, list_reads);

@@ -13,6 +13,7 @@ module tb_stage_buf;
   logic ctrl_all_clear = 1'b0;
   logic [SLOT_W:0] mbx_buf_wr_limit = (SLOT_W + 1)'(16);
   logic [SLOT_W:0] mbx_buf_ftl_limit = (SLOT_W + 1)'(16);
+  logic [SLOT_W:0] mbx_buf_fw_limit = '0;
 
   logic dm_buf_req_valid = 1'b0;
   logic buf_dm_req_ready;
@@ -36,6 +37,16 @@ module tb_stage_buf;
   media_req_t ftl_buf_req = '0;
   logic buf_ftl_rdata_valid;
   buf_row_t buf_ftl_rdata;
+  logic mbx_buf_fw_alloc_valid = 1'b0;
+  logic buf_mbx_fw_alloc_ready;
+  slot_t buf_mbx_fw_alloc_slot;
+  logic mbx_buf_fw_free_valid = 1'b0;
+  slot_t mbx_buf_fw_free = '0;
+  logic mbx_buf_win_req_valid = 1'b0;
+  logic buf_mbx_win_req_ready;
+  media_req_t mbx_buf_win_req = '0;
+  logic buf_mbx_win_rdata_valid;
+  buf_row_t buf_mbx_win_rdata;
 
   okn_stage_buf #(
       .NUM_SLOTS(NUM_SLOTS)
@@ -45,6 +56,7 @@ module tb_stage_buf;
       .ctrl_all_clear        (ctrl_all_clear),
       .mbx_buf_wr_limit      (mbx_buf_wr_limit),
       .mbx_buf_ftl_limit     (mbx_buf_ftl_limit),
+      .mbx_buf_fw_limit      (mbx_buf_fw_limit),
       .dm_buf_req_valid      (dm_buf_req_valid),
       .buf_dm_req_ready      (buf_dm_req_ready),
       .dm_buf_req            (dm_buf_req),
@@ -66,7 +78,17 @@ module tb_stage_buf;
       .buf_ftl_req_ready     (buf_ftl_req_ready),
       .ftl_buf_req           (ftl_buf_req),
       .buf_ftl_rdata_valid   (buf_ftl_rdata_valid),
-      .buf_ftl_rdata         (buf_ftl_rdata)
+      .buf_ftl_rdata         (buf_ftl_rdata),
+      .mbx_buf_fw_alloc_valid (mbx_buf_fw_alloc_valid),
+      .buf_mbx_fw_alloc_ready (buf_mbx_fw_alloc_ready),
+      .buf_mbx_fw_alloc_slot  (buf_mbx_fw_alloc_slot),
+      .mbx_buf_fw_free_valid  (mbx_buf_fw_free_valid),
+      .mbx_buf_fw_free        (mbx_buf_fw_free),
+      .mbx_buf_win_req_valid  (mbx_buf_win_req_valid),
+      .buf_mbx_win_req_ready  (buf_mbx_win_req_ready),
+      .mbx_buf_win_req        (mbx_buf_win_req),
+      .buf_mbx_win_rdata_valid(buf_mbx_win_rdata_valid),
+      .buf_mbx_win_rdata      (buf_mbx_win_rdata)
   );
 
   always #5 clk = !clk;
@@ -111,6 +133,9 @@ module tb_stage_buf;
 
   expect_t host_expect[$];
   expect_t media_expect[$];
+  expect_t win_expect[$];
+  int unsigned win_accepts = 0;
+  int unsigned win_reads_checked = 0;
   int unsigned host_accepts = 0;
   int unsigned media_accepts = 0;
   int unsigned host_reads_checked = 0;
@@ -162,8 +187,49 @@ module tb_stage_buf;
     end
   end
 
+  always @(posedge clk) begin
+    if (rst_n && mbx_buf_win_req_valid && buf_mbx_win_req_ready) begin
+      expect_t e;
+      int unsigned base;
+      win_accepts++;
+      base = int'(mbx_buf_win_req.slot) * SLOT_DWORDS + int'(mbx_buf_win_req.row) * BUF_LANES;
+      if (dm_buf_req_valid && buf_dm_req_ready) fail("host and window accepted in one cycle");
+      if (ftl_buf_req_valid && buf_ftl_req_ready) fail("FTL and window accepted in one cycle");
+      if (mbx_buf_win_req.write) begin
+        for (int i = 0; i < BUF_LANES; i++) begin
+          if (mbx_buf_win_req.dword_en[i]) begin
+            model_mem[base+i]   = mbx_buf_win_req.data[i*32+:32];
+            model_known[base+i] = 1'b1;
+          end
+        end
+      end else begin
+        e.due = cycle + MEDIA_READ_LATENCY;
+        for (int i = 0; i < BUF_LANES; i++) begin
+          e.data[i*32+:32] = model_mem[base+i];
+          e.known[i] = model_known[base+i];
+        end
+        win_expect.push_back(e);
+      end
+    end
+  end
+
   // READ DATA CHECKS
   always @(posedge clk) begin
+    if (rst_n && buf_mbx_win_rdata_valid) begin
+      if (win_expect.size() == 0) fail("window read data with no read outstanding");
+      else begin
+        expect_t e;
+        e = win_expect.pop_front();
+        if (e.due != cycle) fail($sformatf("window read data due %0d", e.due));
+        for (int i = 0; i < BUF_LANES; i++) begin
+          if (e.known[i] && buf_mbx_win_rdata[i*32+:32] !== e.data[i*32+:32]) begin
+            fail($sformatf("window read dword %0d: %h, expected %h", i,
+                           buf_mbx_win_rdata[i*32+:32], e.data[i*32+:32]));
+          end
+        end
+        win_reads_checked++;
+      end
+    end
     if (rst_n && buf_dm_rdata_valid) begin
       if (host_expect.size() == 0) fail("host read data with no read outstanding");
       else begin
@@ -262,12 +328,50 @@ module tb_stage_buf;
     end
   end
 
+  // Firmware's window asks for one access at a time, like the mailbox.
+  int unsigned win_busy_pct = 0;
+  int unsigned media_before_share;
+  int unsigned win_before_share;
+  bit fw_pool_settle = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mbx_buf_win_req_valid <= 1'b0;
+    end else if (!mbx_buf_win_req_valid || buf_mbx_win_req_ready) begin
+      if (traffic_on && $urandom_range(1, 100) <= win_busy_pct) begin
+        mbx_buf_win_req_valid <= 1'b1;
+        mbx_buf_win_req <= random_media_req(1'b1);
+      end else begin
+        mbx_buf_win_req_valid <= 1'b0;
+      end
+    end
+  end
+
+  // A waiting window access goes ahead of the FTL once the FTL has had eight accesses.
+  int unsigned win_wait_ftl = 0;
+  int unsigned win_wait_max = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (mbx_buf_win_req_valid && buf_mbx_win_req_ready) begin
+        win_wait_ftl = 0;
+      end else if (mbx_buf_win_req_valid && ftl_buf_req_valid && buf_ftl_req_ready) begin
+        win_wait_ftl++;
+        if (win_wait_ftl > win_wait_max) win_wait_max = win_wait_ftl;
+        if (win_wait_ftl > 8) fail("window access waited through more than 8 FTL accesses");
+      end
+    end else begin
+      win_wait_ftl = 0;
+    end
+  end
+
   // POOL MODEL
   typedef enum int {
     HELD_NONE,
     HELD_WRITE,
     HELD_FTL_GRANT,
-    HELD_FTL
+    HELD_FTL,
+    HELD_FW
   } held_e;
 
   held_e held[NUM_SLOTS];
@@ -277,6 +381,10 @@ module tb_stage_buf;
   int unsigned allocs = 0;
   int unsigned grants = 0;
   int unsigned cont_allocs = 0;
+  int unsigned fw_allocs = 0;
+  int unsigned fw_refusals = 0;
+  int unsigned model_fw_count = 0;
+  int unsigned ignored_returns = 0;
 
   function automatic int unsigned free_slots();
     int unsigned n = 0;
@@ -308,6 +416,30 @@ module tb_stage_buf;
              dm_buf_alloc_cont
              ));
       end
+      if (mbx_buf_fw_alloc_valid) begin
+        bit fw_expect;
+        fw_expect = (model_fw_count < int'(mbx_buf_fw_limit)) && (free_now >= 1) &&
+            (!(dm_buf_alloc_valid && buf_dm_alloc_ready) || free_now >= 2);
+        if (buf_mbx_fw_alloc_ready !== fw_expect) begin
+          fail($sformatf("firmware alloc ready %0b, model %0b (free %0d, held %0d)",
+                         buf_mbx_fw_alloc_ready, fw_expect, free_now, model_fw_count));
+        end
+        if (buf_mbx_fw_alloc_ready) begin
+          if (held[buf_mbx_fw_alloc_slot] != HELD_NONE) fail("firmware got a held slot");
+          if (dm_buf_alloc_valid && buf_dm_alloc_ready && buf_mbx_fw_alloc_slot == buf_dm_alloc_slot)
+            fail("firmware and data mover got one slot");
+          held[buf_mbx_fw_alloc_slot] = HELD_FW;
+          model_fw_count++;
+          fw_allocs++;
+        end else begin
+          fw_refusals++;
+        end
+      end
+      if (mbx_buf_fw_free_valid) begin
+        if (held[mbx_buf_fw_free] != HELD_FW) fail("firmware free of a slot it does not hold");
+        held[mbx_buf_fw_free] = HELD_NONE;
+        model_fw_count--;
+      end
       if (dm_buf_alloc_valid && buf_dm_alloc_ready) begin
         if (held[buf_dm_alloc_slot] != HELD_NONE) fail("allocated a held slot");
         held[buf_dm_alloc_slot] = HELD_WRITE;
@@ -322,28 +454,45 @@ module tb_stage_buf;
         held[nvme_ftl_grant] = HELD_FTL;
         grants++;
       end
+      // Returns of a firmware slot by the data path are ignored, and the slot stays with firmware.
       if (ftl_nvme_release_valid) begin
-        if (held[ftl_nvme_release] != HELD_WRITE) fail("release of a slot not held for a write");
-        held[ftl_nvme_release] = HELD_NONE;
-        model_wr_count--;
+        if (held[ftl_nvme_release] == HELD_FW) begin
+          ignored_returns++;
+        end else begin
+          if (held[ftl_nvme_release] != HELD_WRITE) fail("release of a slot not held for a write");
+          held[ftl_nvme_release] = HELD_NONE;
+          model_wr_count--;
+        end
       end
       if (dm_buf_free_valid) begin
-        if (held[dm_buf_free] != HELD_FTL) fail("free of a slot not granted");
-        held[dm_buf_free] = HELD_NONE;
-        model_ftl_count--;
+        if (held[dm_buf_free] == HELD_FW) begin
+          ignored_returns++;
+        end else begin
+          if (held[dm_buf_free] != HELD_FTL) fail("free of a slot not granted");
+          held[dm_buf_free] = HELD_NONE;
+          model_ftl_count--;
+        end
       end
     end
   end
 
   // Grants in the grant register count against the FTL limit before they are taken.
   int unsigned ftl_taken = 0;
+  bit ftl_within_cap = 1'b1;
   always @(posedge clk) begin
     if (rst_n && pool_on) begin
       int unsigned pending;
       pending = 0;
       for (int s = 0; s < NUM_SLOTS; s++) if (held[s] == HELD_FTL) pending++;
-      if (pending + (nvme_ftl_grant_valid ? 1 : 0) > int'(mbx_buf_ftl_limit)) begin
-        fail("FTL grants beyond the limit");
+      if (fw_pool_settle) begin
+        ftl_within_cap = 1'b0;
+        fw_pool_settle = 1'b0;
+      end
+      if (pending + (nvme_ftl_grant_valid ? 1 : 0) + int'(mbx_buf_fw_limit) <= int'(mbx_buf_ftl_limit))
+      begin
+        ftl_within_cap = 1'b1;
+      end else if (ftl_within_cap) begin
+        fail("FTL grants beyond the limit less the firmware reservation");
       end
     end
   end
@@ -354,26 +503,40 @@ module tb_stage_buf;
   always @(negedge clk) begin
     if (rst_n && pool_on) begin
       int unsigned pick;
+      int unsigned release_pick;
+      int unsigned free_pick;
       dm_buf_alloc_valid <= $urandom_range(0, 2) != 0;
       dm_buf_alloc_cont <= $urandom_range(0, 3) == 0;
       ftl_nvme_grant_ready <= $urandom_range(0, 1);
       ftl_nvme_release_valid <= 1'b0;
       dm_buf_free_valid <= 1'b0;
-      pick = $urandom_range(0, NUM_SLOTS - 1);
-      if (held[pick] == HELD_WRITE && $urandom_range(0, 3) == 0) begin
+      mbx_buf_fw_alloc_valid <= $urandom_range(0, 3) == 0;
+      mbx_buf_fw_free_valid <= 1'b0;
+      release_pick = $urandom_range(0, NUM_SLOTS - 1);
+      if ((held[release_pick] == HELD_WRITE && $urandom_range(0, 3) == 0)
+          || (held[release_pick] == HELD_FW && $urandom_range(0, 15) == 0)) begin
         ftl_nvme_release_valid <= 1'b1;
-        ftl_nvme_release <= slot_t'(pick);
+        ftl_nvme_release <= slot_t'(release_pick);
+      end
+      free_pick = $urandom_range(0, NUM_SLOTS - 1);
+      if ((held[free_pick] == HELD_FTL && $urandom_range(0, 3) == 0)
+          || (held[free_pick] == HELD_FW && $urandom_range(0, 15) == 0)) begin
+        dm_buf_free_valid <= 1'b1;
+        dm_buf_free <= slot_t'(free_pick);
       end
       pick = $urandom_range(0, NUM_SLOTS - 1);
-      if (held[pick] == HELD_FTL && $urandom_range(0, 3) == 0) begin
-        dm_buf_free_valid <= 1'b1;
-        dm_buf_free <= slot_t'(pick);
+      if (held[pick] == HELD_FW && $urandom_range(0, 5) == 0 && pick != release_pick
+          && pick != free_pick) begin
+        mbx_buf_fw_free_valid <= 1'b1;
+        mbx_buf_fw_free <= slot_t'(pick);
       end
     end else begin
       dm_buf_alloc_valid <= 1'b0;
       ftl_nvme_release_valid <= 1'b0;
       dm_buf_free_valid <= 1'b0;
       ftl_nvme_grant_ready <= 1'b0;
+      mbx_buf_fw_alloc_valid <= 1'b0;
+      mbx_buf_fw_free_valid <= 1'b0;
     end
   end
 
@@ -427,6 +590,22 @@ module tb_stage_buf;
     run_traffic(0, 100, 2000);
     run_traffic(100, 100, 4000);
 
+    // firmware window beside the FTL
+    win_busy_pct = 30;
+    run_traffic(50, 50, TRAFFIC_CYCLES / 2);
+    win_busy_pct = 100;
+    media_before_share = media_accepts;
+    win_before_share = win_accepts;
+    run_traffic(0, 100, 4000);
+    $display("MEASURE stage_buf_window_share FTL %0d window %0d media accesses in 4000 cycles",
+             media_accepts - media_before_share, win_accepts - win_before_share);
+    if ((media_accepts - media_before_share) * 9 < (win_accepts - win_before_share + media_accepts
+        - media_before_share) * 8) begin
+      fail("FTL below 8 of 9 media accesses beside a busy window");
+    end
+    run_traffic(100, 100, 4000);
+    win_busy_pct = 0;
+
     // slot pool
     pool_on = 1'b1;
     wait_cycles(POOL_CYCLES / 2);
@@ -436,12 +615,45 @@ module tb_stage_buf;
     pool_on = 1'b0;
     wait_cycles(2);
 
+    // firmware slots reserved out of the FTL limit
+    mbx_buf_wr_limit  = (SLOT_W + 1)'(16);
+    mbx_buf_ftl_limit = (SLOT_W + 1)'(16);
+    wait_cycles(2);
+    mbx_buf_fw_limit = (SLOT_W + 1)'(4);
+    // the FTL may still hold more grants than its new share until they come back
+    fw_pool_settle = 1'b1;
+    pool_on = 1'b1;
+    wait_cycles(POOL_CYCLES);
+    pool_on = 1'b0;
+    wait_cycles(2);
+    if (fw_allocs < 20) fail("firmware allocations not exercised");
+    if (ignored_returns == 0) fail("returns of firmware slots not exercised");
+
+    // a window read made just before a clear still returns
+    win_busy_pct = 100;
+    traffic_on = 1'b1;
+    wait_cycles(50);
+    @(negedge clk) ctrl_all_clear = 1'b1;
+    @(negedge clk) ctrl_all_clear = 1'b0;
+    traffic_on = 1'b0;
+    win_busy_pct = 0;
+    for (int s = 0; s < NUM_SLOTS; s++) held[s] = HELD_NONE;
+    model_wr_count = 0;
+    model_ftl_count = 0;
+    model_fw_count = 0;
+    media_expect.delete();
+    host_expect.delete();
+    wait_cycles(8);
+    if (win_expect.size() != 0) fail("window read lost across the clear");
+    mbx_buf_fw_limit = '0;
+
     // clear returns every slot
     @(negedge clk) ctrl_all_clear = 1'b1;
     @(negedge clk) ctrl_all_clear = 1'b0;
     for (int s = 0; s < NUM_SLOTS; s++) held[s] = HELD_NONE;
     model_wr_count = 0;
     model_ftl_count = 0;
+    model_fw_count = 0;
     mbx_buf_wr_limit = (SLOT_W + 1)'(16);
     mbx_buf_ftl_limit = (SLOT_W + 1)'(16);
     pool_on = 1'b1;
@@ -456,6 +668,7 @@ module tb_stage_buf;
     traffic_on = 1'b0;
     host_expect.delete();
     media_expect.delete();
+    win_expect.delete();
     wait_cycles(3);
     @(negedge clk) rst_n = 1'b1;
     traffic_on = 1'b1;
@@ -466,8 +679,9 @@ module tb_stage_buf;
     if (host_reads_checked < 100 || media_reads_checked < 100) fail("too few reads checked");
     if (allocs < 100 || grants < 100 || cont_allocs < 10) fail("pool not exercised");
     if (host_expect.size() != 0 || media_expect.size() != 0) fail("read data missing");
-    $display("stage_buf: %0d host and %0d media reads checked, %0d allocations, %0d grants",
-             host_reads_checked, media_reads_checked, allocs, grants);
+    if (win_reads_checked < 100) fail("too few window reads checked");
+    $display("stage_buf: %0d host, %0d media and %0d window reads checked, %0d allocations, %0d grants, %0d firmware allocations",
+             host_reads_checked, media_reads_checked, win_reads_checked, allocs, grants, fw_allocs);
     if (errors == 0) $display("TEST PASS stage_buf");
     else $display("TEST FAIL stage_buf: %s", first_error);
     $finish;
