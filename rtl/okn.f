@@ -22,6 +22,7 @@ rtl/units/okn_dm_write_sched.sv
 rtl/units/okn_event_fifo.sv
 rtl/units/okn_fetch_queue_list.sv
 rtl/units/okn_fw_mailbox.sv
+rtl/units/okn_fw_task.sv
 rtl/units/okn_gcra.sv
 rtl/units/okn_intr.sv
 rtl/units/okn_parse.sv

@@ -335,6 +335,28 @@ module okn_top
   logic                                cpl_all_release_valid;
   tag_release_t                        cpl_all_release;
 
+  // FIRMWARE DATA
+  logic           [          SLOT_W:0] mbx_buf_fw_limit;
+  logic                                mbx_buf_fw_alloc_valid;
+  logic                                buf_mbx_fw_alloc_ready;
+  slot_t                               buf_mbx_fw_alloc_slot;
+  logic                                mbx_buf_fw_free_valid;
+  slot_t                               mbx_buf_fw_free;
+  logic                                mbx_buf_win_req_valid;
+  logic                                buf_mbx_win_req_ready;
+  media_req_t                          mbx_buf_win_req;
+  logic                                buf_mbx_win_rdata_valid;
+  buf_row_t                            buf_mbx_win_rdata;
+  logic                                mbx_all_task_valid;
+  logic                                all_mbx_task_ready;
+  fw_task_t                            mbx_all_task;
+  logic                                dm_mbx_task_ready;
+  logic                                dm_mbx_task_done_valid;
+  tag_status_t                         dm_mbx_task_done;
+  logic                                dm_mbx_aw_valid;
+  logic                                all_prp_xfer_valid;
+  xfer_dispatch_t                      all_prp_xfer;
+
   // PRP ENGINE
   logic                                dm_prp_req_valid;
   logic                                prp_dm_req_ready;
@@ -482,6 +504,7 @@ module okn_top
   ) u_fw_mailbox (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
+      .ctrl_all_quiesce       (ctrl_all_quiesce),
       .ctrl_all_clear         (ctrl_all_clear),
       .fw_mbx_awvalid         (fw_mbx_awvalid_en),
       .mbx_fw_awready         (mbx_fw_awready_unit),
@@ -537,8 +560,54 @@ module okn_top
       .cpl_mbx_event          (cpl_mbx_event),
       .mbx_ctrl_reset_ack     (mbx_ctrl_reset_ack),
       .mbx_ctrl_shutdown_ack  (mbx_ctrl_shutdown_ack),
-      .mbx_ctrl_fw_held       (mbx_ctrl_fw_held)
+      .mbx_ctrl_fw_held       (mbx_ctrl_fw_held),
+      .ctrl_all_qcfg_valid    (ctrl_all_qcfg_valid),
+      .ctrl_all_qcfg          (ctrl_all_qcfg),
+      .parse_cpl_ctx_valid    (parse_cpl_ctx_valid),
+      .parse_cpl_ctx          (parse_cpl_ctx),
+      .mbx_buf_fw_limit       (mbx_buf_fw_limit),
+      .mbx_buf_fw_alloc_valid (mbx_buf_fw_alloc_valid),
+      .buf_mbx_fw_alloc_ready (buf_mbx_fw_alloc_ready),
+      .buf_mbx_fw_alloc_slot  (buf_mbx_fw_alloc_slot),
+      .mbx_buf_fw_free_valid  (mbx_buf_fw_free_valid),
+      .mbx_buf_fw_free        (mbx_buf_fw_free),
+      .mbx_buf_win_req_valid  (mbx_buf_win_req_valid),
+      .buf_mbx_win_req_ready  (buf_mbx_win_req_ready),
+      .mbx_buf_win_req        (mbx_buf_win_req),
+      .buf_mbx_win_rdata_valid(buf_mbx_win_rdata_valid),
+      .buf_mbx_win_rdata      (buf_mbx_win_rdata),
+      .mbx_all_task_valid     (mbx_all_task_valid),
+      .all_mbx_task_ready     (all_mbx_task_ready),
+      .mbx_all_task           (mbx_all_task),
+      .dm_mbx_task_done_valid (dm_mbx_task_done_valid),
+      .dm_mbx_task_done       (dm_mbx_task_done),
+      .dm_mbx_aw_valid        (dm_mbx_aw_valid),
+      .dm_mbx_aw_tag          (dm_wr_req.tag),
+      .wr_mbx_data_rsp_valid  (wr_cpl_data_rsp_valid),
+      .wr_mbx_data_rsp        (wr_cpl_data_rsp)
   );
+
+  // FIRMWARE TASK DISPATCH
+  // The data mover decides when a task is taken, and okn_prp sees the same cycle. A task sent
+  // without a direction writes the PRP cursor but offers no list windows, and a task that goes on
+  // from its command's list position is not sent to okn_prp at all.
+  assign all_mbx_task_ready = dm_mbx_task_ready;
+  assign dm_mbx_aw_valid = dm_wr_req_valid && wr_dm_req_ready;
+  assign all_prp_xfer_valid = parse_all_xfer_valid ||
+      (mbx_all_task_valid && dm_mbx_task_ready && mbx_all_task.prp_reload);
+
+  always_comb begin
+    all_prp_xfer = parse_all_xfer;
+    if (!parse_all_xfer_valid) begin
+      all_prp_xfer.tag         = mbx_all_task.tag;
+      all_prp_xfer.xfer.dir    = DIR_NONE;
+      all_prp_xfer.xfer.length = mbx_all_task.xfer_len;
+      all_prp_xfer.xfer.prp1   = mbx_all_task.prp1;
+      all_prp_xfer.xfer.prp2   = mbx_all_task.prp2;
+      all_prp_xfer.xfer.awid   = mbx_all_task.awid;
+      all_prp_xfer.xfer.group  = '0;
+    end
+  end
 
   // QUEUE STATE AND ARBITRATION
   okn_queue_arb #(
@@ -679,8 +748,8 @@ module okn_top
       .rst_n               (rst_sync_n),
       .ctrl_all_quiesce    (ctrl_all_quiesce),
       .ctrl_all_clear      (ctrl_all_clear),
-      .parse_all_xfer_valid(parse_all_xfer_valid),
-      .parse_all_xfer      (parse_all_xfer),
+      .parse_all_xfer_valid(all_prp_xfer_valid),
+      .parse_all_xfer      (all_prp_xfer),
       .dm_prp_req_valid    (dm_prp_req_valid),
       .prp_dm_req_ready    (prp_dm_req_ready),
       .dm_prp_req          (dm_prp_req),
@@ -748,40 +817,56 @@ module okn_top
       .dm_buf_free_valid     (dm_buf_free_valid),
       .dm_buf_free           (dm_buf_free),
       .dm_cpl_done_valid     (dm_cpl_done_valid),
-      .dm_cpl_done           (dm_cpl_done)
+      .dm_cpl_done           (dm_cpl_done),
+      .mbx_dm_task_valid     (mbx_all_task_valid),
+      .dm_mbx_task_ready     (dm_mbx_task_ready),
+      .mbx_dm_task           (mbx_all_task),
+      .dm_mbx_task_done_valid(dm_mbx_task_done_valid),
+      .dm_mbx_task_done      (dm_mbx_task_done)
   );
 
   // STAGING BUFFER
   okn_stage_buf #(
       .NUM_SLOTS(NUM_SLOTS)
   ) u_stage_buf (
-      .clk                   (clk),
-      .rst_n                 (rst_sync_n),
-      .ctrl_all_clear        (ctrl_all_clear),
-      .mbx_buf_wr_limit      (mbx_buf_wr_limit),
-      .mbx_buf_ftl_limit     (mbx_buf_ftl_limit),
-      .dm_buf_req_valid      (dm_buf_req_valid),
-      .buf_dm_req_ready      (buf_dm_req_ready),
-      .dm_buf_req            (dm_buf_req),
-      .buf_dm_rdata_valid    (buf_dm_rdata_valid),
-      .buf_dm_rdata          (buf_dm_rdata),
-      .dm_buf_alloc_valid    (dm_buf_alloc_valid),
-      .dm_buf_alloc_cont     (dm_buf_alloc_cont),
-      .buf_dm_alloc_ready    (buf_dm_alloc_ready),
-      .buf_dm_alloc_slot     (buf_dm_alloc_slot),
-      .dm_buf_free_valid     (dm_buf_free_valid),
-      .dm_buf_free           (dm_buf_free),
-      .nvme_ftl_grant_valid  (nvme_ftl_grant_valid_unit),
-      .ftl_nvme_grant_ready  (ftl_nvme_grant_ready_en),
-      .nvme_ftl_grant        (nvme_ftl_grant),
-      .ftl_nvme_release_valid(ftl_nvme_release_valid_en),
-      .nvme_ftl_release_ready(nvme_ftl_release_ready_unit),
-      .ftl_nvme_release      (ftl_nvme_release),
-      .ftl_buf_req_valid     (ftl_buf_req_valid_en),
-      .buf_ftl_req_ready     (buf_ftl_req_ready_unit),
-      .ftl_buf_req           (ftl_buf_req),
-      .buf_ftl_rdata_valid   (buf_ftl_rdata_valid_unit),
-      .buf_ftl_rdata         (buf_ftl_rdata)
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .ctrl_all_clear         (ctrl_all_clear),
+      .mbx_buf_wr_limit       (mbx_buf_wr_limit),
+      .mbx_buf_ftl_limit      (mbx_buf_ftl_limit),
+      .mbx_buf_fw_limit       (mbx_buf_fw_limit),
+      .dm_buf_req_valid       (dm_buf_req_valid),
+      .buf_dm_req_ready       (buf_dm_req_ready),
+      .dm_buf_req             (dm_buf_req),
+      .buf_dm_rdata_valid     (buf_dm_rdata_valid),
+      .buf_dm_rdata           (buf_dm_rdata),
+      .dm_buf_alloc_valid     (dm_buf_alloc_valid),
+      .dm_buf_alloc_cont      (dm_buf_alloc_cont),
+      .buf_dm_alloc_ready     (buf_dm_alloc_ready),
+      .buf_dm_alloc_slot      (buf_dm_alloc_slot),
+      .dm_buf_free_valid      (dm_buf_free_valid),
+      .dm_buf_free            (dm_buf_free),
+      .nvme_ftl_grant_valid   (nvme_ftl_grant_valid_unit),
+      .ftl_nvme_grant_ready   (ftl_nvme_grant_ready_en),
+      .nvme_ftl_grant         (nvme_ftl_grant),
+      .ftl_nvme_release_valid (ftl_nvme_release_valid_en),
+      .nvme_ftl_release_ready (nvme_ftl_release_ready_unit),
+      .ftl_nvme_release       (ftl_nvme_release),
+      .ftl_buf_req_valid      (ftl_buf_req_valid_en),
+      .buf_ftl_req_ready      (buf_ftl_req_ready_unit),
+      .ftl_buf_req            (ftl_buf_req),
+      .buf_ftl_rdata_valid    (buf_ftl_rdata_valid_unit),
+      .buf_ftl_rdata          (buf_ftl_rdata),
+      .mbx_buf_fw_alloc_valid (mbx_buf_fw_alloc_valid),
+      .buf_mbx_fw_alloc_ready (buf_mbx_fw_alloc_ready),
+      .buf_mbx_fw_alloc_slot  (buf_mbx_fw_alloc_slot),
+      .mbx_buf_fw_free_valid  (mbx_buf_fw_free_valid),
+      .mbx_buf_fw_free        (mbx_buf_fw_free),
+      .mbx_buf_win_req_valid  (mbx_buf_win_req_valid),
+      .buf_mbx_win_req_ready  (buf_mbx_win_req_ready),
+      .mbx_buf_win_req        (mbx_buf_win_req),
+      .buf_mbx_win_rdata_valid(buf_mbx_win_rdata_valid),
+      .buf_mbx_win_rdata      (buf_mbx_win_rdata)
   );
 
   // COMPLETION

@@ -33,6 +33,14 @@ module okn_fw_mailbox_chk
     input cmd_tag_t                 parse_mbx_fwd,
     input logic                     mbx_parse_win_valid,
     input logic                     parse_mbx_win_valid,
+    input logic                     mbx_buf_win_req_valid,
+    input logic                     buf_mbx_win_req_ready,
+    input media_req_t               mbx_buf_win_req,
+    input logic                     mbx_all_task_valid,
+    input logic                     all_mbx_task_ready,
+    input fw_task_t                 mbx_all_task,
+    input logic                     mbx_buf_fw_alloc_valid,
+    input logic                     mbx_buf_fw_free_valid,
     input logic                     mbx_cpl_fw_valid,
     input logic                     cpl_mbx_fw_ready,
     input fw_cpl_t                  mbx_cpl_fw,
@@ -158,17 +166,17 @@ module okn_fw_mailbox_chk
   // Window dwords and completion results arrive only for a request made, one at a time.
   logic win_owed_q;
   logic result_owed_q;
+  logic win_sent_q;
 
+  // The SQE window answers exactly two cycles after each request, one request per cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      win_sent_q    <= 1'b0;
       win_owed_q    <= 1'b0;
       result_owed_q <= 1'b0;
     end else begin
-      if (mbx_parse_win_valid) begin
-        win_owed_q <= 1'b1;
-      end else if (parse_mbx_win_valid) begin
-        win_owed_q <= 1'b0;
-      end
+      win_sent_q <= mbx_parse_win_valid;
+      win_owed_q <= win_sent_q;
       if (mbx_cpl_fw_valid && cpl_mbx_fw_ready && !cpl_mbx_fw_result_valid) begin
         result_owed_q <= 1'b1;
       end else if (cpl_mbx_fw_result_valid) begin
@@ -177,11 +185,34 @@ module okn_fw_mailbox_chk
     end
   end
 
-  a_win_request_alone :
-  assert property (disable iff (!checks_on_q) mbx_parse_win_valid |-> !win_owed_q);
-
   a_win_answer_owed :
   assert property (disable iff (!checks_on_q) parse_mbx_win_valid |-> win_owed_q);
+
+  // SLOT WINDOW AND TASKS
+  a_slot_req_stable :
+  assert property (disable iff (!checks_on_q) mbx_buf_win_req_valid && !buf_mbx_win_req_ready |=>
+    mbx_buf_win_req_valid && $stable(
+      mbx_buf_win_req
+  ));
+
+  a_slot_write_one_dword :
+  assert property (disable iff (!checks_on_q) mbx_buf_win_req_valid && mbx_buf_win_req.write |->
+    $onehot(
+      mbx_buf_win_req.dword_en
+  ));
+
+  a_task_stable :
+  assert property (disable iff (!checks_on_q) mbx_all_task_valid && !all_mbx_task_ready |=>
+    mbx_all_task_valid && $stable(
+      mbx_all_task
+  ));
+
+  a_task_fields :
+  assert property (disable iff (!checks_on_q) mbx_all_task_valid |->
+    (mbx_all_task.dir != DIR_NONE) && (mbx_all_task.bytes != '0) &&
+    (mbx_all_task.bytes <= chunk_bytes_t'(CHUNK_BYTES)) &&
+    (xfer_len_t'({mbx_all_task.chunk, 12'd0}) + xfer_len_t'(mbx_all_task.bytes) ==
+     mbx_all_task.task_end) && (mbx_all_task.task_end <= mbx_all_task.xfer_len));
 
   a_result_owed :
   assert property (disable iff (!checks_on_q)
@@ -214,7 +245,11 @@ module okn_fw_mailbox_chk
         mbx_cpl_event_ready,
         mbx_ctrl_reset_ack,
         mbx_ctrl_shutdown_ack,
-        mbx_ctrl_fw_held
+        mbx_ctrl_fw_held,
+        mbx_buf_win_req_valid,
+        mbx_all_task_valid,
+        mbx_buf_fw_alloc_valid,
+        mbx_buf_fw_free_valid
       }
   ));
 

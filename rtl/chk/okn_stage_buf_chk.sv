@@ -4,27 +4,38 @@ module okn_stage_buf_chk
 #(
     parameter int unsigned NUM_SLOTS = 32
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  ctrl_all_clear,
-    input logic                  host_fire,
-    input logic                  media_fire,
-    input logic                  nvme_ftl_grant_valid,
-    input logic                  ftl_nvme_grant_ready,
-    input slot_t                 nvme_ftl_grant,
-    input logic                  ftl_nvme_release_valid,
-    input slot_t                 ftl_nvme_release,
-    input logic                  dm_buf_free_valid,
-    input slot_t                 dm_buf_free,
-    input logic                  alloc_fire,
-    input logic                  grant_load,
-    input slot_t                 cand_low_q,
-    input slot_t                 cand_high_q,
-    input logic  [NUM_SLOTS-1:0] free_q,
-    input logic  [     SLOT_W:0] wr_count_q,
-    input logic  [     SLOT_W:0] ftl_count_q,
-    input logic  [          1:0] wr_returns,
-    input logic  [          1:0] ftl_returns
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       ctrl_all_clear,
+    input logic                       host_fire,
+    input logic                       media_fire,
+    input logic                       nvme_ftl_grant_valid,
+    input logic                       ftl_nvme_grant_ready,
+    input slot_t                      nvme_ftl_grant,
+    input logic                       ftl_nvme_release_valid,
+    input slot_t                      ftl_nvme_release,
+    input logic                       dm_buf_free_valid,
+    input slot_t                      dm_buf_free,
+    input logic                       alloc_fire,
+    input logic                       grant_load,
+    input slot_t                      cand_low_q,
+    input slot_t                      cand_high_q,
+    input logic       [NUM_SLOTS-1:0] free_q,
+    input logic       [     SLOT_W:0] wr_count_q,
+    input logic       [     SLOT_W:0] ftl_count_q,
+    input logic       [          1:0] wr_returns,
+    input logic       [          1:0] ftl_returns,
+    input logic                       fw_alloc_fire,
+    input logic                       mbx_buf_fw_free_valid,
+    input slot_t                      mbx_buf_fw_free,
+    input logic       [NUM_SLOTS-1:0] owner_fw_q,
+    input logic       [     SLOT_W:0] fw_count_q,
+    input logic       [     SLOT_W:0] mbx_buf_fw_limit,
+    input logic                       win_fire,
+    input logic                       ftl_fire,
+    input logic                       mbx_buf_win_req_valid,
+    input logic                       buf_mbx_win_req_ready,
+    input media_req_t                 mbx_buf_win_req
 );
 
   // ACCESS
@@ -66,6 +77,37 @@ module okn_stage_buf_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       ftl_nvme_release_valid && dm_buf_free_valid |-> ftl_nvme_release != dm_buf_free);
 
+  // FIRMWARE SLOTS
+  a_fw_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) fw_alloc_fire |-> free_q[cand_high_q]);
+
+  a_fw_alloc_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fw_alloc_fire |-> !grant_load && !(alloc_fire && (cand_low_q == cand_high_q)));
+
+  a_fw_free_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbx_buf_fw_free_valid |-> owner_fw_q[mbx_buf_fw_free] && !free_q[mbx_buf_fw_free]);
+
+  a_fw_count :
+  assert property (@(posedge clk) disable iff (!rst_n) fw_count_q == (SLOT_W + 1)'($countones(
+      owner_fw_q
+  )));
+
+  a_fw_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) fw_alloc_fire |-> fw_count_q < mbx_buf_fw_limit);
+
+  // SLOT WINDOW
+  a_media_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(win_fire && ftl_fire));
+
+  a_win_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbx_buf_win_req_valid && !buf_mbx_win_req_ready |=>
+      mbx_buf_win_req_valid && $stable(
+      mbx_buf_win_req
+  ));
+
   // COUNTS NEVER NEGATIVE
   a_wr_count :
   assert property (@(posedge clk) disable iff (!rst_n) wr_count_q >= (SLOT_W + 1)'(wr_returns));
@@ -98,5 +140,16 @@ bind okn_stage_buf okn_stage_buf_chk #(
     .wr_count_q            (u_pool.wr_count_q),
     .ftl_count_q           (u_pool.ftl_count_q),
     .wr_returns            (u_pool.wr_returns),
-    .ftl_returns           (u_pool.ftl_returns)
+    .ftl_returns           (u_pool.ftl_returns),
+    .fw_alloc_fire         (u_pool.fw_alloc_fire),
+    .mbx_buf_fw_free_valid (mbx_buf_fw_free_valid),
+    .mbx_buf_fw_free       (mbx_buf_fw_free),
+    .owner_fw_q            (u_pool.owner_fw_q),
+    .fw_count_q            (u_pool.fw_count_q),
+    .mbx_buf_fw_limit      (mbx_buf_fw_limit),
+    .win_fire              (win_fire),
+    .ftl_fire              (ftl_fire),
+    .mbx_buf_win_req_valid (mbx_buf_win_req_valid),
+    .buf_mbx_win_req_ready (buf_mbx_win_req_ready),
+    .mbx_buf_win_req       (mbx_buf_win_req)
 );

@@ -310,6 +310,21 @@ package okn_pkg;
     xfer_ctx_t xfer;
   } xfer_dispatch_t;
 
+  // A firmware data task: one chunk of a forwarded command, moved through a firmware slot
+  typedef struct packed {
+    cmd_tag_t     tag;
+    xfer_dir_e    dir;
+    xfer_len_t    xfer_len;    // the command's transfer length
+    xfer_len_t    task_end;    // task offset plus length
+    logic [63:0]  prp1;
+    logic [63:0]  prp2;
+    awid_t        awid;
+    logic         prp_reload;  // dispatch okn_prp, else go on from the list position
+    chunk_t       chunk;
+    slot_t        slot;
+    chunk_bytes_t bytes;
+  } fw_task_t;
+
   typedef struct packed {
     qid_t        sqid;
     qid_t        cqid;

@@ -63,7 +63,13 @@ module okn_data_mover
     output slot_t dm_buf_free,
 
     output logic        dm_cpl_done_valid,
-    output tag_status_t dm_cpl_done
+    output tag_status_t dm_cpl_done,
+
+    input  logic        mbx_dm_task_valid,
+    output logic        dm_mbx_task_ready,
+    input  fw_task_t    mbx_dm_task,
+    output logic        dm_mbx_task_done_valid,
+    output tag_status_t dm_mbx_task_done
 );
 
   localparam int unsigned TAG_IDX_W = $clog2(NUM_CMD_TAGS);
@@ -71,10 +77,41 @@ module okn_data_mover
 
   typedef logic [NUM_CMD_TAGS-1:0] tag_vec_t;
 
+  // DISPATCH
+  // A firmware task is dispatched like a command whose transfer ends with the task, so its one
+  // chunk is the last. Parse goes first, and the task waits while the previous task's chunk
+  // still sits in a hand-over register.
+  logic           task_fire;
+  logic           task_to_dev;
+  logic           dev_task_ready;
+  logic           host_task_valid_q;
+  ftl_rd_post_t   host_task_q;
+  logic           xfer_valid;
+  xfer_dispatch_t xfer;
+
+  assign dm_mbx_task_ready = !parse_all_xfer_valid && !host_task_valid_q && dev_task_ready;
+  assign task_fire = mbx_dm_task_valid && dm_mbx_task_ready;
+  assign task_to_dev = task_fire && (mbx_dm_task.dir == DIR_TO_DEV);
+  assign xfer_valid = parse_all_xfer_valid || task_fire;
+
+  always_comb begin
+    xfer = parse_all_xfer;
+    if (!parse_all_xfer_valid) begin
+      xfer.tag         = mbx_dm_task.tag;
+      xfer.xfer.dir    = mbx_dm_task.dir;
+      xfer.xfer.length = mbx_dm_task.task_end;
+      xfer.xfer.prp1   = mbx_dm_task.prp1;
+      xfer.xfer.prp2   = mbx_dm_task.prp2;
+      xfer.xfer.awid   = mbx_dm_task.awid;
+      xfer.xfer.group  = '0;
+    end
+  end
+
   // PER-TAG STATUS
   // Every bit is written at dispatch, so stale values from an earlier command on the same tag
   // never leak into the next one.
   tag_vec_t tag_active_q;
+  tag_vec_t tag_task_q;
   tag_vec_t tag_read_q;
   tag_vec_t tag_cancel_q;
   tag_vec_t tag_err_xfer_q;
@@ -96,19 +133,21 @@ module okn_data_mover
   logic     dispatch_data;
 
   assign tag_err_any = tag_err_xfer_q | tag_err_offs_q;
-  assign dispatch_data = parse_all_xfer_valid && (parse_all_xfer.xfer.dir != DIR_NONE);
+  assign dispatch_data = xfer_valid && (xfer.xfer.dir != DIR_NONE);
   assign cancel_accept = cpl_dm_cancel_valid && tag_active_q[cpl_dm_cancel[TAG_IDX_W-1:0]] &&
       !(done_load && (done_load_tag == cpl_dm_cancel));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_active_q   <= '0;
+      tag_task_q     <= '0;
       tag_read_q     <= '0;
       tag_cancel_q   <= '0;
       tag_err_xfer_q <= '0;
       tag_err_offs_q <= '0;
     end else if (ctrl_all_clear) begin
       tag_active_q   <= '0;
+      tag_task_q     <= '0;
       tag_read_q     <= '0;
       tag_cancel_q   <= '0;
       tag_err_xfer_q <= '0;
@@ -128,11 +167,12 @@ module okn_data_mover
         tag_err_xfer_q[dev_err_read_tag[TAG_IDX_W-1:0]] <= 1'b1;
       end
       if (dispatch_data) begin
-        tag_active_q[parse_all_xfer.tag[TAG_IDX_W-1:0]]   <= 1'b1;
-        tag_read_q[parse_all_xfer.tag[TAG_IDX_W-1:0]]     <= parse_all_xfer.xfer.dir == DIR_TO_HOST;
-        tag_cancel_q[parse_all_xfer.tag[TAG_IDX_W-1:0]]   <= 1'b0;
-        tag_err_xfer_q[parse_all_xfer.tag[TAG_IDX_W-1:0]] <= 1'b0;
-        tag_err_offs_q[parse_all_xfer.tag[TAG_IDX_W-1:0]] <= 1'b0;
+        tag_active_q[xfer.tag[TAG_IDX_W-1:0]]   <= 1'b1;
+        tag_task_q[xfer.tag[TAG_IDX_W-1:0]]     <= !parse_all_xfer_valid;
+        tag_read_q[xfer.tag[TAG_IDX_W-1:0]]     <= xfer.xfer.dir == DIR_TO_HOST;
+        tag_cancel_q[xfer.tag[TAG_IDX_W-1:0]]   <= 1'b0;
+        tag_err_xfer_q[xfer.tag[TAG_IDX_W-1:0]] <= 1'b0;
+        tag_err_offs_q[xfer.tag[TAG_IDX_W-1:0]] <= 1'b0;
       end
     end
   end
@@ -269,6 +309,7 @@ module okn_data_mover
   logic        dev_done_ready;
   cmd_tag_t    dev_done_tag;
   logic        done_valid_q;
+  logic        done_task_q;
   tag_status_t done_q;
   logic        done_pref_dev_q;
   logic        done_pick_dev;
@@ -294,15 +335,18 @@ module okn_data_mover
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_valid_q    <= 1'b0;
+      done_task_q     <= 1'b0;
       done_q          <= '0;
       done_pref_dev_q <= 1'b0;
     end else if (ctrl_all_clear) begin
       done_valid_q    <= 1'b0;
+      done_task_q     <= 1'b0;
       done_q          <= '0;
       done_pref_dev_q <= 1'b0;
     end else begin
       if (done_load || done_valid_q) done_valid_q <= done_load;
       if (done_load) begin
+        done_task_q   <= tag_task_q[done_load_tag[TAG_IDX_W-1:0]];
         done_q.tag    <= done_load_tag;
         done_q.status <= done_status;
       end
@@ -312,8 +356,55 @@ module okn_data_mover
     end
   end
 
-  assign dm_cpl_done_valid = done_valid_q;
+  assign dm_cpl_done_valid = done_valid_q && !done_task_q;
   assign dm_cpl_done = done_q;
+  assign dm_mbx_task_done_valid = done_valid_q && done_task_q;
+  assign dm_mbx_task_done = done_q;
+
+  // TASK CHUNK TO THE READ RING
+  // The chunk goes in ahead of the FTL's posts. The planner reads the context at least two
+  // cycles after the dispatch wrote it.
+  logic         host_post_valid;
+  logic         host_post_ready;
+  ftl_rd_post_t host_post;
+
+  assign host_post_valid = host_task_valid_q || ftl_nvme_rd_post_valid;
+  assign host_post = host_task_valid_q ? host_task_q : ftl_nvme_rd_post;
+  assign nvme_ftl_rd_post_ready = host_post_ready && !host_task_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_task_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      host_task_valid_q <= 1'b0;
+    end else if (task_fire && (mbx_dm_task.dir == DIR_TO_HOST)) begin
+      host_task_valid_q <= 1'b1;
+    end else if (host_post_ready) begin
+      host_task_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (task_fire) begin
+      host_task_q.tag   <= mbx_dm_task.tag;
+      host_task_q.chunk <= mbx_dm_task.chunk;
+      host_task_q.slot  <= mbx_dm_task.slot;
+      host_task_q.bytes <= mbx_dm_task.bytes;
+    end
+  end
+
+  // TASK POSTS
+  // A task's chunk is never posted to the FTL. Its post is taken here, and the done that
+  // follows it goes to the mailbox.
+  logic         dev_post_valid;
+  logic         dev_post_ready;
+  ftl_wr_post_t dev_post;
+  logic         dev_post_task;
+
+  assign dev_post_task = tag_task_q[dev_post.tag[TAG_IDX_W-1:0]];
+  assign nvme_ftl_wr_post_valid = dev_post_valid && !dev_post_task;
+  assign nvme_ftl_wr_post = dev_post;
+  assign dev_post_ready = dev_post_task || ftl_nvme_wr_post_ready;
 
   // READ DATA TO THE HOST
   okn_dm_to_host #(
@@ -323,16 +414,16 @@ module okn_data_mover
       .rst_n                 (rst_n),
       .ctrl_all_quiesce      (ctrl_all_quiesce),
       .ctrl_all_clear        (ctrl_all_clear),
-      .parse_all_xfer_valid  (parse_all_xfer_valid),
-      .parse_all_xfer        (parse_all_xfer),
+      .parse_all_xfer_valid  (xfer_valid),
+      .parse_all_xfer        (xfer),
       .tag_cancel            (tag_cancel_q),
       .tag_err_any           (tag_err_any),
       .host_err_valid        (host_err_valid),
       .host_err_tag          (host_err_tag),
       .host_err_offs         (host_err_offs),
-      .ftl_nvme_rd_post_valid(ftl_nvme_rd_post_valid),
-      .nvme_ftl_rd_post_ready(nvme_ftl_rd_post_ready),
-      .ftl_nvme_rd_post      (ftl_nvme_rd_post),
+      .ftl_nvme_rd_post_valid(host_post_valid),
+      .nvme_ftl_rd_post_ready(host_post_ready),
+      .ftl_nvme_rd_post      (host_post),
       .cancel_valid          (cancel_accept && tag_read_q[cpl_dm_cancel[TAG_IDX_W-1:0]]),
       .cancel_tag            (cpl_dm_cancel),
       .cancel_done_valid     (cancel_done_valid),
@@ -371,8 +462,12 @@ module okn_data_mover
       .rst_n                 (rst_n),
       .ctrl_all_quiesce      (ctrl_all_quiesce),
       .ctrl_all_clear        (ctrl_all_clear),
-      .parse_all_xfer_valid  (parse_all_xfer_valid),
-      .parse_all_xfer        (parse_all_xfer),
+      .parse_all_xfer_valid  (xfer_valid),
+      .parse_all_xfer        (xfer),
+      .task_valid            (task_to_dev),
+      .task_chunk            (mbx_dm_task.chunk),
+      .task_slot             (mbx_dm_task.slot),
+      .task_ready            (dev_task_ready),
       .parse_dm_write_valid  (parse_dm_write_valid),
       .dm_parse_write_ready  (dm_parse_write_ready),
       .parse_dm_write        (parse_dm_write),
@@ -383,9 +478,9 @@ module okn_data_mover
       .dev_err_prp_offs      (dev_err_prp_offs),
       .dev_err_read_valid    (dev_err_read_valid),
       .dev_err_read_tag      (dev_err_read_tag),
-      .nvme_ftl_wr_post_valid(nvme_ftl_wr_post_valid),
-      .ftl_nvme_wr_post_ready(ftl_nvme_wr_post_ready),
-      .nvme_ftl_wr_post      (nvme_ftl_wr_post),
+      .nvme_ftl_wr_post_valid(dev_post_valid),
+      .ftl_nvme_wr_post_ready(dev_post_ready),
+      .nvme_ftl_wr_post      (dev_post),
       .prp_req_valid         (dev_prp_req_valid),
       .prp_req_ready         (dev_prp_req_ready),
       .prp_req               (dev_prp_req),

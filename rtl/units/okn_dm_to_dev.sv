@@ -14,6 +14,11 @@ module okn_dm_to_dev
     input logic           parse_all_xfer_valid,
     input xfer_dispatch_t parse_all_xfer,
 
+    input  logic   task_valid,
+    input  chunk_t task_chunk,
+    input  slot_t  task_slot,
+    output logic   task_ready,
+
     input  logic     parse_dm_write_valid,
     output logic     dm_parse_write_ready,
     input  cmd_tag_t parse_dm_write,
@@ -73,8 +78,11 @@ module okn_dm_to_dev
   typedef logic [CURSOR_W-1:0] cursor_t;
 
   typedef struct packed {
-    logic [OFFSET_W-1:0] offset;  // PRP1 bits 11:0
+    logic [OFFSET_W-1:0] offset;       // PRP1 bits 11:0
     xfer_len_t           length;
+    logic                fw_task;      // one chunk of a firmware task, in a slot of its own
+    chunk_t              first_chunk;
+    slot_t               slot;
   } dev_ctx_t;
 
   // Progress of a Write between its turns
@@ -91,9 +99,12 @@ module okn_dm_to_dev
   group_t   group_rdata;
   logic     dispatch_write;
 
-  assign dispatch_write   = parse_all_xfer_valid && (parse_all_xfer.xfer.dir == DIR_TO_DEV);
+  assign dispatch_write = parse_all_xfer_valid && (parse_all_xfer.xfer.dir == DIR_TO_DEV);
   assign ctx_wdata.offset = parse_all_xfer.xfer.prp1[OFFSET_W-1:0];
   assign ctx_wdata.length = parse_all_xfer.xfer.length;
+  assign ctx_wdata.fw_task = task_valid;
+  assign ctx_wdata.first_chunk = task_chunk;
+  assign ctx_wdata.slot = task_slot;
 
   logic     pop_fire;
   cmd_tag_t pop_tag;
@@ -120,9 +131,29 @@ module okn_dm_to_dev
   group_t   enq_bypass_group_s1;
   logic     enq_ready;
   logic     write_accept;
+  logic     task_enq_q;
+  cmd_tag_t task_enq_tag_q;
+  logic     task_accept;
 
-  assign dm_parse_write_ready = !enq_s1 || enq_ready;
+  // A task waits one cycle in its own register and then goes ahead of parse, on group 0.
+  assign task_ready = !task_enq_q;
+  assign task_accept = task_enq_q && (!enq_s1 || enq_ready);
+  assign dm_parse_write_ready = (!enq_s1 || enq_ready) && !task_enq_q;
   assign write_accept = parse_dm_write_valid && dm_parse_write_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      task_enq_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      task_enq_q <= 1'b0;
+    end else if (task_valid || task_accept) begin
+      task_enq_q <= task_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (task_valid) task_enq_tag_q <= parse_all_xfer.tag;
+  end
 
   okn_ram_1r1w #(
       .WIDTH(GROUP_W),
@@ -143,7 +174,9 @@ module okn_dm_to_dev
     end else if (ctrl_all_clear) begin
       enq_s1 <= 1'b0;
     end else begin
-      if (write_accept || (enq_s1 && enq_ready)) enq_s1 <= write_accept;
+      if (write_accept || task_accept || (enq_s1 && enq_ready)) begin
+        enq_s1 <= write_accept || task_accept;
+      end
     end
   end
 
@@ -152,6 +185,11 @@ module okn_dm_to_dev
       enq_tag_s1 <= parse_dm_write;
       enq_bypass_s1 <= dispatch_write && (parse_all_xfer.tag == parse_dm_write);
       enq_bypass_group_s1 <= parse_all_xfer.xfer.group;
+    end
+    if (task_accept) begin
+      enq_tag_s1 <= task_enq_tag_q;
+      enq_bypass_s1 <= 1'b1;
+      enq_bypass_group_s1 <= '0;
     end
   end
 
@@ -374,12 +412,18 @@ module okn_dm_to_dev
   // A new chunk is only asked for when the buffer can grant it, and otherwise the Write gives
   // up its turn. Waiting here would hold the turn that other Writes need to fill the slots
   // their crossing reads already took.
-  assign dm_buf_alloc_valid = ((turn_q == TURN_ALLOC) && buf_dm_alloc_ready && !claim_other) ||
-      (turn_q == TURN_CONT);
+  // A task brings its own slot and never asks the pool or touches the claim.
+  assign dm_buf_alloc_valid = ((turn_q == TURN_ALLOC) && !turn_ctx_q.fw_task && buf_dm_alloc_ready &&
+      !claim_other) || (turn_q == TURN_CONT);
   assign dm_buf_alloc_cont = turn_q == TURN_CONT;
 
-  logic alloc_fire;
+  logic  alloc_fire;
+  logic  slot_take;
+  slot_t slot_taken;
+
   assign alloc_fire = dm_buf_alloc_valid && buf_dm_alloc_ready;
+  assign slot_take  = (turn_q == TURN_ALLOC) && (turn_ctx_q.fw_task || alloc_fire);
+  assign slot_taken = turn_ctx_q.fw_task ? turn_ctx_q.slot : buf_dm_alloc_slot;
 
   // Previous chunk of the same Write, if it has not retired
   logic  last_rec_live;
@@ -396,8 +440,9 @@ module okn_dm_to_dev
     create_bytes = turn_bytes_q;
     create_wait  = last_rec_live && !(retire_fire && retire_slot == last_slot);
     create_prev  = last_slot;
-    if (alloc_fire && (turn_q == TURN_ALLOC)) begin
+    if (slot_take) begin
       create_valid = 1'b1;
+      create_slot  = slot_taken;
     end
     if (alloc_fire && (turn_q == TURN_CONT)) begin
       create_valid = 1'b1;
@@ -447,14 +492,23 @@ module okn_dm_to_dev
 
   // Only the first chunk starts on PRP1's own offset. Every later chunk starts where the read
   // that crossed into it ended, so its first read begins on a 512-byte host boundary. When that
-  // read already reached the end of the transfer, the turn has nothing left to read.
-  cursor_t chunk_start_skip;
-  logic    turn_no_read;
+  // read already reached the end of the transfer, the turn has nothing left to read. A task's
+  // chunk has no read crossing into it, and starts on PRP1's offset in its own page.
+  cursor_t     chunk_start_skip;
+  logic        turn_no_read;
+  logic        chunk_fresh;
+  turn_state_t first_state;
+
+  always_comb begin
+    first_state = '0;
+    if (ctx_rdata.fw_task) first_state.next_chunk = ctx_rdata.first_chunk;
+  end
+
+  assign chunk_fresh = (turn_st_q.next_chunk == '0) || turn_ctx_q.fw_task;
 
   assign chunk_start_skip = (turn_ctx_q.offset[8:0] == '0) ? cursor_t'(0) :
       (SPLIT_BYTES - cursor_t'(turn_ctx_q.offset[8:0]));
-  assign turn_no_read = (turn_st_q.next_chunk != '0) &&
-      (turn_left_q <= xfer_len_t'(chunk_start_skip));
+  assign turn_no_read = !chunk_fresh && (turn_left_q <= xfer_len_t'(chunk_start_skip));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -476,7 +530,7 @@ module okn_dm_to_dev
       claim_q <= 1'b0;
       claim_group_q <= '0;
     end else begin
-      if ((turn_q == TURN_ALLOC) && !alloc_fire && !claim_q) begin
+      if ((turn_q == TURN_ALLOC) && !slot_take && !claim_q) begin
         claim_q <= 1'b1;
         claim_group_q <= turn_group_q;
       end
@@ -502,7 +556,7 @@ module okn_dm_to_dev
           else turn_q <= TURN_PRP;
         end
         TURN_ALLOC: begin
-          if (alloc_fire) turn_q <= turn_error_q ? TURN_END : TURN_PRP;
+          if (slot_take) turn_q <= turn_error_q ? TURN_END : TURN_PRP;
           else turn_q <= TURN_SKIP;
         end
         TURN_SKIP: begin
@@ -554,7 +608,7 @@ module okn_dm_to_dev
     end
     if (turn_q == TURN_LOAD) begin
       turn_ctx_q <= ctx_rdata;
-      turn_st_q  <= turn_first_q ? '0 : state_rdata;
+      turn_st_q  <= turn_first_q ? first_state : state_rdata;
     end
     if (turn_q == TURN_CALC) begin
       turn_left_q  <= turn_ctx_q.length - xfer_len_t'(chunk_base);
@@ -570,7 +624,7 @@ module okn_dm_to_dev
       turn_two_pages_q <= (turn_ctx_q.offset != '0) &&
           (turn_left_q > xfer_len_t'(PAGE_BYTES - int'(turn_ctx_q.offset)));
       turn_slot_q <= turn_st_q.carry_slot;
-      if (turn_st_q.next_chunk == '0) begin
+      if (chunk_fresh) begin
         turn_cursor_q <= '0;
         turn_addr_q <= cursor_t'(turn_ctx_q.offset);
         turn_to_split_q <= SPLIT_BYTES - cursor_t'(turn_ctx_q.offset[8:0]);
@@ -580,7 +634,7 @@ module okn_dm_to_dev
         turn_to_split_q <= SPLIT_BYTES;
       end
     end
-    if (alloc_fire && (turn_q == TURN_ALLOC)) turn_slot_q <= buf_dm_alloc_slot;
+    if (slot_take) turn_slot_q <= slot_taken;
     if (alloc_fire && (turn_q == TURN_CONT)) turn_cross_slot_q <= buf_dm_alloc_slot;
     if (prp_rsp_valid) turn_page_q[turn_prp_recv_q[0]] <= prp_rsp.addr[AXI_ADDR_W-1:PAGE_SHIFT];
     if ((turn_q == TURN_WAIT) && prp_done && turn_prp_bad_q) turn_error_q <= 1'b1;

@@ -54,6 +54,7 @@ module okn_prp
   logic     [SPAN_W-1:0] xfer_span;
   cursor_t               dispatch_cursor;
   logic                  dispatch_valid_q;
+  logic                  dispatch_offer_q;
   cmd_tag_t              dispatch_tag_q;
   cursor_t               dispatch_cursor_q;
   logic                  dispatch_list;
@@ -208,16 +209,20 @@ module okn_prp
     if (parse_all_xfer_valid) begin
       dispatch_tag_q    <= parse_all_xfer.tag;
       dispatch_cursor_q <= dispatch_cursor;
+      dispatch_offer_q  <= parse_all_xfer.xfer.dir != DIR_NONE;
     end
   end
 
-  assign dispatch_list  = dispatch_valid_q && (dispatch_cursor_q.npages > page_idx_t'(2));
+  // A firmware task comes without a direction and offers no windows, because its first lookup
+  // can be anywhere in the list and windows at the list start would stay marked ahead.
+  assign dispatch_list  = dispatch_valid_q && dispatch_offer_q &&
+      (dispatch_cursor_q.npages > page_idx_t'(2));
 
   // CURSOR RAM
   // A list page hop is written from b_cursor_q in the cycle after it, so the write port and
   // the forwarding into stage A start from flops. Dispatch owns the port when both write, and
   // the hop then waits, holding stage B.
-  assign cursor_wr_en   = dispatch_valid_q || hop_write_q;
+  assign cursor_wr_en = dispatch_valid_q || hop_write_q;
   assign cursor_wr_addr = dispatch_valid_q ? TAG_AW'(dispatch_tag_q) : TAG_AW'(b_req_q.tag);
   assign cursor_wr_data = dispatch_valid_q ? dispatch_cursor_q : b_cursor_q;
 

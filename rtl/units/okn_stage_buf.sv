@@ -10,6 +10,7 @@ module okn_stage_buf
 
     input logic [SLOT_W:0] mbx_buf_wr_limit,
     input logic [SLOT_W:0] mbx_buf_ftl_limit,
+    input logic [SLOT_W:0] mbx_buf_fw_limit,
 
     input  logic          dm_buf_req_valid,
     output logic          buf_dm_req_ready,
@@ -35,7 +36,19 @@ module okn_stage_buf
     output logic       buf_ftl_req_ready,
     input  media_req_t ftl_buf_req,
     output logic       buf_ftl_rdata_valid,
-    output buf_row_t   buf_ftl_rdata
+    output buf_row_t   buf_ftl_rdata,
+
+    input  logic  mbx_buf_fw_alloc_valid,
+    output logic  buf_mbx_fw_alloc_ready,
+    output slot_t buf_mbx_fw_alloc_slot,
+    input  logic  mbx_buf_fw_free_valid,
+    input  slot_t mbx_buf_fw_free,
+
+    input  logic       mbx_buf_win_req_valid,
+    output logic       buf_mbx_win_req_ready,
+    input  media_req_t mbx_buf_win_req,
+    output logic       buf_mbx_win_rdata_valid,
+    output buf_row_t   buf_mbx_win_rdata
 );
 
   localparam int unsigned LANE_DEPTH = NUM_SLOTS * (PAGE_BYTES / SQE_BYTES);
@@ -47,14 +60,44 @@ module okn_stage_buf
   typedef logic [LANE_ADDR_W-1:0] lane_addr_t;
 
   // ACCESS ARBITRATION
-  logic phase_media_q;
-  logic host_fire;
-  logic media_fire;
+  // The window goes behind the FTL on the media side, except after it has waited through
+  // WIN_AGE_LIMIT FTL accesses, so the FTL keeps 8 of every 9 media accesses it asks for.
+  localparam int unsigned WIN_AGE_LIMIT = 8;
+  localparam int unsigned WIN_AGE_W = $clog2(WIN_AGE_LIMIT + 1);
 
-  assign buf_dm_req_ready  = !phase_media_q || !ftl_buf_req_valid;
-  assign buf_ftl_req_ready = phase_media_q || !dm_buf_req_valid;
-  assign host_fire         = dm_buf_req_valid && buf_dm_req_ready;
-  assign media_fire        = ftl_buf_req_valid && buf_ftl_req_ready;
+  logic                       phase_media_q;
+  logic                       host_fire;
+  logic                       media_valid;
+  logic                       media_ok;
+  logic                       media_fire;
+  logic                       win_pick;
+  logic                       win_fire;
+  logic                       ftl_fire;
+  logic       [WIN_AGE_W-1:0] win_age_q;
+  media_req_t                 media_req;
+
+  assign media_valid = ftl_buf_req_valid || mbx_buf_win_req_valid;
+  assign media_ok = phase_media_q || !dm_buf_req_valid;
+  assign win_pick = mbx_buf_win_req_valid &&
+      (!ftl_buf_req_valid || (win_age_q == WIN_AGE_W'(WIN_AGE_LIMIT)));
+  assign buf_dm_req_ready = !phase_media_q || !media_valid;
+  assign buf_ftl_req_ready = media_ok && !win_pick;
+  assign buf_mbx_win_req_ready = media_ok && win_pick;
+  assign host_fire = dm_buf_req_valid && buf_dm_req_ready;
+  assign ftl_fire = ftl_buf_req_valid && buf_ftl_req_ready;
+  assign win_fire = mbx_buf_win_req_valid && buf_mbx_win_req_ready;
+  assign media_fire = ftl_fire || win_fire;
+  assign media_req = win_pick ? mbx_buf_win_req : ftl_buf_req;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_age_q <= '0;
+    end else if (win_fire) begin
+      win_age_q <= '0;
+    end else if (ftl_fire && mbx_buf_win_req_valid) begin
+      win_age_q <= win_age_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,10 +136,10 @@ module okn_stage_buf
         lane_addr[lane] = lane_addr_t'({slot[SLOT_IDX_W-1:0], row});
         lane_wdata[lane] = dm_buf_req.data[int'(window_idx)*32+:32];
       end else begin
-        lane_we[lane] = ftl_buf_req.write;
-        lane_en[lane] = media_fire && (!ftl_buf_req.write || ftl_buf_req.dword_en[lane]);
-        lane_addr[lane] = lane_addr_t'({ftl_buf_req.slot[SLOT_IDX_W-1:0], ftl_buf_req.row});
-        lane_wdata[lane] = ftl_buf_req.data[lane*32+:32];
+        lane_we[lane] = media_req.write;
+        lane_en[lane] = media_fire && (!media_req.write || media_req.dword_en[lane]);
+        lane_addr[lane] = lane_addr_t'({media_req.slot[SLOT_IDX_W-1:0], media_req.row});
+        lane_wdata[lane] = media_req.data[lane*32+:32];
       end
     end
   end
@@ -150,23 +193,43 @@ module okn_stage_buf
     end else begin
       host_rd_s1  <= host_fire && !dm_buf_req.write;
       host_rd_s2  <= host_rd_s1;
-      media_rd_s1 <= media_fire && !ftl_buf_req.write;
+      media_rd_s1 <= ftl_fire && !ftl_buf_req.write;
       media_rd_s2 <= media_rd_s1;
       media_rd_s3 <= media_rd_s2;
+    end
+  end
+
+  // Window reads are reset by rst_n only, so a read made just before a controller clear still
+  // returns and the mailbox never waits on it for ever.
+  logic win_rd_s1;
+  logic win_rd_s2;
+  logic win_rd_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_rd_s1 <= 1'b0;
+      win_rd_s2 <= 1'b0;
+      win_rd_s3 <= 1'b0;
+    end else begin
+      win_rd_s1 <= win_fire && !mbx_buf_win_req.write;
+      win_rd_s2 <= win_rd_s1;
+      win_rd_s3 <= win_rd_s2;
     end
   end
 
   always_ff @(posedge clk) begin
     if (host_fire) host_start_s1 <= host_start;
     if (host_rd_s1) host_rdata_s2 <= host_rotated;
-    if (media_rd_s1) media_rdata_s2 <= lane_rdata;
-    if (media_rd_s2) media_rdata_s3 <= media_rdata_s2;
+    if (media_rd_s1 || win_rd_s1) media_rdata_s2 <= lane_rdata;
+    if (media_rd_s2 || win_rd_s2) media_rdata_s3 <= media_rdata_s2;
   end
 
-  assign buf_dm_rdata_valid  = host_rd_s2;
-  assign buf_dm_rdata        = host_rdata_s2;
-  assign buf_ftl_rdata_valid = media_rd_s3;
-  assign buf_ftl_rdata       = media_rdata_s3;
+  assign buf_dm_rdata_valid      = host_rd_s2;
+  assign buf_dm_rdata            = host_rdata_s2;
+  assign buf_ftl_rdata_valid     = media_rd_s3;
+  assign buf_ftl_rdata           = media_rdata_s3;
+  assign buf_mbx_win_rdata_valid = win_rd_s3;
+  assign buf_mbx_win_rdata       = media_rdata_s3;
 
   // SLOT POOL
   okn_stage_pool #(
@@ -177,6 +240,7 @@ module okn_stage_buf
       .ctrl_all_clear        (ctrl_all_clear),
       .mbx_buf_wr_limit      (mbx_buf_wr_limit),
       .mbx_buf_ftl_limit     (mbx_buf_ftl_limit),
+      .mbx_buf_fw_limit      (mbx_buf_fw_limit),
       .dm_buf_alloc_valid    (dm_buf_alloc_valid),
       .dm_buf_alloc_cont     (dm_buf_alloc_cont),
       .buf_dm_alloc_ready    (buf_dm_alloc_ready),
@@ -188,7 +252,12 @@ module okn_stage_buf
       .nvme_ftl_grant        (nvme_ftl_grant),
       .ftl_nvme_release_valid(ftl_nvme_release_valid),
       .nvme_ftl_release_ready(nvme_ftl_release_ready),
-      .ftl_nvme_release      (ftl_nvme_release)
+      .ftl_nvme_release      (ftl_nvme_release),
+      .mbx_buf_fw_alloc_valid(mbx_buf_fw_alloc_valid),
+      .buf_mbx_fw_alloc_ready(buf_mbx_fw_alloc_ready),
+      .buf_mbx_fw_alloc_slot (buf_mbx_fw_alloc_slot),
+      .mbx_buf_fw_free_valid (mbx_buf_fw_free_valid),
+      .mbx_buf_fw_free       (mbx_buf_fw_free)
   );
 
 endmodule

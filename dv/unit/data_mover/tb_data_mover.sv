@@ -556,8 +556,7 @@ module tb_data_mover;
       if (!cmds[tag].live || !cmds[tag].is_read)
         fail($sformatf("write for tag %0d that is not a live Read", tag));
       else if (cmds[tag].done) fail($sformatf("write request for tag %0d after its done", tag));
-      if (dm_wr_req.awid != (cmds[tag].task_cmd ? awid_t'(0) : cmds[tag].awid))
-        fail("write with the wrong AWID");
+      if (dm_wr_req.awid != cmds[tag].awid) fail("write with the wrong AWID");
       if (((base + 32 * (int'(dm_wr_req.len) + 1) - 1) >> 9) != (dm_wr_req.addr >> 9)) begin
         fail($sformatf("write %h len %0d crosses 512 bytes", dm_wr_req.addr, dm_wr_req.len));
       end
@@ -865,6 +864,9 @@ module tb_data_mover;
   end
 
   // FIRMWARE TASK SIDE
+  int unsigned tasks_checked = 0;
+  int unsigned task_bytes_checked = 0;
+
   always @(posedge clk) begin
     if (rst_n && dm_mbx_task_done_valid) begin
       int tag;
@@ -933,7 +935,7 @@ module tb_data_mover;
     cmds[tag].is_read = to_host;
     cmds[tag].length = xfer_len;
     cmds[tag].offset = offset;
-    cmds[tag].awid = '0;
+    cmds[tag].awid = awid_t'($urandom);
     cmds[tag].pages = (offset + xfer_len + PAGE_BYTES - 1) / PAGE_BYTES;
     for (int i = 0; i < cmds[tag].pages; i++) begin
       next_page += $urandom_range(1, 3);
@@ -986,6 +988,8 @@ module tb_data_mover;
     mbx_dm_task.task_end = xfer_len_t'(task_offset + task_len);
     mbx_dm_task.prp1 = (cmds[tag].page[0] << PAGE_SHIFT) + cmds[tag].offset;
     mbx_dm_task.prp2 = (cmds[tag].pages > 1) ? (cmds[tag].page[1] << PAGE_SHIFT) : '0;
+    mbx_dm_task.awid = cmds[tag].awid;
+    mbx_dm_task.prp_reload = 1'b1;
     mbx_dm_task.chunk = chunk_t'(task_offset / CHUNK_BYTES);
     mbx_dm_task.slot = slot;
     mbx_dm_task.bytes = chunk_bytes_t'(task_len);
@@ -1005,6 +1009,8 @@ module tb_data_mover;
     int unsigned tlen;
     toff = cmds[tag].task_offset;
     tlen = cmds[tag].task_len;
+    tasks_checked++;
+    if (expect_status == STATUS_SUCCESS) task_bytes_checked += tlen;
     if (!cmds[tag].done) begin
       fail($sformatf("%s: task of tag %0d never done", scenario, tag));
       return;
@@ -1503,6 +1509,8 @@ module tb_data_mover;
     join
     wait_all_done(300000);
     check_and_retire("tasks_beside_traffic");
+    $display("MEASURE dm_tasks_checked %0d bytes %0d", tasks_checked, task_bytes_checked);
+    if (tasks_checked != 17) fail($sformatf("%0d tasks checked, expected 17", tasks_checked));
     if (u_buf.u_pool.fw_count_q != 0) fail("firmware slots held after the tasks");
     mbx_buf_fw_limit = '0;
   endtask

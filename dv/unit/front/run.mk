@@ -11,7 +11,7 @@ BAR_REGS_SRCS := $(FRONT_COMMON) rtl/units/okn_bar_regs.sv rtl/chk/okn_bar_regs_
 	dv/unit/front/tb_bar_regs.sv
 CTRL_FSM_SRCS := $(FRONT_COMMON) rtl/units/okn_ctrl_fsm.sv rtl/chk/okn_ctrl_fsm_chk.sv \
 	dv/unit/front/tb_ctrl_fsm.sv
-FW_MAILBOX_SRCS := $(FRONT_COMMON) rtl/units/okn_event_fifo.sv rtl/units/okn_fw_mailbox.sv \
+FW_MAILBOX_SRCS := $(FRONT_COMMON) rtl/units/okn_event_fifo.sv rtl/units/okn_fw_task.sv rtl/units/okn_fw_mailbox.sv \
 	rtl/chk/okn_fw_mailbox_chk.sv dv/unit/front/tb_fw_mailbox.sv
 
 .PHONY: run bar_regs_run ctrl_fsm_run fw_mailbox_run

@@ -128,6 +128,10 @@ module tb_fw_mailbox;
   cmd_tag_t                        dm_mbx_aw_tag;
   logic                            wr_mbx_data_rsp_valid;
   wr_rsp_t                         wr_mbx_data_rsp;
+  logic                            ctrl_all_qcfg_valid;
+  queue_cfg_t                      ctrl_all_qcfg;
+  logic                            parse_cpl_ctx_valid;
+  cpl_dispatch_t                   parse_cpl_ctx;
 
   okn_fw_mailbox #(
       .NUM_QUEUES    (NUM_QUEUES),
@@ -214,7 +218,11 @@ module tb_fw_mailbox;
       .dm_mbx_aw_valid        (dm_mbx_aw_valid),
       .dm_mbx_aw_tag          (dm_mbx_aw_tag),
       .wr_mbx_data_rsp_valid  (wr_mbx_data_rsp_valid),
-      .wr_mbx_data_rsp        (wr_mbx_data_rsp)
+      .wr_mbx_data_rsp        (wr_mbx_data_rsp),
+      .ctrl_all_qcfg_valid    (ctrl_all_qcfg_valid),
+      .ctrl_all_qcfg          (ctrl_all_qcfg),
+      .parse_cpl_ctx_valid    (parse_cpl_ctx_valid),
+      .parse_cpl_ctx          (parse_cpl_ctx)
   );
 
   // CLOCK, CYCLE COUNT, WATCHDOG
@@ -323,8 +331,14 @@ module tb_fw_mailbox;
         break;
       end
     end
-    buf_mbx_fw_alloc_ready = pool_free[buf_mbx_fw_alloc_slot] &&
-        ($urandom_range(0, 99) < pool_ready_percent);
+    // the pool enforces FW_SLOT_LIMIT and refuses at random otherwise
+    begin
+      int unsigned taken;
+      taken = 0;
+      for (int k = 0; k < 32; k++) if (!pool_free[k]) taken++;
+      buf_mbx_fw_alloc_ready = pool_free[buf_mbx_fw_alloc_slot] && (taken < mbx_buf_fw_limit) &&
+          ($urandom_range(0, 99) < pool_ready_percent);
+    end
     #1;
     if (rst_n && mbx_buf_fw_alloc_valid && buf_mbx_fw_alloc_ready) begin
       pool_free[buf_mbx_fw_alloc_slot] = 1'b0;
@@ -1448,7 +1462,38 @@ module tb_fw_mailbox;
     return {32'h0000_0012, 20'(page), 12'h000};
   endfunction
 
+  // A CQ is created with a random vector and the command is dispatched on it, as the queue
+  // broadcast and parse would do, so the task must carry that vector's AWID.
+  awid_t exp_awid[cmd_tag_t];
+
   task automatic set_sqe(input cmd_tag_t tag, input logic [63:0] prp1, input logic [63:0] prp2);
+    qid_t cq;
+    vec_t vector;
+    cq = qid_t'($urandom_range(0, 128));
+    vector = vec_t'($urandom);
+    @(negedge clk);
+    ctrl_all_qcfg_valid = 1'b1;
+    ctrl_all_qcfg = '0;
+    ctrl_all_qcfg.op = QOP_CREATE;
+    ctrl_all_qcfg.is_cq = 1'b1;
+    ctrl_all_qcfg.qid = cq;
+    ctrl_all_qcfg.vector = vector;
+    @(negedge clk);
+    ctrl_all_qcfg_valid = 1'b0;
+    // an SQ create on the same qid changes nothing
+    ctrl_all_qcfg_valid = 1'b1;
+    ctrl_all_qcfg.is_cq = 1'b0;
+    ctrl_all_qcfg.vector = ~vector;
+    @(negedge clk);
+    ctrl_all_qcfg_valid = 1'b0;
+    parse_cpl_ctx_valid = 1'b1;
+    parse_cpl_ctx = '0;
+    parse_cpl_ctx.tag = tag;
+    parse_cpl_ctx.ctx.cqid = cq;
+    parse_cpl_ctx.ctx.sqid = qid_t'($urandom);
+    @(negedge clk);
+    parse_cpl_ctx_valid = 1'b0;
+    exp_awid[tag] = awid_t'(vector);
     for (int k = 0; k < 16; k++) sqe_table[tag][k] = $urandom;
     sqe_table[tag][6] = prp1[31:0];
     sqe_table[tag][7] = prp1[63:32];
@@ -1477,7 +1522,8 @@ module tb_fw_mailbox;
     return 1'b1;
   endfunction
 
-  task automatic expect_dispatch(input fw_task_spec_t t, input string what);
+  task automatic expect_dispatch(input fw_task_spec_t t, input string what,
+                                 input bit reload = 1'b1);
     fw_task_t d;
     if (dispatched.size() == 0) begin
       fail($sformatf("%s: no dispatch", what));
@@ -1487,7 +1533,8 @@ module tb_fw_mailbox;
     if (d.tag != t.tag || d.dir != (t.to_host ? DIR_TO_HOST : DIR_TO_DEV)
         || d.xfer_len != xfer_len_t'(t.xfer) || d.task_end != xfer_len_t'(t.offset + t.len)
         || d.prp1 != t.prp1 || d.prp2 != t.prp2 || d.chunk != chunk_t'(t.offset / 4096)
-        || d.slot != slot_t'(t.slot) || d.bytes != chunk_bytes_t'(t.len)) begin
+        || d.slot != slot_t'(t.slot) || d.bytes != chunk_bytes_t'(t.len)
+        || d.awid != exp_awid[t.tag] || d.prp_reload != reload) begin
       fail($sformatf("%s: dispatch %p", what, d));
     end
   endtask
@@ -1682,6 +1729,60 @@ module tb_fw_mailbox;
     end
   endtask
 
+  // list positions: later tasks of a command go on, a lower offset or a completion post reloads;
+  // a completion post is refused while a task of its tag is in flight
+  task automatic task_positions();
+    int slot;
+    int unsigned cpl_before;
+    fw_task_spec_t t;
+    cpl_refuse_next = 1'b0;
+    do alloc_slot(slot, "position alloc"); while (slot < 0);
+    t = good_task(10'h155, slot, 1'b1);
+    t.xfer = 65536;
+    t.prp1 = page_addr(40) + 12'h100;
+    t.prp2 = page_addr(41) + 12'h040;
+    t.len = 4096;
+    set_sqe(t.tag, t.prp1, t.prp2);
+    t.offset = 8192;
+    dp_hold = 1'b1;
+    post_task(t, AXI_RESP_OKAY, "position first");
+    expect_dispatch(t, "position first", 1'b1);
+    cpl_before = cpl_taken.size();
+    write_resp(A_CPL_POST, {1'b0, 15'h0, 6'd0, t.tag}, AXI_RESP_SLVERR, "completion with a task");
+    if (cpl_taken.size() != cpl_before) fail("completion with a task in flight reached okn_cpl");
+    dp_hold = 1'b0;
+    expect_done_event(t, 0, "position first");
+    t.offset = 12288;
+    post_task(t, AXI_RESP_OKAY, "position next");
+    expect_dispatch(t, "position next", 1'b0);
+    expect_done_event(t, 0, "position next");
+    t.offset = 12288;
+    post_task(t, AXI_RESP_OKAY, "position same");
+    expect_dispatch(t, "position same", 1'b1);
+    expect_done_event(t, 0, "position same");
+    t.offset = 4096 * 10;
+    t.xfer = 65536 - 4;
+    post_task(t, AXI_RESP_OKAY, "position other length");
+    expect_dispatch(t, "position other length", 1'b1);
+    expect_done_event(t, 0, "position other length");
+    t.xfer = 65536;
+    t.offset = 4096 * 11;
+    post_task(t, AXI_RESP_OKAY, "position back");
+    expect_dispatch(t, "position back", 1'b1);
+    expect_done_event(t, 0, "position back");
+    t.offset = 4096 * 12;
+    post_task(t, AXI_RESP_OKAY, "position on");
+    expect_dispatch(t, "position on", 1'b0);
+    expect_done_event(t, 0, "position on");
+    write_ok(A_CPL_POST, {1'b0, 15'h0, 6'd0, t.tag}, "completion after the tasks");
+    t.offset = 4096 * 13;
+    post_task(t, AXI_RESP_OKAY, "position after completion");
+    expect_dispatch(t, "position after completion", 1'b1);
+    expect_done_event(t, 0, "position after completion");
+    write_resp(A_SLOT_FREE, slot, AXI_RESP_OKAY, "position free");
+    model_slot_held[slot] = 1'b0;
+  endtask
+
   // task SQE reads share the parse window port with WIN_DATA reads
   task automatic task_beside_window_reads();
     int slot;
@@ -1769,6 +1870,10 @@ module tb_fw_mailbox;
     m_init();
     ctrl_all_clear = 1'b0;
     ctrl_all_quiesce = 1'b0;
+    ctrl_all_qcfg_valid = 1'b0;
+    ctrl_all_qcfg = '0;
+    parse_cpl_ctx_valid = 1'b0;
+    parse_cpl_ctx = '0;
     pool_ready_percent = 70;
     win_ready_percent = 60;
     task_ready_percent = 60;
@@ -1833,6 +1938,7 @@ module tb_fw_mailbox;
     slot_alloc_free();
     window_accesses(60);
     task_posts();
+    task_positions();
     task_beside_window_reads();
     task_controller_reset();
     random_settings(50);

@@ -649,6 +649,7 @@ module tb_prp;
     for (int n = 0; n < commands; n++) begin
       int unsigned length;
       int unsigned tasks;
+      int last_k;
       cmd_tag_t tag;
       tag = cmd_tag_t'(920 + n % 64);
       length = $urandom_range(1, 1 << 20);
@@ -656,12 +657,23 @@ module tb_prp;
       build_command(c, tag, longint'($urandom_range(0, 1023)) * 4, length,
                     (n % 3 == 0) ? $urandom_range(505, 511) : $urandom_range(0, 511), -1, -1);
       by_tag[c.tag] = c;
-      tasks = $urandom_range(1, 4);
+      tasks = $urandom_range(1, 6);
+      last_k = -1;
       for (int t = 0; t < tasks; t++) begin
         int unsigned k;
         k = $urandom_range(0, (length - 1) / 4096);
-        dispatch(c);
-        repeat ($urandom_range(0, 3)) @(negedge clk);
+        // A task past the previous one of its command goes on from the list position, any
+        // other task dispatches again, without a direction and so without offers.
+        if (last_k < 0 || int'(k) <= last_k || $urandom_range(0, 3) == 0) begin
+          @(negedge clk);
+          drive_dispatch(c);
+          parse_all_xfer.xfer.dir = DIR_NONE;
+          @(negedge clk);
+          parse_all_xfer_valid = 1'b0;
+          parse_all_xfer = 'x;
+          repeat ($urandom_range(0, 3)) @(negedge clk);
+        end
+        last_k = int'(k);
         for (int i = 0; i < 2; i++) begin
           if (k + i < c.npages && (i == 0 || (c.prp1 & 64'hFFF) + longint'(length) - 4096 * longint'(k) > 4096)) begin
             dm_prp_req_valid = 1'b1;
