@@ -376,7 +376,11 @@ Both units have a testbench of their own under ``dv/unit``. Each is run with
 The staging buffer test drives random host windows and media rows against a
 dword model, checks the read latency to the cycle, drives the pool from a
 model of who holds each slot, and ends with a clear and a reset in
-traffic.
+traffic. The slot window joins the random traffic, and a run with both the
+window and the FTL always asking measures the FTL's share. The pool model
+covers firmware allocations and frees, ignored returns of firmware slots by
+the data path, FW_SLOT_LIMIT raised while the FTL holds all its grants,
+and a window read that meets a clear.
 
 The data mover test runs the real staging buffer with behavioural PRP, host
 memory, FTL and completion sides. Host reads return after a random latency
@@ -388,6 +392,14 @@ offsets, a chunk boundary inside a host beat, 1 MB transfers, read and PRP
 errors, cancel, sixteen unaligned 8 KB Writes, 64 reads outstanding, tenant
 fairness, a quiesce and clear in traffic, a reset in traffic followed at
 once by new commands, and 128 KB streams at a fixed 1,150-cycle latency.
+The ``tasks`` scenario runs 17 firmware tasks beside fast-path traffic, on
+slots taken through the firmware port and filled or read back through the
+window port: an Identify of 4 KB behind an unaligned PRP1, a 14 KB log page
+in four tasks, host-to-device tasks at a PRP1 offset of 1FCh, tasks of a
+1 MB command at chunks 3, 255 and 7 (400 and 4 bytes long among them), a
+list read error, a list entry with an offset, and a host read error. It
+checks each task's status and data, that no task chunk reaches the FTL or
+``dm_cpl_done``, and that every firmware slot is back at the end.
 For the Write stream the FTL releases slots without reading them, and the
 host returns reads oldest first.
 
@@ -415,8 +427,13 @@ host returns reads oldest first.
    * - buffer accesses, both sides always asking
      - 2001 host and 2000 media in 4000 cycles
      - one per side every second cycle
+   * - FTL media accesses beside a window that always asks (seed 7)
+     - 3556 FTL and 445 window in 4000 cycles
+     - at least 8 of 9 for the FTL
 
-The stream rates run from the first data beat to the last. At the top level
+The data mover figures were run again with the firmware tasks in place, on
+seed 11 only, and did not change. The stream rates run from the first data
+beat to the last. At the top level
 the FTL's own media reads share the buffer with Write landing, and the two
 together need the whole buffer.
 

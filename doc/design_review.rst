@@ -1,9 +1,11 @@
 Design review
 =============
 
-The plan was reviewed twice by reviewers who had no part in it. They worked
-concrete cases through it and reported only faults they could show. Each
-fault below was fixed in the plan before the RTL was written. The last
+The plan was reviewed twice by reviewers who had no part in it, and the
+firmware data tasks once more before their RTL. They worked concrete cases
+through it and reported only faults they could show. Each fault below was
+fixed in the plan before the RTL was written, except where its row says
+otherwise. The last
 column names the test or model run that covers the case, or says open where
 none does yet.
 

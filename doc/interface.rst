@@ -717,8 +717,8 @@ Tasks
   of its list ahead. Any other task reloads the command's PRP state. The
   first task of a command with a PRP list, and a reloading task, can hold
   the PRP engine for one list read, one host round trip, and the fast-path
-  lookups behind it wait as long. A completion post for the tag forgets its
-  position.
+  lookups behind it wait as long. A completion post for the tag, unless it
+  is refused because a task of the tag is in flight, forgets the position.
 
   A task is refused with SLVERR, and nothing is started and no event is
   sent, when any of these holds:

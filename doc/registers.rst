@@ -196,8 +196,8 @@ New waits are:
      - one cycle of ``mbx_buf_fw_alloc_valid``; the data is the slot if
        ``buf_mbx_fw_alloc_ready`` was high, else zero
    * - SLOT_FREE write
-     - checked against the held and task bits in the cycle after the write
-       is decoded, then ``mbx_buf_fw_free_valid`` for one cycle
+     - checked against the held and task bits in the cycle the write is
+       decoded, then ``mbx_buf_fw_free_valid`` for one cycle
    * - SLOT_DATA read or write
      - ``mbx_buf_win_req_valid`` until the buffer takes it, then three
        cycles for read data
@@ -219,8 +219,9 @@ which comes back two cycles after its request.
   result and a 4-bit count of data writes without their B response. A task
   of at most 4096 bytes has at most nine writes.
 - Eight list positions, each a tag, its TASK_XFER and the chunk of its last
-  task, replaced round robin. A CPL_POST write or ``ctrl_all_clear``
-  forgets the position of its tag.
+  task, one per tag, replaced round robin. A CPL_POST write that is not
+  refused for a task in flight, or ``ctrl_all_clear``, forgets the
+  position of its tag.
 - ``cq_awid_q``, the low four bits of each CQ's vector, written from the
   queue broadcast when a CQ is created, and a RAM of one AWID per tag
   written from ``parse_cpl_ctx`` at every dispatch.
@@ -279,7 +280,8 @@ AXI4-Lite master tasks with random valid and ready timing, AW and W in
 either order, and random BREADY and RREADY. Expected values come from
 register models written from the interface specification. Bound checkers
 (``okn_bar_regs_chk``, ``okn_ctrl_fsm_chk``, ``okn_fw_mailbox_chk``) hold
-every valid/ready port stable, keep the doorbell one cycle behind its W,
+every valid/ready port stable, the slot window request and the task
+dispatch included, keep the doorbell one cycle behind its W,
 keep clear a single pulse after a drain and keep run, quiesce and RDY
 consistent.
 
@@ -313,7 +315,14 @@ consistent.
        vector pulses, CTRL_ACK, window reads, events from three sources with
        a full FIFO, spaced events in arrival order, a waiting source ahead
        of a newer one, IRQ_STATUS and the interrupt, pops overlapped with
-       completion posts, controller clear, ``rst_n`` alone
+       completion posts, controller clear, slot allocation to the limit and
+       frees, slot window reads and writes against a buffer model with
+       refusals and a read waiting beside a write, every TASK_POST refusal,
+       PRP alignment faults, task AWIDs from the queue broadcast, done
+       events held for B responses, write and read errors, eight tasks in
+       flight, list positions, a completion refused while its task runs,
+       task SQE reads beside WIN_DATA reads, tasks across a controller
+       reset, ``rst_n`` alone
 
 Run them with ``make -f dv/unit/front/run.mk run``. Each prints
 ``TEST PASS <name>`` or ``TEST FAIL <name>``. The suite runs on fixed seeds

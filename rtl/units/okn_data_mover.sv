@@ -89,6 +89,10 @@ module okn_data_mover
   logic           xfer_valid;
   xfer_dispatch_t xfer;
 
+  // The command's transfer length and the list position matter to okn_prp only.
+  logic           unused_task_bits;
+
+  assign unused_task_bits = ^{mbx_dm_task.xfer_len, mbx_dm_task.prp_reload};
   assign dm_mbx_task_ready = !parse_all_xfer_valid && !host_task_valid_q && dev_task_ready;
   assign task_fire = mbx_dm_task_valid && dm_mbx_task_ready;
   assign task_to_dev = task_fire && (mbx_dm_task.dir == DIR_TO_DEV);

@@ -265,7 +265,10 @@ module okn_dm_to_dev
 
   turn_state_e        turn_q;
   logic               turn_first_q;
+  // The first chunk is used from the RAM output when the turn loads, never from here.
+  /* verilator lint_off UNUSEDSIGNAL */
   dev_ctx_t           turn_ctx_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   turn_state_t        turn_st_q;
   xfer_len_t          turn_left_q;  // transfer bytes from this chunk on
   logic               turn_last_q;  // this chunk is the transfer's last

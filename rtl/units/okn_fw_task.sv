@@ -183,6 +183,12 @@ module okn_fw_task
     end
   end
 
+  logic unused_qcfg_bits;
+
+  assign unused_qcfg_bits = ^{ctrl_all_qcfg.base_page, ctrl_all_qcfg.size, ctrl_all_qcfg.prio,
+                              ctrl_all_qcfg.cqid, ctrl_all_qcfg.group, ctrl_all_qcfg.ien,
+                              ctrl_all_qcfg.vector[VEC_W-1:AWID_W]};
+
   // AWID OF EACH COMMAND
   // Each CQ's vector is kept from the queue broadcast, and every dispatch stores the AWID of
   // its CQ at its tag, so a task's writes share the ID of the CQE that follows them.
@@ -246,7 +252,6 @@ module okn_fw_task
   logic                          p_pos_hit_q;
   awid_t                         p_awid_q;
   logic         [           1:0] p_sent_q;
-  logic                          p_sent_all_q;
   logic         [           1:0] p_recv_q;
   logic         [          63:0] p_prp1_q;
   logic         [          63:0] p_prp2_q;
@@ -309,12 +314,11 @@ module okn_fw_task
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      post_q       <= POST_IDLE;
-      p_quiesce_q  <= 1'b0;
-      p_raised_q   <= 1'b0;
-      p_sent_q     <= '0;
-      p_sent_all_q <= 1'b0;
-      p_recv_q     <= '0;
+      post_q      <= POST_IDLE;
+      p_quiesce_q <= 1'b0;
+      p_raised_q  <= 1'b0;
+      p_sent_q    <= '0;
+      p_recv_q    <= '0;
     end else begin
       if (post_q == POST_IDLE) begin
         p_quiesce_q <= ctrl_all_quiesce;
@@ -330,9 +334,8 @@ module okn_fw_task
         POST_DECIDE: begin
           if (post_answer_valid) post_q <= POST_IDLE;
           else post_q <= POST_SQE;
-          p_sent_q     <= '0;
-          p_sent_all_q <= 1'b0;
-          p_recv_q     <= '0;
+          p_sent_q <= '0;
+          p_recv_q <= '0;
         end
         POST_SQE: begin
           if (sqe_req_valid) begin

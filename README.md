@@ -49,6 +49,10 @@ tenant from adding latency to another.
   out-of-order and interleaved returns.
 - Hardware fast path for Read, Write and Flush with the NVMe generic status
   checks. Every other command goes to firmware through the mailbox.
+- Firmware data tasks for forwarded commands. Firmware holds staging slots
+  of its own, reads and writes them through a slot window on the buffer's
+  media side, and moves up to 4 KB per task at the command's PRPs through
+  the same data path as the fast path.
 - PRP1, PRP2 and chained PRP lists up to the 1 MB transfer limit, with a
   list window cache and prefetch.
 - A 128 KB staging buffer in 4 KB slots shared with the FTL, and 64
@@ -145,8 +149,13 @@ target and missing feature is listed here with its reason.
   test at gate level.
 - The fakeregfile macros are the only two-port memories in the PDK, so
   narrow two-port RAMs take several 64-bit macros each (273 at release).
-- Firmware data tasks and the slot window are not built. The event kind for
-  a finished task is reserved, and DR-07 is open.
+- Firmware data tasks have unit tests (`dv/unit/front`, `dv/unit/data_mover`,
+  `dv/unit/prp`, `dv/unit/stage_buf`) but no top-level test yet, and the
+  DR-07 case is not run at the top level. The first task of a command with a
+  PRP list can hold the PRP engine, and the fast-path lookups behind it, for
+  one host round trip (FT-01 in `doc/design_review.rst`). Host-to-device
+  tasks take their turns in the Write scheduler as group 0, so they wait
+  behind the Writes of that group.
 - A group can be admitted again at the earliest about 31 cycles after an
   admission, so a zero-limit contract with an increment below about 44
   cycles loses rate (0.76 of contract at 24 cycles, 0.994 at 40.5). These
