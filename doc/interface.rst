@@ -689,8 +689,9 @@ Slot window
   that row from the staging buffer, and a write of SLOT_DATA k writes that
   dword alone, whatever the write strobes. Each access is one media access
   of the buffer, and its response comes after the access has been made, so
-  a read issued after a write's B response sees the written value. When a
-  read and a write wait at once, the write is made first. An access
+  a read issued after a write's B response sees the written value. A read
+  and a write that wait at once are made in the order they asked, the write
+  first when both asked in the same cycle. An access
   answers SLVERR, reads as zero and makes no media access when firmware
   does not hold the selected slot or a task on it is in flight. Slot
   contents are not cleared between uses.

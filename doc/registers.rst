@@ -204,8 +204,10 @@ New waits are:
    * - TASK_POST write
      - B after ``okn_fw_task`` answers, about ten cycles
 
-The read and write channels share the media request. When both wait, the
-write goes first. The task engine shares the SQE window port to
+The read and write channels share the media request through one request
+register, which holds the access stable until the buffer takes it. The
+channel that asks first is loaded first, and the write when both ask in one
+cycle. The task engine shares the SQE window port to
 ``okn_parse`` with WIN_DATA reads. A WIN_DATA read has the port in the cycle
 after its AR, and the engine sends a dword request only in a cycle the read
 channel leaves free. A two-stage shift of owner bits routes each answer,

@@ -694,24 +694,43 @@ module okn_fw_mailbox
   assign mbx_parse_win_dword = win_valid_q ? win_dword_q : task_sqe_dword;
 
   // SLOT WINDOW
-  // One media access per firmware access. A waiting write goes ahead of a waiting read.
-  logic win_wr_wait;
-  logic win_rd_wait;
+  // One media access per firmware access, through a request register that holds it stable until
+  // the buffer takes it. A write is loaded first when both channels ask in one cycle.
+  logic       win_req_valid_q;
+  media_req_t win_req_q;
+  logic       win_load_wr;
+  logic       win_load_rd;
+  logic       win_fire;
 
   assign slot_window_ok = slot_held[row_slot_q] && !slot_in_task[row_slot_q];
-  assign win_wr_wait = (wr_state_q == WR_WIN);
-  assign win_rd_wait = (rd_state_q == RD_SLOT_REQ);
-  assign mbx_buf_win_req_valid = win_wr_wait || win_rd_wait;
-  assign win_wr_fire = win_wr_wait && buf_mbx_win_req_ready;
-  assign win_rd_fire = !win_wr_wait && win_rd_wait && buf_mbx_win_req_ready;
+  assign win_load_wr = (wr_state_q == WR_WIN) && !win_req_valid_q;
+  assign win_load_rd = (rd_state_q == RD_SLOT_REQ) && !win_req_valid_q && !win_load_wr;
+  assign win_fire = win_req_valid_q && buf_mbx_win_req_ready;
+  assign win_wr_fire = win_fire && win_req_q.write;
+  assign win_rd_fire = win_fire && !win_req_q.write;
 
-  always_comb begin
-    mbx_buf_win_req.write    = win_wr_wait;
-    mbx_buf_win_req.slot     = row_slot_q;
-    mbx_buf_win_req.row      = row_row_q;
-    mbx_buf_win_req.dword_en = win_wr_wait ? lane_mask_t'(1) << aw_addr_q[5:2] : '0;
-    mbx_buf_win_req.data     = {BUF_LANES{w_data_q}};
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_req_valid_q <= 1'b0;
+    end else if (win_load_wr || win_load_rd) begin
+      win_req_valid_q <= 1'b1;
+    end else if (win_fire) begin
+      win_req_valid_q <= 1'b0;
+    end
   end
+
+  always_ff @(posedge clk) begin
+    if (win_load_wr || win_load_rd) begin
+      win_req_q.write    <= win_load_wr;
+      win_req_q.slot     <= row_slot_q;
+      win_req_q.row      <= row_row_q;
+      win_req_q.dword_en <= win_load_wr ? lane_mask_t'(1) << aw_addr_q[5:2] : '0;
+      win_req_q.data     <= {BUF_LANES{w_data_q}};
+    end
+  end
+
+  assign mbx_buf_win_req_valid = win_req_valid_q;
+  assign mbx_buf_win_req = win_req_q;
 
   // FIRMWARE SLOTS AND DATA TASKS
   okn_fw_task #(

@@ -1426,20 +1426,40 @@ module tb_fw_mailbox;
         break;
       end
     end
-    // a read and a write waiting together: the write is made first
+    // A read and a write of one dword that wait together are made in the order they asked, and
+    // a read that waits behind a write sees the written value.
     write_ok(A_SLOT_ROW, slots[0], "race row");
     win_ready_percent = 0;
     fork
       write_resp(A_SLOT_DATA + 16'd8, 32'hCAFE_0001, AXI_RESP_OKAY, "race write");
       begin
+        while (!(mbx_buf_win_req_valid && mbx_buf_win_req.write)) @(negedge clk);
         read_resp(A_SLOT_DATA + 16'd8, AXI_RESP_OKAY, data, "race read");
-        if (data != 32'hCAFE_0001) fail($sformatf("read waiting beside a write saw %h", data));
+        if (data != 32'hCAFE_0001) fail($sformatf("read waiting behind a write saw %h", data));
       end
       begin
+        while (!(mbx_buf_win_req_valid && mbx_buf_win_req.write)) @(negedge clk);
         repeat (12) @(negedge clk);
         win_ready_percent = 60;
       end
     join
+    win_ready_percent = 0;
+    fork
+      begin
+        read_resp(A_SLOT_DATA + 16'd8, AXI_RESP_OKAY, data, "race read first");
+        if (data != 32'hCAFE_0001) fail($sformatf("read ahead of a write saw %h", data));
+      end
+      begin
+        while (!(mbx_buf_win_req_valid && !mbx_buf_win_req.write)) @(negedge clk);
+        write_resp(A_SLOT_DATA + 16'd8, 32'hCAFE_0002, AXI_RESP_OKAY, "race write second");
+      end
+      begin
+        while (!(mbx_buf_win_req_valid && !mbx_buf_win_req.write)) @(negedge clk);
+        repeat (12) @(negedge clk);
+        win_ready_percent = 60;
+      end
+    join
+    if (buf_model[slots[0]][0][2] !== 32'hCAFE_0002) fail("second race write not in the buffer");
     foreach (slots[i]) begin
       write_resp(A_SLOT_FREE, slots[i], AXI_RESP_OKAY, "window free");
       model_slot_held[slots[i]] = 1'b0;
