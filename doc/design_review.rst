@@ -287,7 +287,9 @@ faults below were fixed in the specification first.
      - The FTL is capped at its limit minus the larger of FW_SLOT_LIMIT and
        the slots firmware holds, and SLOT_ALLOC is served only while the
        FTL holds no more than its share.
-     - unit_stage_buf (limit raised under a full FTL, firmware slots held)
+     - unit_stage_buf (FW_SLOT_LIMIT raised while the FTL holds grants,
+       FTL cap and SLOT_ALLOC checked against a model); the lowered case
+       under a Write load is not run
    * - FT-04
      - A completion posted while a task of its tag was in flight let the
        tag be freed and dispatched again under the running task, which then
