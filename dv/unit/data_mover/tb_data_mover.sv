@@ -1453,7 +1453,11 @@ module tb_data_mover;
       check_task(tag, expect_status, scenario);
       win_lock = 1'b0;
     end
+    // frees share the firmware port with the allocations of the other commands
+    while (alloc_lock) @(negedge clk);
+    alloc_lock = 1'b1;
     fw_free(slot);
+    alloc_lock = 1'b0;
     retire_task_command(tag);
   endtask
 
