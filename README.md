@@ -155,7 +155,9 @@ target and missing feature is listed here with its reason.
   PRP list can hold the PRP engine, and the fast-path lookups behind it, for
   one host round trip (FT-01 in `doc/design_review.rst`). Host-to-device
   tasks take their turns in the Write scheduler as group 0, so they wait
-  behind the Writes of that group.
+  behind the Writes of that group. `okn_fw_mailbox` has grown to about 930
+  lines with the slot window, past the 600-line guide, and is not split yet.
+  None of the new logic has been through synthesis or timing.
 - A group can be admitted again at the earliest about 31 cycles after an
   admission, so a zero-limit contract with an increment below about 44
   cycles loses rate (0.76 of contract at 24 cycles, 0.994 at 40.5). These
