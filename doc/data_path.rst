@@ -245,6 +245,60 @@ already raised stay valid (the muxes stop taking them), owed W beats are
 sent and R beats with ``discard`` are consumed without a buffer write.
 ``ctrl_all_clear`` returns every control flop of both units to reset.
 
+Firmware data tasks
+-------------------
+
+A firmware task enters the data path as a dispatch and one chunk, so it
+runs through the same planner, turn engine, PRP lookups, read tags and
+write port as a fast-path chunk. The mailbox sends ``mbx_all_task``
+(``fw_task_t``: tag, direction, command transfer length, task end, PRP1,
+PRP2, chunk, slot, bytes). The top gives ``parse_all_xfer`` priority, so
+``all_mbx_task_ready`` is low in a cycle with a fast-path dispatch and
+while the data mover still holds the previous task (``dm_mbx_task_ready``).
+
+- ``okn_prp`` gets the task as a dispatch with the command's transfer
+  length, so PRP2 means a page or a list exactly as it would for the whole
+  command. The top sends it with direction ``DIR_NONE``, which parse never
+  uses, and ``okn_prp`` then writes the cursor but offers no windows. A
+  task's first lookup can land anywhere in the list, so windows offered for
+  the list start would mostly stay marked as fetched ahead. A task that
+  continues its command's list position (``mbx_all_task.prp_reload`` = 0)
+  sends no PRP dispatch at all.
+- The data mover gets the dispatch with the length replaced by the task end
+  (offset plus length) and the AWID of the command's CQ. The task's chunk
+  is then always the transfer's last, so no read crosses into a next chunk
+  and the done comes after that chunk.
+- A sixth per-tag bit, ``tag_task_q``, is written at every dispatch. The
+  done register carries it, and a task's done leaves on ``dm_mbx_task_done``
+  instead of ``dm_cpl_done``. The status rules are those of a command.
+
+Device to host
+  The dispatch cycle loads a one-entry post register with {tag, chunk,
+  slot, bytes}. From the next cycle it is offered to the Read ring ahead of
+  ``ftl_nvme_rd_post``, which is held not ready while it waits. The planner
+  reads the context two or more cycles after the dispatch wrote it, so no
+  bypass is needed. The beat generator frees the slot as usual, and the
+  pool ignores the free because firmware owns the slot.
+
+Host to device
+  The dispatch cycle loads a one-entry enqueue register with the tag. The
+  enqueue stage takes it ahead of ``parse_dm_write`` (which waits a cycle)
+  and puts it on the list of group 0 without a group RAM read. The write
+  context RAM has three more fields, written at every dispatch: task,
+  first chunk and slot. When a task's first turn loads its state it starts
+  from the first chunk instead of chunk 0, and in the allocation stage it
+  takes its own slot without asking the pool or touching the claim. The
+  task's chunk starts on PRP1's offset in page k, like chunk 0 does in page
+  0, so the start rule tests "chunk 0 or task" instead of "chunk 0". The
+  chunk record is created in that cycle with no previous chunk to wait for.
+  When the record is posted, the top takes the post itself because the
+  tag's task bit is set, and ``nvme_ftl_wr_post_valid`` stays low. The done
+  follows that handshake as for a Write.
+
+A task is never cancelled, since ``okn_cpl`` cancels only fast-path tags.
+Under ``ctrl_all_quiesce`` the mailbox posts nothing, and a task already in
+the data path stops like a chunk and is cleared by ``ctrl_all_clear``.
+
 Staging buffer
 --------------
 
@@ -260,8 +314,34 @@ of ``slot_next``. Write data is rotated to the lanes, and read data is
 rotated back and returned two cycles after acceptance. Media requests are
 whole rows and return three cycles after acceptance. Both return in order.
 
+The media side serves the FTL and firmware's slot window. A waiting window
+request takes a media cycle the FTL does not use. A 4-bit age counts the
+FTL accesses made while the window waits, and at 8 the window is picked
+ahead of the FTL. Window reads return through the same three-stage pipe
+with a bit that routes the data to ``buf_mbx_win_rdata``. That bit and its
+valid are reset by ``rst_n`` only, so a window read made just before a
+``ctrl_all_clear`` still returns and the mailbox never waits forever.
+
 The pool keeps a free vector and registered candidates: the lowest free
 slot for the data mover and the highest for the FTL grant register.
+Firmware allocations (``mbx_buf_fw_alloc``) also take the highest
+candidate. They go ahead of the grant register, which loads a cycle later,
+and need two free slots when the data mover allocates in the same cycle. A
+per-slot firmware owner bit is set at the allocation. Frees and releases
+of a slot with that bit set are ignored, and only ``mbx_buf_fw_free``
+returns it. ``ctrl_all_clear`` returns every slot.
+
+The FTL's cap (FTL limit minus the larger of FW_SLOT_LIMIT and the firmware
+slots held) is registered, so a change reaches the grant register a cycle
+late. A firmware allocation also needs the FTL count at or below the FTL
+limit minus FW_SLOT_LIMIT, so raising FW_SLOT_LIMIT while the FTL holds more
+than its new share waits for the FTL instead of taking the slot a crossing
+read needs. Because writes, FTL
+grants and firmware slots are capped at 32 together, a write's crossing
+allocation and a firmware allocation below its limit always find a free
+slot. Without the reservation an idle FTL could hold the slots that a
+crossing read needs while firmware holds the rest, and the turn engine
+would wait for a slot that never comes.
 
 .. list-table::
    :header-rows: 1
@@ -275,10 +355,17 @@ slot for the data mover and the highest for the FTL grant register.
    * - crossing allocation (``cont`` = 1)
      - one slot free and writes held below the limit
    * - FTL grants held, the grant register included
-     - at most the FTL limit
+     - at most the FTL limit minus the larger of FW_SLOT_LIMIT and the
+       firmware slots held
    * - owner of a returned slot
      - a per-slot bit, set at grant and cleared at allocation, picks the
        count that falls
+   * - firmware slots held
+     - at most FW_SLOT_LIMIT, counted apart from the other two
+   * - firmware allocation
+     - one slot free, firmware below its limit, FTL grants held at most
+       the FTL limit minus FW_SLOT_LIMIT, two free when the data mover
+       allocates in the same cycle
 
 Verification
 ------------
@@ -289,7 +376,11 @@ Both units have a testbench of their own under ``dv/unit``. Each is run with
 The staging buffer test drives random host windows and media rows against a
 dword model, checks the read latency to the cycle, drives the pool from a
 model of who holds each slot, and ends with a clear and a reset in
-traffic.
+traffic. The slot window joins the random traffic, and a run with both the
+window and the FTL always asking measures the FTL's share. The pool model
+covers firmware allocations and frees, ignored returns of firmware slots by
+the data path, FW_SLOT_LIMIT raised while the FTL holds all its grants,
+and a window read that meets a clear.
 
 The data mover test runs the real staging buffer with behavioural PRP, host
 memory, FTL and completion sides. Host reads return after a random latency
@@ -301,6 +392,14 @@ offsets, a chunk boundary inside a host beat, 1 MB transfers, read and PRP
 errors, cancel, sixteen unaligned 8 KB Writes, 64 reads outstanding, tenant
 fairness, a quiesce and clear in traffic, a reset in traffic followed at
 once by new commands, and 128 KB streams at a fixed 1,150-cycle latency.
+The ``tasks`` scenario runs 17 firmware tasks beside fast-path traffic, on
+slots taken through the firmware port and filled or read back through the
+window port: an Identify of 4 KB behind an unaligned PRP1, a 14 KB log page
+in four tasks, host-to-device tasks at a PRP1 offset of 1FCh, tasks of a
+1 MB command at chunks 3, 255 and 7 (400 and 4 bytes long among them), a
+list read error, a list entry with an offset, and a host read error. It
+checks each task's status and data, that no task chunk reaches the FTL or
+``dm_cpl_done``, and that every firmware slot is back at the end.
 For the Write stream the FTL releases slots without reading them, and the
 host returns reads oldest first.
 
@@ -328,8 +427,13 @@ host returns reads oldest first.
    * - buffer accesses, both sides always asking
      - 2001 host and 2000 media in 4000 cycles
      - one per side every second cycle
+   * - FTL media accesses beside a window that always asks (seed 7)
+     - 3556 FTL and 445 window in 4000 cycles
+     - at least 8 of 9 for the FTL
 
-The stream rates run from the first data beat to the last. At the top level
+The data mover figures were run again with the firmware tasks in place, on
+seed 11 only, and did not change. The stream rates run from the first data
+beat to the last. At the top level
 the FTL's own media reads share the buffer with Write landing, and the two
 together need the whole buffer.
 
