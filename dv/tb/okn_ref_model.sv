@@ -41,6 +41,7 @@ module okn_ref_model
     int sqid;
     int cid;
     int sq_index;
+    longint unsigned position;  // entries rung on the SQ before this one
     nvme_sqe_t sqe;
     bit forwarded;
     cmd_state_e state;
@@ -74,6 +75,8 @@ module okn_ref_model
   int sq_tail[NUM_Q];
   int sq_last_sqhd[NUM_Q];
   int sq_slot_cid[NUM_Q][int];
+  longint unsigned sq_rung_count[NUM_Q];
+  longint unsigned sq_passed_count[NUM_Q];
 
   bit cq_on[NUM_Q];
   int cq_entries[NUM_Q];
@@ -263,6 +266,8 @@ module okn_ref_model
     sq_tail[qid] = 0;
     sq_last_sqhd[qid] = 0;
     sq_slot_cid[qid].delete();
+    sq_rung_count[qid]   = 0;
+    sq_passed_count[qid] = 0;
   endtask
 
   // Entries rung but never admitted go with the queue.
@@ -345,12 +350,14 @@ module okn_ref_model
         key = key_of(qid, sq_slot_cid[qid][index]);
         if (cmds.exists(key) && cmds[key].state == CMD_WRITTEN) begin
           cmds[key].state = CMD_RUNG;
+          cmds[key].position = sq_rung_count[qid];
           if (cmds[key].forwarded) forwarded++;
           rung++;
         end
         sq_slot_cid[qid].delete(index);
       end
       index = (index + 1) % sq_entries[qid];
+      sq_rung_count[qid]++;
     end
     sq_tail[qid] = value;
   endtask
@@ -424,6 +431,35 @@ module okn_ref_model
     else fw_by_cid[cid&32'hFFFF].push_back(entry);
   endtask
 
+  // SQ HEAD BY POSITION
+  // Entries are counted from the SQ's creation, so a slot the host refilled while its earlier
+  // command is still in flight is told apart by count. SQHD never moves back and the host keeps
+  // fewer than size entries rung past the last SQHD it has seen, so one count fits the ring
+  // position.
+  function automatic void check_sqhd(int sqid, int sqhd, cmd_t cmd, string where);
+    int entries;
+    longint unsigned passed;
+    entries = sq_entries[sqid];
+    passed  = sq_passed_count[sqid] + longint'(ring_distance(sq_last_sqhd[sqid], sqhd, entries));
+    if (sqhd >= entries || passed > sq_rung_count[sqid] || passed <= cmd.position) begin
+      mismatch($sformatf(
+               "SQHD %0d out of bounds (entry %0d of %0d rung, previous SQHD %0d after %0d): %s; %s",
+               sqhd,
+               cmd.position,
+               sq_rung_count[sqid],
+               sq_last_sqhd[sqid],
+               sq_passed_count[sqid],
+               where,
+               describe(
+                   cmd
+               )
+               ));
+      return;
+    end
+    sq_last_sqhd[sqid] = sqhd;
+    sq_passed_count[sqid] = passed;
+  endfunction
+
   // COMPLETIONS
   task automatic ref_cqe_seen(input int cqid, input int slot, input logic [127:0] cqe_bits);
     nvme_cqe_t cqe;
@@ -432,7 +468,6 @@ module okn_ref_model
     int cid;
     int key;
     int sqhd;
-    int entries;
     logic [14:0] seen;
     string where;
     string alternative;
@@ -498,29 +533,7 @@ module okn_ref_model
       return;
     end
 
-    // SQHD lies past the entry itself and not past the tail rung so far
-    entries = sq_entries[sqid];
-    if (sqhd >= entries || ring_distance(
-            (cmd.sq_index + 1) % entries, sqhd, entries
-        ) > ring_distance(
-            (cmd.sq_index + 1) % entries, sq_tail[sqid], entries
-        ) || ring_distance(
-            sq_last_sqhd[sqid], sqhd, entries
-        ) > ring_distance(
-            sq_last_sqhd[sqid], sq_tail[sqid], entries
-        ))
-      mismatch($sformatf(
-               "SQHD %0d out of bounds (entry %0d, tail %0d, previous SQHD %0d): %s; %s",
-               sqhd,
-               cmd.sq_index,
-               sq_tail[sqid],
-               sq_last_sqhd[sqid],
-               where,
-               describe(
-                   cmd
-               )
-               ));
-    else sq_last_sqhd[sqid] = sqhd;
+    check_sqhd(sqid, sqhd, cmd, where);
 
     // status and DW0 decided by firmware
     if (cmd.forwarded && !cmd.status_known) begin

@@ -52,6 +52,11 @@ module okn_tb_host_drv
   int sq_cq[NUM_Q];
   int sq_next_cid[NUM_Q];
   int sq_outstanding[NUM_Q];
+  bit sq_reuse[NUM_Q];  // slots refilled once SQHD passes them, commands still in flight
+  longint unsigned sq_written[NUM_Q];  // entries written since the SQ was created
+  longint unsigned sq_passed[NUM_Q];  // entries SQHD has passed, as seen in consumed CQEs
+  longint unsigned sq_landed[NUM_Q];  // CQEs of the SQ written to host memory
+  int sq_flight_peak[NUM_Q];  // most commands written and without a CQE in host memory
   bit cq_on[NUM_Q];
   longint unsigned cq_base[NUM_Q];
   int cq_entries[NUM_Q];
@@ -78,6 +83,7 @@ module okn_tb_host_drv
     int sqid;
     int cid;
     int sq_index;
+    longint unsigned position;  // entries written to the SQ before this one
     logic [7:0] opcode;
     int nsid;
     longint unsigned slba;
@@ -415,6 +421,10 @@ module okn_tb_host_drv
     sq_entries[qid] = entries;
     sq_tail[qid] = 0;
     sq_head[qid] = 0;
+    sq_written[qid] = 0;
+    sq_passed[qid] = 0;
+    sq_landed[qid] = 0;
+    sq_flight_peak[qid] = 0;
     sq_cq[qid] = cq;
     okn_tb_top.u_fw.create_sq(qid, sq_base[qid], entries, prio, cq, group);
     okn_tb_top.u_ref.ref_sq_created(qid, entries, cq);
@@ -600,9 +610,11 @@ module okn_tb_host_drv
     return 0;
   endfunction
 
-  // Like a host driver, keep at most size minus one commands of an SQ outstanding.
+  // By default keep at most size minus one commands of an SQ outstanding. In reuse mode only the
+  // SQHD seen in CQEs limits the host, as NVMe allows.
   function automatic bit sq_full(int q);
-    return (sq_tail[q] + 1) % sq_entries[q] == sq_head[q] || sq_outstanding[q] >= sq_entries[q] - 1;
+    if ((sq_tail[q] + 1) % sq_entries[q] == sq_head[q]) return 1'b1;
+    return !sq_reuse[q] && sq_outstanding[q] >= sq_entries[q] - 1;
   endfunction
 
   // Expected status: exp_sc -1 takes the check table for the fast path and firmware's rule otherwise.
@@ -634,6 +646,7 @@ module okn_tb_host_drv
     rec.sqid = sqid;
     rec.cid = cid;
     rec.sq_index = sq_tail[sqid];
+    rec.position = sq_written[sqid];
     rec.opcode = opcode;
     rec.nsid = nsid;
     rec.slba = slba;
@@ -704,6 +717,9 @@ module okn_tb_host_drv
     if (exp_sc >= 0 || exp_status != 0)
       okn_tb_top.u_ref.ref_expect_error(sqid, cid, rec.exp_status);
     sq_tail[sqid] = (sq_tail[sqid] + 1) % sq_entries[sqid];
+    sq_written[sqid]++;
+    if (int'(sq_written[sqid] - sq_landed[sqid]) > sq_flight_peak[sqid])
+      sq_flight_peak[sqid] = int'(sq_written[sqid] - sq_landed[sqid]);
     submitted++;
     if (ring) ring_sq_now(sqid);
   endtask
@@ -1009,6 +1025,7 @@ module okn_tb_host_drv
                           ));
     cq_shadow_tail[q] = (slot + 1) % cq_entries[q];
     if (cq_shadow_tail[q] == 0) cq_shadow_phase[q] = ~cq_shadow_phase[q];
+    if (int'(cqe[95:80]) < NUM_Q) sq_landed[int'(cqe[95:80])]++;
     okn_tb_top.u_ref.ref_cqe_seen(q, slot, cqe);
   endtask
 
@@ -1026,8 +1043,7 @@ module okn_tb_host_drv
     int key;
     logic [14:0] status;
     cmd_rec_t rec;
-    int span;
-    int reach;
+    longint unsigned passed;
 
     cqe = okn_tb_top.u_mem.read_cqe(cq_base[q] + 16 * longint'(cq_head[q]));
     sqid = int'(cqe[95:80]);
@@ -1063,19 +1079,26 @@ module okn_tb_host_drv
             cid
         ))
       okn_tb_top.tb_error($sformatf("SQ %0d cid %0d DW0 %h", sqid, cid, cqe[31:0]));
-    // SQHD lies past the entry itself and not past the tail the host had written
-    span  = (sqhd - (rec.sq_index + 1) + 2 * sq_entries[sqid]) % sq_entries[sqid];
-    reach = (sq_tail[sqid] - (rec.sq_index + 1) + 2 * sq_entries[sqid]) % sq_entries[sqid];
-    if (sqhd >= sq_entries[sqid] || span > reach)
+    // SQHD lies past the entry itself and not past the tail the host had written. The host never
+    // writes more than size minus one entries past the last SQHD it saw, so the ring position
+    // names exactly one count of passed entries.
+    passed = sq_passed[sqid] + longint'((sqhd - int'(sq_passed[sqid] % longint'(sq_entries[sqid])) +
+                                         sq_entries[sqid]) % sq_entries[sqid]);
+    if (sqhd >= sq_entries[sqid] || passed > sq_written[sqid] || passed <= rec.position)
       okn_tb_top.tb_error($sformatf(
-                          "SQ %0d cid %0d index %0d: SQHD %0d outside, tail %0d",
+                          "SQ %0d cid %0d index %0d entry %0d: SQHD %0d outside, %0d written, %0d passed before",
                           sqid,
                           cid,
                           rec.sq_index,
+                          rec.position,
                           sqhd,
-                          sq_tail[sqid]
+                          sq_written[sqid],
+                          sq_passed[sqid]
                           ));
-    if (sqhd < sq_entries[sqid]) sq_head[sqid] = sqhd;
+    else begin
+      sq_passed[sqid] = passed;
+      sq_head[sqid]   = sqhd;
+    end
     if (rec.data_check && status == 0) check_pattern(key);
     release_pages(key);
     okn_tb_top.u_mem.ord_drop(key);
@@ -1151,6 +1174,7 @@ module okn_tb_host_drv
       msix_seen[q] = 0;
       msix_ready[q] = 1'b0;
       sq_next_cid[q] = 0;
+      sq_reuse[q] = 1'b0;
       sq_done[q] = 0;
       sq_lat_sum[q] = 0;
       sq_lat_max[q] = 0;
