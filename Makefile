@@ -4,7 +4,7 @@ BUILD ?= $(CURDIR)/build
 export BUILD
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab formal coverage model mutants synth pnr unitpnr gate clean ci
+.PHONY: all lint test seeds elab formal coverage model mutants synth pnr unitpnr gate clean ci
 
 all: lint test elab
 
@@ -13,6 +13,9 @@ lint:
 
 test:
 	bash scripts/run_tests.sh
+
+seeds:
+	$(MAKE) --no-print-directory -f dv/top/run.mk seeds
 
 elab:
 	bash scripts/elab.sh

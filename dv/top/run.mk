@@ -33,7 +33,14 @@ TOP_FLAGS := --binary --timing --assert -j 0 --x-initial unique --x-assign uniqu
 # An assertion failure is counted and reported, and the run goes on to the test's own verdict.
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+1000000
 
-.PHONY: run build force
+# Seed sweeps: make -f dv/top/run.mk seeds SEEDS="1 2 3"
+# One seed of every test takes about 6.5 minutes of CPU time, so the CI set needs about three
+# minutes of an otherwise idle 8-core machine once the binary is built.
+SEEDS ?= 1 2 3 4 5 6 7 8 9 10
+CI_SEEDS := 1 2 3
+SEED_RUNS = $(foreach seed,$(SEEDS),$(TOP_TESTS:%=seed_$(seed)_%))
+
+.PHONY: run build force seeds ci_seeds
 
 run:
 	@$(MAKE) --no-print-directory -f dv/top/run.mk build
@@ -49,17 +56,40 @@ $(TOP_BIN): $(TB_SRCS) $(TB_INCS) $(wildcard rtl/*.f rtl/*.sv rtl/common/*.sv rt
 
 force:
 
-top_%: $(TOP_BIN) force
-	@log=$(TOP_OUT)/$*.log; \
-	timeout $(TEST_TIMEOUT) $(TOP_BIN) +TEST=$* +SEED=$(SEED) $(RUN_FLAGS) >$$log 2>&1; \
+# Verdict of one run from its log in $$log, with $$name the test as reported
+define verdict
 	grep -E '^MEASURE ' $$log; \
 	asserts=$$(grep -c 'Assertion failed' $$log); \
 	if [ "$$asserts" -ne 0 ]; then \
 		first=$$(grep -m1 'Assertion failed' $$log | sed -E 's/.*\.([a-z_0-9]+): .assert. failed.*/\1/'); \
 		own=$$(grep -m1 -oE '^TEST (PASS|FAIL)' $$log | cut -c6-); \
-		echo "TEST FAIL top_$*: $$asserts assertion failures, first $$first; testbench checks $${own:-none}"; \
+		echo "TEST FAIL $$name: $$asserts assertion failures, first $$first; testbench checks $${own:-none}"; \
 	elif grep -qE '^TEST (PASS|FAIL) ' $$log; then \
-		grep -E '^TEST (PASS|FAIL) ' $$log; \
+		grep -m1 -E '^TEST (PASS|FAIL) ' $$log | sed -E "s/^TEST (PASS|FAIL) [^: ]+/TEST \1 $$name/"; \
 	else \
-		echo "TEST FAIL top_$*: no verdict, see $$log"; \
+		echo "TEST FAIL $$name: no verdict, see $$log"; \
 	fi
+endef
+
+top_%: $(TOP_BIN) force
+	@log=$(TOP_OUT)/$*.log; name=top_$*; \
+	timeout $(TEST_TIMEOUT) $(TOP_BIN) +TEST=$* +SEED=$(SEED) $(RUN_FLAGS) >$$log 2>&1; \
+	$(verdict)
+
+seeds:
+	@$(MAKE) --no-print-directory -f dv/top/run.mk build
+	@mkdir -p $(TOP_OUT)
+	@$(MAKE) --no-print-directory -f dv/top/run.mk -j $(JOBS) $(SEED_RUNS) | tee $(TOP_OUT)/seeds.log
+	@echo "seeds $(SEEDS): $$(grep -c '^TEST PASS' $(TOP_OUT)/seeds.log) passed," \
+		"$$(grep -c '^TEST FAIL' $(TOP_OUT)/seeds.log) failed"
+
+ci_seeds:
+	@$(MAKE) --no-print-directory -f dv/top/run.mk SEEDS="$(CI_SEEDS)" seeds
+
+# One run of the sweep, seed_<seed>_<test>. Its verdict names the seed after the test.
+seed_%: $(TOP_BIN) force
+	@seed=$(firstword $(subst _, ,$*)); test=$(patsubst $(firstword $(subst _, ,$*))_%,%,$*); \
+	mkdir -p $(TOP_OUT)/seed$$seed; log=$(TOP_OUT)/seed$$seed/$$test.log; name="top_$$test seed $$seed"; \
+	timeout $(TEST_TIMEOUT) $(TOP_BIN) +TEST=$$test +SEED=$$seed +verilator+rand+reset+2 \
+		+verilator+seed+$$seed +verilator+error+limit+1000000 >$$log 2>&1; \
+	$(verdict)
