@@ -20,9 +20,11 @@ TOP_TESTS := smoke_read read_write_flush prp2_two_page unaligned_prp1 chunk_in_b
 TOP_TESTS_MODEL := admit_single_entry cq_room_consecutive_doorbells cq_room_shared_cq \
 	cqe_back_to_back reset_admitted_unfetched sq2_cq2_wrap axi_decerr
 TOP_TESTS_REVIEW := shutdown_aer cq_stall_isolation single_queue_contract write_fairness stop_delete_race
-TOP_TESTS += $(TOP_TESTS_MODEL) $(TOP_TESTS_REVIEW)
+TOP_TESTS_REUSE := sq_reuse_size2 sq_reuse_held sq_reuse_cq_backpressure
+TOP_TESTS += $(TOP_TESTS_MODEL) $(TOP_TESTS_REVIEW) $(TOP_TESTS_REUSE)
 
-TB_INCS := dv/tb/okn_tb_tests.sv dv/tb/okn_tb_tests_model.sv dv/tb/okn_tb_tests_review.sv
+TB_INCS := dv/tb/okn_tb_tests.sv dv/tb/okn_tb_tests_model.sv dv/tb/okn_tb_tests_review.sv \
+	dv/tb/okn_tb_tests_reuse.sv
 
 TB_SRCS := dv/tb/okn_ref_model.sv dv/tb/okn_tb_host_mem.sv dv/tb/okn_tb_host_drv.sv \
 	dv/tb/okn_tb_ftl.sv dv/tb/okn_tb_fw.sv dv/tb/okn_tb_top.sv
