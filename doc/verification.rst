@@ -107,9 +107,17 @@ Every CQE is checked on landing:
 - the slot is not one the host has not released with a head doorbell,
 - its SQ exists and completes on this CQ,
 - the command was written and rung, and has not completed before,
-- SQHD is at least the entry's own index plus one, not beyond the tail rung
-  so far, and never moves backwards,
+- SQHD has passed the entry itself, has not passed the last entry rung so
+  far, and never moves backwards,
 - status and DW0 match the prediction.
+
+The SQHD check counts entries from the creation of the SQ rather than
+comparing ring positions. Each rung entry gets its count when the doorbell
+covers it, and the model keeps the count that the last SQHD stands for. A
+new SQHD is read as the nearest count at or after that one with the same
+ring position. The host never has more than size minus one entries rung past
+the last SQHD it saw, so exactly one count fits, and the check stays exact
+when the host has refilled a slot whose earlier command is still in flight.
 
 ``ref_final_check`` reports every command that was rung and never completed.
 Commands dropped by a controller reset or by deleting their SQ are counted,
@@ -192,9 +200,18 @@ once, which holds the C++ build to a few minutes.
 
 Data is a pattern of namespace, LBA and dword within the block. The driver
 fills Write buffers with it and checks Read buffers against it, and the FTL
-model fills Read slots and checks Write slots with the same function. The
-driver keeps at most size minus one commands outstanding on an SQ, as host
-drivers do.
+model fills Read slots and checks Write slots with the same function.
+
+By default the driver keeps at most size minus one commands outstanding on
+an SQ, as many host drivers do. A test can put an SQ in reuse mode
+(``sq_reuse``), in which only the SQHD seen in consumed CQEs limits the
+host. A slot is then written again as soon as SQHD has passed it, even while
+the command it held is still in flight, so an SQ can have more commands in
+flight than entries. Because the host learns SQHD only from CQEs of the same
+SQ, one CQE can free at most size minus one slots. On an SQ of two entries
+the only rung entry is the one whose CQE the host is waiting for, so reuse
+cannot get past one command in flight there, and three entries is the
+smallest SQ on which commands pile up.
 
 Checks
 ~~~~~~
@@ -210,8 +227,9 @@ Checks
   full CQ. An MSI-X message is one beat with 4 strobes at its vector's
   address.
 - Completions: every CQE names an outstanding CID of an SQ on that CQ, with
-  the expected status and an SQHD between the entry and the tail, exactly
-  once. The reference model checks the same stream independently.
+  the expected status and an SQHD between the entry and the tail, counted
+  as in the reference model, exactly once. The reference model checks the
+  same stream independently.
 - FTL: each tag is completed exactly once, Write chunks arrive in order with
   the right byte count, and a post after an error completion is an error.
 
@@ -298,6 +316,15 @@ Tests
      - sixteen 1 MB Writes of one tenant, 4 KB Writes of another
    * - ``top_stop_delete_race``
      - firmware stops, polls and deletes an SQ the host keeps ringing
+   * - ``top_sq_reuse_size2``
+     - SQ of two entries in reuse mode, 60 commands with slow FTL replies
+   * - ``top_sq_reuse_held``
+     - SQ of three entries in reuse mode, the FTL holding 30 Reads while
+       Reads of an inactive namespace free the slots, then Q_INFLIGHT
+   * - ``top_sq_reuse_cq_backpressure``
+     - SQ of 16 entries in reuse mode on a CQ of 64, host taking one CQE
+       every 40 cycles with pauses of 2,000 cycles, more than 16 commands
+       in flight
    * - ``top_lat_*``, ``top_bw_*``
      - the latency and bandwidth targets, host memory in fixed mode
 
@@ -337,9 +364,80 @@ of the two PRP1 offsets, each over twelve 128 KB commands on four SQs.
      - 27.4 bytes/cycle
      - 27.6
 
+The slot reuse tests print how many commands of the SQ were written and
+without a CQE in host memory at once. On seed 1 this was 1 on the SQ of two
+entries, 31 on the SQ of three entries (30 held Reads and the Read of an
+inactive namespace just written), and 70 on the SQ of 16 entries.
+Q_INFLIGHT read 30 while the FTL held the 30 Reads, once the B response of
+the last CQE had arrived.
+
 Cases where the design and the specification disagree are kept in
 ``dv/tests/cases/failures.txt`` with their stimulus, expected and seen
 behaviour, and the failing tests stay in the suite.
+
+Seeds
+~~~~~
+
+``+SEED`` seeds the models and ``+verilator+seed`` the random initial state
+of the design, and a seed sweep sets both to the same value. ``make test``
+runs seed 1. The sweep runs every top-level test on each seed of ``SEEDS``
+(1 to 10 by default), with a log per run under ``$BUILD/top/seed<N>``, and
+ends with the counts.
+
+.. code-block:: sh
+
+   make seeds SEEDS="1 2 3 4 5 6 7 8 9 10"
+   make -f dv/top/run.mk BUILD=build ci_seeds    # the CI set, CI_SEEDS
+
+Each verdict names its seed (``TEST FAIL top_<name> seed <N>: reason``). A
+failure that cannot be fixed at once is listed in ``dv/known_issues.txt``
+with its seed in the reason.
+
+``CI_SEEDS`` in ``dv/top/run.mk`` holds seeds 1, 2 and 3. One seed of all 43
+tests took 5.4 to 7.0 minutes of CPU time (user time summed over the runs
+of seeds 3 to 10), and no run took more than a minute of CPU time, so the CI
+set needs about three minutes of an idle 8-core machine after the build. We
+have not timed it on such a machine. The sweeps below ran three tests at a
+time on a shared machine with a load of 30 to 55, where a seed took 10 to 25
+minutes of wall time.
+
+.. list-table:: Seed sweeps
+   :header-rows: 1
+
+   * - Testbench
+     - Seeds
+     - Runs
+     - Passed
+   * - before slot reuse (SQHD by ring position)
+     - 1 and 2, all 40 tests
+     - 80
+     - 80
+   * - before slot reuse
+     - 3, 25 of the 40 tests, then stopped
+     - 25
+     - 25
+   * - with slot reuse, the 40 earlier tests
+     - 1 and 2
+     - 80
+     - 80
+   * - with slot reuse, the 3 reuse tests
+     - 1 and 2
+     - 6
+     - 6
+   * - with slot reuse, all 43 tests
+     - 3 to 10
+     - 344
+     - 344
+
+No run had an assertion failure. The runs of the 40 earlier tests on seeds 1
+and 2 used a build whose host driver lacked the count of CQEs per SQ that the
+reuse tests report and no other test reads. Every other run used one build
+of the committed testbench. The measured latencies and bandwidths of seed 1
+were the same with both testbenches.
+
+The runs above called the binary directly with the plusargs of the sweep,
+three at a time. ``make seeds`` itself has only been run against a stand-in
+binary, and the CI set has not been timed on an idle machine.
 
 Regulator behind the arbiter
 ----------------------------
