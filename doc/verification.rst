@@ -398,8 +398,9 @@ tests took 5.4 to 7.0 minutes of CPU time (user time summed over the runs
 of seeds 3 to 10), and no run took more than a minute of CPU time, so the CI
 set needs about three minutes of an idle 8-core machine after the build. We
 have not timed it on such a machine. The sweeps below ran three tests at a
-time on a shared machine with a load of 30 to 55, where a seed took 10 to 25
-minutes of wall time.
+time on a shared machine. At a load of 30 to 55 a seed took 10 to 25 minutes
+of wall time, and seed 11 through ``make seeds`` with ``JOBS=3`` took 3
+minutes at a load of about 20.
 
 .. list-table:: Seed sweeps
    :header-rows: 1
@@ -428,6 +429,10 @@ minutes of wall time.
      - 3 to 10
      - 344
      - 344
+   * - with slot reuse, all 43 tests, ``make seeds``
+     - 11
+     - 43
+     - 43
 
 No run had an assertion failure. The runs of the 40 earlier tests on seeds 1
 and 2 used a build whose host driver lacked the count of CQEs per SQ that the
@@ -435,9 +440,8 @@ reuse tests report and no other test reads. Every other run used one build
 of the committed testbench. The measured latencies and bandwidths of seed 1
 were the same with both testbenches.
 
-The runs above called the binary directly with the plusargs of the sweep,
-three at a time. ``make seeds`` itself has only been run against a stand-in
-binary, and the CI set has not been timed on an idle machine.
+Seeds 1 to 10 were run by calling the binary directly with the plusargs of
+the sweep, three at a time, and seed 11 through ``make seeds``.
 
 Regulator behind the arbiter
 ----------------------------
