@@ -10,16 +10,18 @@ max(TAT, t) + T. A zero increment turns that GCRA off.
 
 The arbiter never waits on the regulator. Each group's verdict sits in flops
 at the port as an open bit and an allowance, the number of back-to-back
-admissions (0 to 8) that conform to every contract of the group. The
-verdict is recomputed in a pipeline after every change to the group, and the
-open bit is compared with the counter every cycle in between.
+admissions (0 to 8) that conform to every contract of the group. An
+admission enters the update pipeline in its own cycle, and its new release
+time reaches the verdict flops eight cycles later, so a backlogged group can
+be admitted every 13 cycles. The allowance follows six cycles after the
+release.
 
 The unit has four pieces. ``okn_regulator`` holds the per-group request
-flags, picks the next group for the pipeline, and owns the verdict flops and
-the port. ``okn_regulator_pipe`` reads the group's parameters and state,
+flags, picks groups for background operations, and owns the verdict flops
+and the port. ``okn_regulator_pipe`` holds the parameter and state RAMs,
 updates the TATs through ``okn_gcra`` and writes the state back.
-``okn_regulator_verdict`` turns the new TATs into a release time and an
-allowance. ``okn_gcra`` is the pipelined test-and-update primitive.
+``okn_regulator_verdict`` turns the updated TATs into the release time and
+the allowance. ``okn_gcra`` is the pipelined test-and-update primitive.
 
 Ports
 -----
@@ -86,40 +88,51 @@ Number format
      - 32 bits
      - cycles per 512-byte unit, 8 fraction bits
    * - release time in the verdict flops
-     - 40 bits and a fraction flag
-     - cycles
+     - 40 bits
+     - whole cycles, rounded up
 
-All time comparisons are taken modulo 2^48 (2^40 for the counter), so they
+All time comparisons are taken modulo 2^48 (2^40 for whole cycles), so they
 hold while the two values are less than 2^39 cycles apart.
 
-Verdict and lookahead
----------------------
+Verdict
+-------
 
 The arbiter samples ``reg_arb_open`` and ``reg_arb_allow``
 ``REG_VERDICT_LEAD`` (3) cycles before it raises ``arb_reg_admit_valid``,
 and the admission time is ``reg_all_time`` in the cycle the admission is
-valid. The verdict therefore describes conformance three cycles ahead:
+valid. The port in cycle x therefore describes an admission at x + 3.
 
-- The release time of a group is the latest of TAT_p - tau_p, TAT_s - tau_s
-  and the byte release below, over the contracts that are on. It is
-  rewritten whenever the group's TATs change.
-- Every cycle, each group compares its release time with the counter plus
-  8, which is the three cycles of lead and five cycles of adder, compare and
-  port flops. The compare is split at bit 20 over two stages.
+- The release time of a group is the earliest whole cycle at which one more
+  command conforms to every contract that is on: the latest of
+  TAT_p - tau_p, TAT_s - tau_s and the byte release below, rounded up.
+- The open bit is a flop per group. A verdict write sets it when the
+  release is at most five cycles after the write cycle, and clears it
+  otherwise. After that, the open bit is set in the cycle the counter plus
+  five equals the release, and it stays set until the next verdict write.
+  An equality test per group is enough because the counter steps by one.
+- A group whose byte contract is blocked (below) never opens until its next
+  verdict write. A group with every contract off is always open.
 - The allowance is 1 + floor(slack / T) per contract, at most 8, where
   slack is the time left before the next increment would break the limit,
-  taken at the earliest cycle an admission can use the new verdict. Time
+  taken at the earliest cycle an admission can use the new allowance. Time
   beyond TAT earns nothing, so idle time never turns into a burst larger
-  than 1 + floor(tau / T). The port shows max(allowance, 1) while the group
-  is open, because the allowance is only refreshed by the pipeline while the
-  open bit follows the counter.
+  than 1 + floor(tau / T). A verdict write sets the allowance to 1, and the
+  full allowance is written six cycles later. The port shows
+  max(allowance, 1) while the group is open.
 
-An admission or a parameter write closes the group from the next cycle
-until its operation has come back through the pipeline and the open bit has
-caught up with the new release time. The arbiter must not admit the group
-again until it has seen the verdict close and open again. With an admission
-of k commands, TAT_p and TAT_s advance by k increments at the admission
-time.
+The port flops show the open bit and allowance of a group unless the group
+is gated. An admission gates its group from the next cycle until the
+verdict write of its own operation, and a parameter write gates its group
+until the verdict write of an operation that read the new value. The
+arbiter must not admit the group again until it has seen the verdict close
+and open again.
+
+With an admission of k commands, TAT_p and TAT_s advance by k increments
+at the admission time. From an admission in cycle a, the verdict write is
+in cycle a + 8, the port shows the new verdict from a + 10, and the next
+admission can land at a + 13. A backlogged group with tau = 0 therefore
+keeps its rate for every T from 13 cycles up. The data path carries one
+512-byte command every 16 cycles.
 
 Byte rule
 ---------
@@ -131,27 +144,73 @@ idle time is never credited.
 Until its charge arrives, an admitted command is counted as a maximum
 transfer (2048 units, 1 MB). With u admitted commands not yet charged, the
 (u+1)-th may be admitted when max(TAT_b, t) + u x 2048 x T_b - tau_b <= t.
-Each group keeps u (admissions add k, every charge subtracts one, also the
-zero-unit charges of commands without data). A single busy queue is
-therefore not held to one command per host round trip, and the overshoot is
-at most one maximum transfer for each uncharged command.
+Each group keeps u in its state (admissions add k, every charge subtracts
+one, also the zero-unit charges of commands without data). A single busy
+queue is therefore not held to one command per host round trip, and the
+overshoot is at most one maximum transfer for each uncharged command.
 
-The reservation u x 2048 x T_b needs no multiplier. The pipeline computes
-u x T_b with a spare ``okn_gcra`` started from zero state, and shifts it by
-11. When the reservation alone exceeds tau_b the byte contract is blocked
-until a charge arrives, whatever the time.
+The byte release is max(TAT_b, t) + (units + 2048 u) x T_b - tau_b, with u
+taken after the operation. It comes from a fourth ``okn_gcra`` whose count
+is units + 2048 u, so no multiplier is needed. When the byte release lies
+after the updated TAT_b, the reservation alone exceeds tau_b and the byte
+contract is blocked until a charge arrives, whatever the time. The test is
+made on the rounded-up release, so a reservation that comes within one
+cycle of tau_b also counts as blocked.
+
+Operations
+----------
+
+One operation per cycle enters the pipeline. There are two kinds:
+
+- An admission issues in the cycle it arrives, with the group from the
+  port. It updates TAT_p, TAT_s and u.
+- A background operation carries everything else pending for one group:
+  the sum of the charges that arrived (count and units), a parameter
+  refresh and a sweep refresh. It updates TAT_b and u, and applies
+  TAT = max(TAT, t) to TAT_p and TAT_s, which changes no verdict.
+
+Per group we keep in flops the charge sums, a parameter refresh flag, a
+sweep refresh flag and an in-flight bit. A group is ready for a background
+operation when it has something pending and nothing in flight. The next
+background group is picked from a rotating start among the ready groups and
+held in a flop, and it issues in the next cycle without an admission if it
+is still ready. The in-flight bit is set by every issue and cleared by the
+verdict write of the newest operation of the group.
+
+Operations of one group are serialized except in one case: an admission
+may issue while a background operation of its group is in flight, because
+an admission never waits. The older operation is then cancelled:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Admission issues while the background operation is
+     - Outcome
+   * - at stage 6 or earlier
+     - the background operation writes no state and no verdict, and its
+       charges are added back to the group's sums (together with a charge
+       arriving in the same cycle). The admission read the state from
+       before those charges, so its u counts them as uncharged and its
+       verdict is conservative. The charges issue again after the
+       admission's verdict write.
+   * - at stage 7
+     - the state write stands and the verdict write is dropped. The
+       admission read the updated state.
+   * - at stages 8 to 13
+     - the verdict write of stage 8 stands, the allowance write is
+       dropped, so the allowance stays 1 until the admission's own
+   * - at stage 14
+     - the allowance is written, but the gate hides it and the admission's
+       verdict write sets it back to 1
+
+An admission is never cancelled. A background operation cannot issue until
+the admission's verdict write, and the gate keeps the arbiter from
+admitting the group again before it.
 
 Update pipeline
 ---------------
 
-One operation per cycle enters the pipeline. Per group we keep in flops a
-pending admission (count and time), the sum of the charges that arrived
-(count and units), a pending refresh and an in-flight bit. A group with any
-of these and nothing in flight is picked from a rotating start, and its
-operation carries all of them at once. Charges that arrive while their group
-is in flight are summed and applied together at the next issue, so a charge
-burst never backs up. Operations to one group are serialized, so no update
-is lost and no stage needs a bypass.
+Stage n is n cycles after issue.
 
 .. list-table::
    :header-rows: 1
@@ -159,67 +218,109 @@ is lost and no stage needs a bypass.
    * - Stage
      - Work
    * - 0
-     - pick a group, read its parameter RAMs and state RAM
+     - issue, read the parameter RAM and the state RAM
    * - 1
      - replace never-written parameters by zero and a cleared state by the
-       current time, update u
-   * - 2 to 6
-     - four ``okn_gcra`` instances: TAT_p, TAT_s (k increments), TAT_b
-       (charged units) and u x T_b
+       current time, compute u and the byte count, start the peak, sustained
+       and byte ``okn_gcra`` instances
+   * - 2
+     - start the byte release ``okn_gcra``
+   * - 6
+     - updated TATs and the peak and sustained releases, state write-back,
+       compare the two releases with each other and with the counter
    * - 7
-     - state write-back, reservation and blocked flag
-   * - 8 to 13
-     - release times, the latest of them, and the slack of each contract
-   * - 14 to 17
+     - byte release, compare it with the other two, with the counter and
+       with TAT_b
+   * - 8
+     - pick the latest release, verdict write
+   * - 6 to 9
+     - exact releases, time of use, and slack of each contract
+   * - 10 to 13
      - restoring division of each slack by its increment, one bit a stage
-   * - 18
-     - the allowance is the minimum over the contracts, verdict flops written
+   * - 14
+     - the allowance is the minimum over the contracts, allowance write
 
-No stage holds more than one 32-bit add or compare. Each 48-bit add,
-subtract or compare is split at bit 24 over two stages, and every product is
-a carry-save chain followed by a split add. The time-ahead adders for the
-open compare and the allowance are split at bit 20.
+``okn_gcra`` returns the updated TAT and the release TAT - limit rounded up
+to a whole cycle, five cycles after its inputs. No stage holds more than
+one 32-bit add or compare. Each 48-bit add is split at bit 24 over two
+stages, every product is a carry-save chain followed by a split add, and
+each 40-bit compare is split at bit 20 with the upper half taken both ways.
 
-From an admission to the first cycle the arbiter can see the group open
-again takes 23 cycles when the group has nothing else in flight, and up to
-21 more when a charge operation of the same group is in flight. A
-backlogged group with tau = 0 keeps its exact rate when T is at least 46
-cycles (over 12 million commands a second per group). A larger tau covers
-shorter increments through the allowance.
+Each operation carries a cancel bit, which is set when an operation of the
+same group issues behind it. The state write at stage 6 also counts an
+issue of the same group in that cycle, because that read returns the old
+data.
 
-A zero limit with a fractional increment loses the fraction at each
-admission, because admissions fall on whole cycles and TAT restarts from
-the admission time. A limit of one cycle (256) avoids this.
+.. list-table:: Where two requests meet
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - admission and a picked background group in one cycle
+     - the admission issues, the background group stays ready and is
+       picked again
+   * - charge for a group in flight, or in the cycle its background
+       operation issues
+     - summed, applied by the next background operation
+   * - admission and parameter write for one group in one cycle
+     - the admission uses the old parameter, the refresh recomputes the
+       verdict, and the group stays gated until then
+   * - parameter write while an operation of the group is in flight
+     - that operation may use either value, the gate holds until the
+       refresh
+   * - two parameter writes to one group in consecutive cycles
+     - the second merges into the word of the first (bypass below)
+   * - live verdict write and an admission of the group in one cycle
+     - the write happens, the admission sets the gate and the in-flight
+       bit, which win over the clear
+   * - ``ctrl_all_clear`` with operations in flight
+     - every operation is dropped, nothing is written
+
+Parameter RAM
+-------------
+
+The six parameters of a group are one 192-bit word. The RAM is kept twice,
+so that a parameter write can read the group's word from the second copy
+without taking the pipeline's read port. A write arriving in cycle w reads
+the second copy in w, merges the new value in w + 1 and writes both copies
+at the end of w + 1. When the previous cycle merged a word of the same
+group, that word is used instead of the RAM data. The refresh flag is set
+at the end of w + 1, so the refresh reads the new word. Parameters never
+written since ``rst_n`` read as zero through a valid bit per parameter and
+group.
 
 Scrub and controller reset
 --------------------------
 
 A sweep raises a refresh for one group every 2^13 cycles, so every group
 passes through the pipeline at least once in 2^19 cycles, half the required
-2^20. An operation with nothing to charge still applies
-TAT = max(TAT, t), which moves a TAT that lies behind the counter up to it
-and changes no verdict. Comparisons therefore stay within half of the 40-bit
-range however long a group is idle.
+2^20. Comparisons therefore stay within half of the 40-bit range however
+long a group is idle, and an open bit that was set stays set.
 
-``ctrl_all_clear`` flushes the pipeline, drops pending admissions and
-charges, and marks every group's state as cleared, so its TATs restart at
-the time of its next operation and u is zero. Parameters are kept. Every
-group is closed and refreshed, and it reopens about 90 cycles later with
-64 groups. ``rst_n`` also clears the parameters, so every group is open with
-an allowance of 8.
+``ctrl_all_clear`` flushes the pipeline, drops pending charges, and marks
+every group's state as cleared, so its TATs restart at the time of its next
+operation and u is zero. Parameters are kept. Every group is gated and
+refreshed, and it reopens when its refresh has been through the pipeline,
+about 75 cycles later with 64 groups. ``rst_n`` also clears the
+parameters, so every group is open with an allowance of 8.
+
+A zero limit with a fractional increment loses the fraction at each
+admission, because admissions fall on whole cycles and TAT restarts from
+the admission time. A limit of one cycle (256) avoids this.
 
 Assertions
 ----------
 
 ``okn_regulator_chk`` is bound into ``okn_regulator``. It checks that an
 admission counts 1 to 8 commands, was allowed by the verdict the arbiter saw
-``REG_VERDICT_LEAD`` cycles earlier, and does not hit a group whose previous
-admission is still in the pipeline. It also checks that every admission
-conformed to both command GCRAs at its own time, that the allowance is 0
-exactly when the group is closed, that the charge sums never saturate, and
-that no group has two operations in flight. ``okn_gcra_chk`` checks the
-primitive's latency, that a policed late arrival keeps its TAT and that an
-updated TAT is never behind the arrival.
+``REG_VERDICT_LEAD`` cycles earlier, and does not hit a gated group. It
+also checks that every admission conformed to both command GCRAs at its own
+time, that the allowance is 0 exactly when the group is closed, that the
+charge sums never saturate, that a background operation never issues for a
+group in flight, and that an admission is never cancelled. ``okn_gcra_chk``
+checks the primitive's latency, that a policed late arrival keeps its TAT,
+that an updated TAT is never behind the arrival, and that the release is
+the updated TAT minus the limit rounded up.
 
 Verification
 ------------
@@ -275,3 +376,12 @@ from the contracts:
    * - controller reset
      - T_p 30, T_s 120, tau_s 1000
      - closed, reopened from the kept parameters, burst equal to MBS
+
+The reopening loop is measured behind the real arbiter in
+``dv/unit/reg_arb``. Backlogged zero-limit groups run at T_s 16, 20, 33.3,
+40.5 and 47 cycles, one of them with a byte contract that its charges
+update but that never binds, and every case also checks the burst and
+window bounds. ``make test`` runs each reg_arb case on 20,000 commands per
+group, with the rate taken from a fitted slope. ``make rate`` runs the same
+cases on 101,000 commands per group, which is the length the rate target is
+stated for.
