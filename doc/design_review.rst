@@ -229,3 +229,42 @@ Second review
        zero, then deletes it.
      - model_pipe_stop, unit_queue_arb, unit_queue_arb_stop_race,
        top_stop_delete_race
+
+Regulator reopening
+-------------------
+
+The regulator was changed so that an admission reaches the pipeline in its
+own cycle and its release reaches the port eight cycles later. The change
+was reviewed before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-01
+     - A group admitted every 16 cycles has a background operation issued
+       a cycle after each verdict write, and the next admission cancels it
+       at stage 6. Its charges go back to the sums every time, so u only
+       grows, the byte contract blocks after about 20 admissions and the
+       rate falls to about 0.90 of contract. With the byte contract off
+       the charge sums saturate.
+     - high
+     - An admission takes the group's charge sums, and also the charges of
+       a background operation it cancels, and applies them with the byte
+       GCRA. A cancelled operation's parameter and sweep refresh flags are
+       raised again.
+     - unit_reg_arb_rate_tau0_short (T_s 13, 16 and 20 with byte
+       contracts), unit_reg_arb_rate_many (sixteen groups at T_s 24)
+   * - R3-02
+     - A refresh after tau_s was tightened has its verdict write in the
+       cycle where the equality test matches the old release. If the set
+       won, the group would open under the new contract at once.
+     - low
+     - The verdict write has priority over the equality set in its own
+       cycle.
+     - unit_regulator (tightened limit at offsets around that cycle)

@@ -110,6 +110,8 @@ valid. The port in cycle x therefore describes an admission at x + 3.
   otherwise. After that, the open bit is set in the cycle the counter plus
   five equals the release, and it stays set until the next verdict write.
   An equality test per group is enough because the counter steps by one.
+  In the cycle of a verdict write the equality test still sees the old
+  release, so the verdict write has priority over it.
 - A group whose byte contract is blocked (below) never opens until its next
   verdict write. A group with every contract off is always open.
 - The allowance is 1 + floor(slack / T) per contract, at most 8, where
@@ -163,11 +165,16 @@ Operations
 One operation per cycle enters the pipeline. There are two kinds:
 
 - An admission issues in the cycle it arrives, with the group from the
-  port. It updates TAT_p, TAT_s and u.
+  port. It also takes the group's charge sums, so a backlogged group has
+  its charges applied with its admissions. It updates all three TATs and
+  u.
 - A background operation carries everything else pending for one group:
-  the sum of the charges that arrived (count and units), a parameter
-  refresh and a sweep refresh. It updates TAT_b and u, and applies
-  TAT = max(TAT, t) to TAT_p and TAT_s, which changes no verdict.
+  the charge sums, a parameter refresh and a sweep refresh. It updates
+  TAT_b and u, and applies TAT = max(TAT, t) to TAT_p and TAT_s, which
+  changes no verdict.
+
+Every operation that is not cancelled writes the whole state word of its
+group at stage 6.
 
 Per group we keep in flops the charge sums, a parameter refresh flag, a
 sweep refresh flag and an in-flight bit. A group is ready for a background
@@ -187,12 +194,12 @@ an admission never waits. The older operation is then cancelled:
    * - Admission issues while the background operation is
      - Outcome
    * - at stage 6 or earlier
-     - the background operation writes no state and no verdict, and its
-       charges are added back to the group's sums (together with a charge
-       arriving in the same cycle). The admission read the state from
-       before those charges, so its u counts them as uncharged and its
-       verdict is conservative. The charges issue again after the
-       admission's verdict write.
+     - the background operation writes no state and no verdict. The
+       admission read the state from before it, so the admission also
+       applies its charges, and its parameter and sweep refresh flags are
+       raised again. The pipeline finds that operation by comparing the
+       issuing group with stages 1 to 6, where at most one background
+       operation of a group can be.
    * - at stage 7
      - the state write stands and the verdict write is dropped. The
        admission read the updated state.
@@ -378,10 +385,16 @@ from the contracts:
      - closed, reopened from the kept parameters, burst equal to MBS
 
 The reopening loop is measured behind the real arbiter in
-``dv/unit/reg_arb``. Backlogged zero-limit groups run at T_s 16, 20, 33.3,
-40.5 and 47 cycles, one of them with a byte contract that its charges
-update but that never binds, and every case also checks the burst and
-window bounds. ``make test`` runs each reg_arb case on 20,000 commands per
-group, with the rate taken from a fitted slope. ``make rate`` runs the same
-cases on 101,000 commands per group, which is the length the rate target is
-stated for.
+``dv/unit/reg_arb``. Backlogged zero-limit groups run at T_s 13, 16, 20,
+24, 33.3, 40.5 and 47 cycles, and sixteen groups at T_s 24 together. The
+groups at T_s 13, 16 and 20 and the sixteen groups also have a byte
+contract that their charges update but that never binds. Every case also
+checks the burst and window bounds. ``make test`` runs each reg_arb case on
+20,000 commands per group, with the rate taken from a fitted slope.
+``make rate`` runs the same cases on 101,000 commands per group, which is
+the length the rate target is stated for.
+
+The regulator test also tightens tau_s of a waiting group so that the
+refresh's verdict write falls in the cycle where the equality test sees
+the old release, over a range of offsets around that cycle, and checks
+that the group stays closed until the new release.
