@@ -16,7 +16,8 @@ module okn_gcra_chk
     input logic               in_police,
     input logic               out_valid,
     input logic               out_conform,
-    input logic [  TAT_W-1:0] out_tat
+    input logic [  TAT_W-1:0] out_tat,
+    input logic [ TIME_W-1:0] out_release
 );
 
   localparam int unsigned LATENCY = 5;
@@ -42,11 +43,15 @@ module okn_gcra_chk
   logic             police_delayed;
   logic [TAT_W-1:0] tat_delayed;
   logic [TAT_W-1:0] lead_of_time;
+  logic [TAT_W-1:0] limit_delayed;
+  logic [TAT_W-1:0] release_expected;  // rounded up by its upper bits
 
-  assign time_delayed   = $past(in_time, LATENCY);
+  assign time_delayed = $past(in_time, LATENCY);
   assign police_delayed = $past(in_police, LATENCY);
-  assign tat_delayed    = $past(in_tat, LATENCY);
-  assign lead_of_time   = out_tat - time_delayed;
+  assign tat_delayed = $past(in_tat, LATENCY);
+  assign lead_of_time = out_tat - time_delayed;
+  assign limit_delayed = TAT_W'($past(in_limit, LATENCY));
+  assign release_expected = out_tat - limit_delayed + TAT_W'((1 << RATE_FRAC_W) - 1);
 
   // LATENCY
   a_latency :
@@ -72,6 +77,12 @@ module okn_gcra_chk
   a_tat_not_behind :
   assert property (@(posedge clk) disable iff (in_reset || !checks_on_q)
     out_valid && (out_conform || !police_delayed) |-> !lead_of_time[TAT_W-1]);
+
+  // RELEASE OF THE UPDATED TAT
+  a_release :
+  assert property (@(posedge clk) disable iff (in_reset || !checks_on_q)
+    out_valid && !(police_delayed && !out_conform) |->
+        out_release == TIME_W'(release_expected >> RATE_FRAC_W));
 
   // POLICED ARRIVAL KEEPS TAT
   a_late_keeps_tat :

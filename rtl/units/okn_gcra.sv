@@ -16,56 +16,67 @@ module okn_gcra
     input  logic               in_police,     // a late arrival leaves TAT unchanged
     output logic               out_valid,
     output logic               out_conform,
-    output logic [  TAT_W-1:0] out_tat
+    output logic [  TAT_W-1:0] out_tat,
+    output logic [ TIME_W-1:0] out_release    // out_tat - limit, rounded up, in whole cycles
 );
 
   localparam int unsigned HALF_W = TAT_W / 2;
   localparam int unsigned PROD_W = RATE_W + COUNT_W;
+  localparam int unsigned OFFSET_W = RATE_W + 1;
+  localparam logic [OFFSET_W-1:0] ROUND_UP = OFFSET_W'((1 << RATE_FRAC_W) - 1);
 
-  logic [PROD_W-1:0] product_sum;
-  logic [PROD_W-1:0] product_carry;
-  logic [  HALF_W:0] diff_lo;
+  logic [          PROD_W-1:0] product_sum;
+  logic [          PROD_W-1:0] product_carry;
+  logic [            HALF_W:0] diff_lo;
 
-  logic              valid_s1;
-  logic [ TAT_W-1:0] tat_s1;
-  logic [ TAT_W-1:0] time_s1;
-  logic [RATE_W-1:0] limit_s1;
-  logic              police_s1;
-  logic [ TAT_W-1:0] product_sum_s1;
-  logic [ TAT_W-1:0] product_carry_s1;
-  logic [HALF_W-1:0] diff_lo_s1;
-  logic              diff_borrow_s1;
+  logic                        valid_s1;
+  logic [           TAT_W-1:0] tat_s1;
+  logic [           TAT_W-1:0] time_s1;
+  logic [          RATE_W-1:0] limit_s1;
+  logic                        police_s1;
+  logic [        OFFSET_W-1:0] offset_s1;
+  logic [           TAT_W-1:0] product_sum_s1;
+  logic [           TAT_W-1:0] product_carry_s1;
+  logic [          HALF_W-1:0] diff_lo_s1;
+  logic                        diff_borrow_s1;
 
-  logic              valid_s2;
-  logic [ TAT_W-1:0] tat_s2;
-  logic [ TAT_W-1:0] time_s2;
-  logic [RATE_W-1:0] limit_s2;
-  logic              police_s2;
-  logic [ TAT_W-1:0] diff_s2;
-  logic [HALF_W-1:0] product_sum_hi_s2;
-  logic [HALF_W-1:0] product_carry_hi_s2;
-  logic [HALF_W-1:0] product_lo_s2;
-  logic              product_cy_s2;
+  logic                        valid_s2;
+  logic [           TAT_W-1:0] tat_s2;
+  logic [           TAT_W-1:0] time_s2;
+  logic [          RATE_W-1:0] limit_s2;
+  logic                        police_s2;
+  logic [        OFFSET_W-1:0] offset_s2;
+  logic [           TAT_W-1:0] diff_s2;
+  logic [          HALF_W-1:0] product_sum_hi_s2;
+  logic [          HALF_W-1:0] product_carry_hi_s2;
+  logic [          HALF_W-1:0] product_lo_s2;
+  logic                        product_cy_s2;
 
-  logic              valid_s3;
-  logic [ TAT_W-1:0] tat_s3;
-  logic [ TAT_W-1:0] base_s3;
-  logic [ TAT_W-1:0] product_s3;
-  logic              police_s3;
-  logic              conform_s3;
+  logic                        valid_s3;
+  logic [           TAT_W-1:0] tat_s3;
+  logic [           TAT_W-1:0] base_s3;
+  logic [           TAT_W-1:0] product_s3;
+  logic                        police_s3;
+  logic                        conform_s3;
+  logic [        OFFSET_W-1:0] offset_s3;
 
-  logic              valid_s4;
-  logic [ TAT_W-1:0] tat_s4;
-  logic [HALF_W-1:0] base_hi_s4;
-  logic [HALF_W-1:0] product_hi_s4;
-  logic [HALF_W-1:0] sum_lo_s4;
-  logic              sum_cy_s4;
-  logic              police_s4;
-  logic              conform_s4;
+  logic                        valid_s4;
+  logic [           TAT_W-1:0] tat_s4;
+  logic [          HALF_W-1:0] base_hi_s4;
+  logic [          HALF_W-1:0] product_hi_s4;
+  logic [          HALF_W-1:0] sum_lo_s4;
+  logic                        sum_cy_s4;
+  logic                        police_s4;
+  logic                        conform_s4;
+  logic [          HALF_W-1:0] release_sum_hi_s4;
+  logic [          HALF_W-1:0] release_carry_hi_s4;
+  logic [HALF_W-1:RATE_FRAC_W] release_lo_s4;
+  logic                        release_cy_s4;
 
-  logic              valid_s5;
-  logic              conform_s5;
-  logic [ TAT_W-1:0] tat_s5;
+  logic                        valid_s5;
+  logic                        conform_s5;
+  logic [           TAT_W-1:0] tat_s5;
+  logic [          TIME_W-1:0] release_s5;
 
   // COUNT TIMES INCREMENT
   // Partial products go through a carry-save chain, so only the final add carries.
@@ -100,6 +111,7 @@ module okn_gcra
       time_s1          <= in_time;
       limit_s1         <= in_limit;
       police_s1        <= in_police;
+      offset_s1        <= ROUND_UP - OFFSET_W'(in_limit);
       product_sum_s1   <= TAT_W'(product_sum);
       product_carry_s1 <= TAT_W'(product_carry);
       diff_lo_s1       <= diff_lo[HALF_W-1:0];
@@ -122,6 +134,7 @@ module okn_gcra
       time_s2 <= time_s1;
       limit_s2 <= limit_s1;
       police_s2 <= police_s1;
+      offset_s2 <= offset_s1;
       diff_s2 <= {
         tat_s1[TAT_W-1:HALF_W] - time_s1[TAT_W-1:HALF_W] - HALF_W'(diff_borrow_s1), diff_lo_s1
       };
@@ -146,6 +159,7 @@ module okn_gcra
     if (valid_s2) begin
       tat_s3 <= tat_s2;
       police_s3 <= police_s2;
+      offset_s3 <= offset_s2;
       base_s3 <= diff_s2[TAT_W-1] ? time_s2 : tat_s2;
       conform_s3 <= diff_s2[TAT_W-1] ||
                     ((diff_s2[TAT_W-1:RATE_W] == '0) && (diff_s2[RATE_W-1:0] <= limit_s2));
@@ -156,6 +170,19 @@ module okn_gcra
   end
 
   // STAGE 4
+  // The release adds round-up minus limit as a third operand, so a carry-save row and one split
+  // add give it in the same two stages as the TAT.
+  logic [TAT_W-1:0] release_offset;
+  logic [TAT_W-1:0] release_sum;
+  logic [TAT_W-1:0] release_carry;
+  logic [ HALF_W:0] release_lo;
+
+  assign release_offset = {{(TAT_W - OFFSET_W) {offset_s3[OFFSET_W-1]}}, offset_s3};
+  assign release_sum = base_s3 ^ product_s3 ^ release_offset;
+  assign release_carry = ((base_s3 & product_s3) | (base_s3 & release_offset) |
+                          (product_s3 & release_offset)) << 1;
+  assign release_lo = {1'b0, release_sum[HALF_W-1:0]} + {1'b0, release_carry[HALF_W-1:0]};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s4 <= 1'b0;
@@ -172,6 +199,10 @@ module okn_gcra
       base_hi_s4 <= base_s3[TAT_W-1:HALF_W];
       product_hi_s4 <= product_s3[TAT_W-1:HALF_W];
       {sum_cy_s4, sum_lo_s4} <= {1'b0, base_s3[HALF_W-1:0]} + {1'b0, product_s3[HALF_W-1:0]};
+      release_sum_hi_s4 <= release_sum[TAT_W-1:HALF_W];
+      release_carry_hi_s4 <= release_carry[TAT_W-1:HALF_W];
+      release_lo_s4 <= release_lo[HALF_W-1:RATE_FRAC_W];
+      release_cy_s4 <= release_lo[HALF_W];
     end
   end
 
@@ -187,6 +218,9 @@ module okn_gcra
   always_ff @(posedge clk) begin
     if (valid_s4) begin
       conform_s5 <= conform_s4;
+      release_s5 <= {
+        release_sum_hi_s4 + release_carry_hi_s4 + HALF_W'(release_cy_s4), release_lo_s4
+      };
       if (police_s4 && !conform_s4) begin
         tat_s5 <= tat_s4;
       end else begin
@@ -198,5 +232,6 @@ module okn_gcra
   assign out_valid   = valid_s5;
   assign out_conform = conform_s5;
   assign out_tat     = tat_s5;
+  assign out_release = release_s5;
 
 endmodule

@@ -20,6 +20,7 @@ module tb_gcra;
   logic                          out_valid;
   logic                          out_conform;
   logic            [  TAT_W-1:0] out_tat;
+  logic            [ TIME_W-1:0] out_release;
 
   int unsigned                   errors;
   longint unsigned               cycle_count;
@@ -38,7 +39,8 @@ module tb_gcra;
       .in_police   (in_police),
       .out_valid   (out_valid),
       .out_conform (out_conform),
-      .out_tat     (out_tat)
+      .out_tat     (out_tat),
+      .out_release (out_release)
   );
 
   // CLOCK AND WATCHDOG
@@ -86,6 +88,13 @@ module tb_gcra;
     return ahead <= limit;
   endfunction
 
+  // TAT - limit rounded up to a whole cycle
+  function automatic longint model_release(longint tat, longint limit);
+    return ((tat - limit + ONE_CYCLE - 1) & TAT_MASK) & ~(ONE_CYCLE - 1);
+  endfunction
+
+  longint last_release;
+
   // BUS-FUNCTIONAL DRIVER
   task automatic gcra_step(input longint tat, input longint now, input longint increment,
                            input longint limit, input int unsigned count, input bit police,
@@ -103,8 +112,9 @@ module tb_gcra;
     in_tat   = 'x;
     in_time  = 'x;
     while (!out_valid) @(negedge clk);
-    conform  = out_conform;
-    tat_next = longint'(out_tat);
+    conform      = out_conform;
+    tat_next     = longint'(out_tat);
+    last_release = longint'(out_release) << RATE_FRAC_W;
   endtask
 
   task automatic check(input bit ok, input string what);
@@ -167,6 +177,10 @@ module tb_gcra;
       end
       check(tat_next == model_tat, $sformatf(
             "Ti=%0d arrival %0d TAT %0h, model %0h", arrival_gap, j, tat_next, model_tat));
+      if (conform) begin
+        check(last_release == model_release(model_tat, limit), $sformatf(
+              "Ti=%0d arrival %0d release %0h", arrival_gap, j, last_release));
+      end
       if (!conform) begin
         losses++;
       end
@@ -205,6 +219,9 @@ module tb_gcra;
       check(conform == model_conform(tat, now, limit), $sformatf("update %0d conform", i));
       check(tat_next == expected, $sformatf(
             "update %0d TAT %0h, expected %0h (count %0d)", i, tat_next, expected, count));
+      check(last_release == model_release(expected, limit), $sformatf(
+            "update %0d release %0h, expected %0h", i, last_release, model_release(expected, limit)
+            ));
       tat = (i % 16 == 15) ? now : tat_next;
     end
   endtask
