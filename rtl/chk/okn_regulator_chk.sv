@@ -16,10 +16,11 @@ module okn_regulator_chk
     input admit_cnt_t   [ NUM_GROUPS-1:0] reg_arb_allow,
     input logic         [ NUM_GROUPS-1:0] admit_busy_q,
     input logic         [ NUM_GROUPS-1:0] in_flight_q,
-    input logic                           issue_valid,
     input logic         [   GROUP_AW-1:0] issue_group,
+    input logic                           background_issue,
     input logic                           admit_checked,
     input logic                           admit_conform,
+    input logic                           admit_cancelled,
     input logic         [CHG_COUNT_W-1:0] charge_count_q     [NUM_GROUPS],
     input logic         [CHG_UNITS_W-1:0] charge_units_q     [NUM_GROUPS]
 );
@@ -83,9 +84,13 @@ module okn_regulator_chk
   end
 
   // PIPELINE
-  a_one_operation_per_group :
+  // Only an admission may overtake an operation of its group, and it is never overtaken.
+  a_background_alone :
   assert property (disable iff (in_reset || !checks_on_q)
-    issue_valid |-> !in_flight_q[issue_group]);
+    background_issue |-> !in_flight_q[issue_group]);
+
+  a_admission_not_cancelled :
+  assert property (disable iff (in_reset || !checks_on_q) !admit_cancelled);
 
 endmodule
 

@@ -24,11 +24,12 @@ module okn_regulator
   localparam int unsigned CHG_UNITS_W = 16;
   localparam int unsigned TIME_HALF_W = TIME_W / 2;
 
-  // Verdict timing. The open bit reaches the port five cycles after the time-ahead adder
-  // input, and an admission lands REG_VERDICT_LEAD cycles after the arbiter saw the port.
-  // A new allowance reaches the port 20 cycles after its operation issued.
-  localparam int unsigned OPEN_AHEAD = 5 + REG_VERDICT_LEAD;
-  localparam int unsigned ALLOW_AHEAD = 22 + REG_VERDICT_LEAD;
+  // Verdict timing. A verdict written in cycle y shows at the port in y + 2 and covers an
+  // admission at y + 5. The pipeline compares releases two and one cycles before that write,
+  // and the allowance written at stage 14 is first used at stage 19.
+  localparam int unsigned AHEAD_FROM_WRITE = 2 + REG_VERDICT_LEAD;
+  localparam int unsigned AHEAD_7 = 2 + 2 + AHEAD_FROM_WRITE;
+  localparam int unsigned ALLOW_AHEAD = 2 + 14 + 2 + REG_VERDICT_LEAD;
 
   // The sweep visits every group once in 2^19 cycles, half the required bound.
   localparam int unsigned SCRUB_TIMER_W = 19 - GROUP_AW;
@@ -45,27 +46,35 @@ module okn_regulator
     end
   end
 
-  // Time ahead is added over two stages, low half first.
-  logic [TIME_HALF_W:0] open_ahead_lo_s1;
-  logic [TIME_HALF_W:0] allow_ahead_lo_s1;
-  logic [TIME_HALF_W-1:0] time_hi_s1;
-  okn_time_t open_ahead_s2;
-  okn_time_t allow_ahead_s2;
+  // Time ahead is added over two stages, low half first, so each register is two cycles
+  // behind the counter it adds to. The six- and five-cycle values are the seven-cycle one
+  // delayed.
+  logic      [  TIME_HALF_W:0] ahead_lo_s1;
+  logic      [  TIME_HALF_W:0] allow_ahead_lo_s1;
+  logic      [TIME_HALF_W-1:0] time_hi_s1;
+  okn_time_t                   time_ahead_7;
+  okn_time_t                   time_ahead_6;
+  okn_time_t                   time_ahead_5;
+  okn_time_t                   allow_ahead_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_ahead_lo_s1  <= '0;
+      ahead_lo_s1       <= '0;
       allow_ahead_lo_s1 <= '0;
       time_hi_s1        <= '0;
-      open_ahead_s2     <= '0;
+      time_ahead_7      <= '0;
+      time_ahead_6      <= '0;
+      time_ahead_5      <= '0;
       allow_ahead_s2    <= '0;
     end else begin
-      open_ahead_lo_s1 <= {1'b0, reg_all_time[TIME_HALF_W-1:0]} + (TIME_HALF_W + 1)'(OPEN_AHEAD);
+      ahead_lo_s1 <= {1'b0, reg_all_time[TIME_HALF_W-1:0]} + (TIME_HALF_W + 1)'(AHEAD_7);
       allow_ahead_lo_s1 <= {1'b0, reg_all_time[TIME_HALF_W-1:0]} + (TIME_HALF_W + 1)'(ALLOW_AHEAD);
       time_hi_s1 <= reg_all_time[TIME_W-1:TIME_HALF_W];
-      open_ahead_s2 <= {
-        time_hi_s1 + TIME_HALF_W'(open_ahead_lo_s1[TIME_HALF_W]), open_ahead_lo_s1[TIME_HALF_W-1:0]
+      time_ahead_7 <= {
+        time_hi_s1 + TIME_HALF_W'(ahead_lo_s1[TIME_HALF_W]), ahead_lo_s1[TIME_HALF_W-1:0]
       };
+      time_ahead_6 <= time_ahead_7;
+      time_ahead_5 <= time_ahead_6;
       allow_ahead_s2 <= {
         time_hi_s1 + TIME_HALF_W'(allow_ahead_lo_s1[TIME_HALF_W]),
         allow_ahead_lo_s1[TIME_HALF_W-1:0]
@@ -74,22 +83,19 @@ module okn_regulator
   end
 
   // REQUESTS PER GROUP
-  logic       [ NUM_GROUPS-1:0] admit_pending_q;
-  admit_cnt_t                   admit_count_q                                         [NUM_GROUPS];
-  okn_time_t                    admit_time_q                                          [NUM_GROUPS];
-  logic       [CHG_COUNT_W-1:0] charge_count_q                                        [NUM_GROUPS];
-  logic       [CHG_UNITS_W-1:0] charge_units_q                                        [NUM_GROUPS];
-  logic       [ NUM_GROUPS-1:0] cfg_pending_q;
-  logic       [ NUM_GROUPS-1:0] scrub_pending_q;
-  logic       [ NUM_GROUPS-1:0] in_flight_q;
-  logic       [ NUM_GROUPS-1:0] admit_busy_q;  // admission not yet in the verdict
-  logic       [ NUM_GROUPS-1:0] cfg_hold_q;  // parameter write not yet in the verdict
-  logic       [ NUM_GROUPS-1:0] state_valid_q;
-  logic       [ NUM_GROUPS-1:0] param_valid_q                                         [NUM_PARAMS];
+  logic [ NUM_GROUPS-1:0] cfg_pending_q;
+  logic [ NUM_GROUPS-1:0] refresh_pending_q;
+  logic [ NUM_GROUPS-1:0] in_flight_q;
+  logic [ NUM_GROUPS-1:0] admit_busy_q;  // admission not yet in the verdict
+  logic [ NUM_GROUPS-1:0] cfg_hold_q;  // parameter write not yet in the verdict
+  logic [ NUM_GROUPS-1:0] state_valid_q;
+  logic [ NUM_GROUPS-1:0] param_valid_q                                         [NUM_PARAMS];
+  logic [CHG_COUNT_W-1:0] charge_count_q                                        [NUM_GROUPS];
+  logic [CHG_UNITS_W-1:0] charge_units_q                                        [NUM_GROUPS];
 
-  logic       [ NUM_GROUPS-1:0] admit_arrive;
-  logic       [ NUM_GROUPS-1:0] charge_arrive;
-  logic       [ NUM_GROUPS-1:0] cfg_arrive;
+  logic [ NUM_GROUPS-1:0] admit_arrive;
+  logic [ NUM_GROUPS-1:0] charge_arrive;
+  logic [ NUM_GROUPS-1:0] cfg_arrive;
 
   always_comb begin
     admit_arrive  = '0;
@@ -124,30 +130,33 @@ module okn_regulator
   end
 
   // ISSUE
-  // Groups with work and nothing in the pipeline take turns from a rotating start. One
-  // operation carries all of a group's pending admission, charges and refresh at once.
-  logic [NUM_GROUPS-1:0] issue_ready;
-  logic [NUM_GROUPS-1:0] issue_upper;
+  // An admission issues in its own cycle. Otherwise the background group picked in the cycle
+  // before issues if it is still ready.
+  logic [NUM_GROUPS-1:0] ready;
+  logic [NUM_GROUPS-1:0] pick_ready;
+  logic [NUM_GROUPS-1:0] pick_upper;
+  logic                  pick_found;
+  logic [  GROUP_AW-1:0] pick_next;
+  logic                  pick_valid_q;
+  logic [  GROUP_AW-1:0] pick_group_q;
+  logic [  GROUP_AW-1:0] pick_start_q;
+  logic                  admit_issue;
+  logic                  background_issue;
   logic                  issue_valid;
   logic [  GROUP_AW-1:0] issue_group;
-  logic [  GROUP_AW-1:0] issue_start_q;
   logic [NUM_GROUPS-1:0] issue_onehot;
   logic [NUM_PARAMS-1:0] issue_param_valid;
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      issue_ready[g] = !in_flight_q[g] && (admit_pending_q[g] || (charge_count_q[g] != '0) ||
-                                           cfg_pending_q[g] || scrub_pending_q[g]);
-      issue_upper[g] = issue_ready[g] && (g >= int'(issue_start_q));
+      ready[g] = !in_flight_q[g] &&
+          ((charge_count_q[g] != '0) || cfg_pending_q[g] || refresh_pending_q[g]);
     end
-    issue_group = '0;
-    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-      if (issue_ready[g]) issue_group = GROUP_AW'(g);
-    end
-    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-      if (issue_upper[g]) issue_group = GROUP_AW'(g);
-    end
-    issue_valid  = (issue_ready != '0) && !ctrl_all_clear;
+    admit_issue = arb_reg_admit_valid && !ctrl_all_clear;
+    background_issue = pick_valid_q && ready[pick_group_q] && !arb_reg_admit_valid &&
+        !ctrl_all_clear;
+    issue_valid = admit_issue || background_issue;
+    issue_group = arb_reg_admit_valid ? GROUP_AW'(arb_reg_admit.group) : pick_group_q;
     issue_onehot = '0;
     if (issue_valid) issue_onehot[issue_group] = 1'b1;
     for (int p = 0; p < NUM_PARAMS; p++) begin
@@ -155,29 +164,59 @@ module okn_regulator
     end
   end
 
+  // The pick is registered, so its priority search never reaches the RAM address.
+  always_comb begin
+    pick_ready = ready & ~issue_onehot;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      pick_upper[g] = pick_ready[g] && (g >= int'(pick_start_q));
+    end
+    pick_found = (pick_ready != '0);
+    pick_next  = '0;
+    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
+      if (pick_ready[g]) pick_next = GROUP_AW'(g);
+    end
+    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
+      if (pick_upper[g]) pick_next = GROUP_AW'(g);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_start_q <= '0;
-    end else if (issue_valid) begin
-      issue_start_q <= (32'(issue_group) == NUM_GROUPS - 1) ? '0 : issue_group + 1'b1;
+      pick_valid_q <= 1'b0;
+      pick_group_q <= '0;
+      pick_start_q <= '0;
+    end else begin
+      pick_valid_q <= pick_found && !ctrl_all_clear;
+      pick_group_q <= pick_next;
+      if (background_issue) begin
+        pick_start_q <= (32'(pick_group_q) == NUM_GROUPS - 1) ? '0 : pick_group_q + 1'b1;
+      end
     end
   end
 
   // UPDATE PIPELINE
-  logic                      state_write_valid;
-  logic       [GROUP_AW-1:0] state_write_group;
-  logic                      result_valid;
-  logic       [GROUP_AW-1:0] result_group;
-  okn_time_t                 result_release;
-  logic                      result_release_frac;
-  logic                      result_blocked;
-  logic                      result_free;
-  admit_cnt_t                result_allow;
-  logic                      result_admit;
+  logic                        cfg_written_valid;
+  logic       [  GROUP_AW-1:0] cfg_written_group;
+  logic       [NUM_PARAMS-1:0] cfg_written_param;
+  logic                        cancel_valid;
+  logic       [  GROUP_AW-1:0] cancel_group;
+  logic                        cancel_refresh_cfg;
+  logic                        cancel_refresh_sweep;
+  logic                        state_write_valid;
+  logic       [  GROUP_AW-1:0] state_write_group;
+  logic                        verdict_valid;
+  logic       [  GROUP_AW-1:0] verdict_group;
+  okn_time_t                   verdict_release;
+  logic                        verdict_open;
+  logic                        verdict_blocked;
+  logic                        allow_valid;
+  logic       [  GROUP_AW-1:0] allow_group;
+  admit_cnt_t                  allow;
   // The bound checker reads these.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                      admit_checked;
-  logic                      admit_conform;
+  logic                        admit_checked;
+  logic                        admit_conform;
+  logic                        admit_cancelled;
   /* verilator lint_on UNUSEDSIGNAL */
 
   okn_regulator_pipe #(
@@ -185,116 +224,107 @@ module okn_regulator
       .CHG_COUNT_W(CHG_COUNT_W),
       .CHG_UNITS_W(CHG_UNITS_W)
   ) u_pipe (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .flush              (ctrl_all_clear),
-      .cfg_valid          (mbx_reg_cfg_valid),
-      .cfg                (mbx_reg_cfg),
-      .issue_valid        (issue_valid),
-      .issue_group        (issue_group),
-      .issue_admit_count  (admit_pending_q[issue_group] ? admit_count_q[issue_group] : '0),
-      .issue_admit_time   (admit_time_q[issue_group]),
-      .issue_charge_count (charge_count_q[issue_group]),
-      .issue_charge_units (charge_units_q[issue_group]),
-      .issue_time         (reg_all_time),
-      .issue_allow_time   (allow_ahead_s2),
-      .issue_state_valid  (state_valid_q[issue_group]),
-      .issue_param_valid  (issue_param_valid),
-      .state_write_valid  (state_write_valid),
-      .state_write_group  (state_write_group),
-      .result_valid       (result_valid),
-      .result_group       (result_group),
-      .result_release     (result_release),
-      .result_release_frac(result_release_frac),
-      .result_blocked     (result_blocked),
-      .result_free        (result_free),
-      .result_allow       (result_allow),
-      .result_admit       (result_admit),
-      .admit_checked      (admit_checked),
-      .admit_conform      (admit_conform)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .flush               (ctrl_all_clear),
+      .cfg_valid           (mbx_reg_cfg_valid),
+      .cfg                 (mbx_reg_cfg),
+      .cfg_written_valid   (cfg_written_valid),
+      .cfg_written_group   (cfg_written_group),
+      .cfg_written_param   (cfg_written_param),
+      .issue_valid         (issue_valid),
+      .issue_admit         (admit_issue),
+      .issue_group         (issue_group),
+      .issue_admit_count   (admit_issue ? arb_reg_admit.count : '0),
+      .issue_charge_count  (charge_count_q[issue_group]),
+      .issue_charge_units  (charge_units_q[issue_group]),
+      .issue_refresh_cfg   (!admit_issue && cfg_pending_q[issue_group]),
+      .issue_refresh_sweep (!admit_issue && refresh_pending_q[issue_group]),
+      .issue_time          (reg_all_time),
+      .issue_allow_time    (allow_ahead_s2),
+      .issue_state_valid   (state_valid_q[issue_group]),
+      .issue_param_valid   (issue_param_valid),
+      .time_ahead_7        (time_ahead_7),
+      .time_ahead_6        (time_ahead_6),
+      .cancel_valid        (cancel_valid),
+      .cancel_group        (cancel_group),
+      .cancel_refresh_cfg  (cancel_refresh_cfg),
+      .cancel_refresh_sweep(cancel_refresh_sweep),
+      .state_write_valid   (state_write_valid),
+      .state_write_group   (state_write_group),
+      .verdict_valid       (verdict_valid),
+      .verdict_group       (verdict_group),
+      .verdict_release     (verdict_release),
+      .verdict_open        (verdict_open),
+      .verdict_blocked     (verdict_blocked),
+      .allow_valid         (allow_valid),
+      .allow_group         (allow_group),
+      .allow               (allow),
+      .admit_checked       (admit_checked),
+      .admit_conform       (admit_conform),
+      .admit_cancelled     (admit_cancelled)
   );
 
-  // Completion is taken two cycles after the verdict flops change, when the open bit that
-  // the port shows has caught up with the new release time.
-  logic                  done_s1;
-  logic                  done_s2;
-  logic [  GROUP_AW-1:0] done_group_s1;
-  logic [  GROUP_AW-1:0] done_group_s2;
-  logic                  done_admit_s1;
-  logic                  done_admit_s2;
-  logic [NUM_GROUPS-1:0] done_onehot;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_s1 <= 1'b0;
-      done_s2 <= 1'b0;
-    end else if (ctrl_all_clear) begin
-      done_s1 <= 1'b0;
-      done_s2 <= 1'b0;
-    end else begin
-      done_s1 <= result_valid;
-      done_s2 <= done_s1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (result_valid) begin
-      done_group_s1 <= result_group;
-      done_admit_s1 <= result_admit;
-    end
-    if (done_s1) begin
-      done_group_s2 <= done_group_s1;
-      done_admit_s2 <= done_admit_s1;
-    end
-  end
+  logic [NUM_GROUPS-1:0] verdict_onehot;
+  logic [NUM_GROUPS-1:0] allow_onehot;
 
   always_comb begin
-    done_onehot = '0;
-    if (done_s2) done_onehot[done_group_s2] = 1'b1;
+    verdict_onehot = '0;
+    allow_onehot   = '0;
+    if (verdict_valid && !ctrl_all_clear) verdict_onehot[verdict_group] = 1'b1;
+    if (allow_valid && !ctrl_all_clear) allow_onehot[allow_group] = 1'b1;
   end
 
   // GROUP REQUEST FLAGS
+  // Sets come after clears, so an arrival in the cycle of a verdict write wins.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      admit_pending_q <= '0;
-      cfg_pending_q   <= '0;
-      scrub_pending_q <= '0;
-      in_flight_q     <= '0;
-      admit_busy_q    <= '0;
-      cfg_hold_q      <= '0;
-      state_valid_q   <= '0;
+      cfg_pending_q     <= '0;
+      refresh_pending_q <= '0;
+      in_flight_q       <= '0;
+      admit_busy_q      <= '0;
+      cfg_hold_q        <= '0;
+      state_valid_q     <= '0;
     end else if (ctrl_all_clear) begin
       // every group is refreshed from its kept parameters and a fresh state
-      admit_pending_q <= '0;
-      cfg_pending_q   <= '1;
-      scrub_pending_q <= '0;
-      in_flight_q     <= '0;
-      admit_busy_q    <= '0;
-      cfg_hold_q      <= '1;
-      state_valid_q   <= '0;
+      cfg_pending_q     <= '1;
+      refresh_pending_q <= '0;
+      in_flight_q       <= '0;
+      admit_busy_q      <= '0;
+      cfg_hold_q        <= '1;
+      state_valid_q     <= '0;
     end else begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        if (issue_onehot[g]) begin
-          admit_pending_q[g] <= 1'b0;
-          cfg_pending_q[g]   <= 1'b0;
-          scrub_pending_q[g] <= 1'b0;
-          in_flight_q[g]     <= 1'b1;
+        if (verdict_onehot[g]) begin
+          in_flight_q[g]  <= 1'b0;
+          admit_busy_q[g] <= 1'b0;
+          if (!cfg_pending_q[g] && !cfg_arrive[g] &&
+              !(cfg_written_valid && (cfg_written_group == GROUP_AW'(g)))) begin
+            cfg_hold_q[g] <= 1'b0;
+          end
         end
-        if (done_onehot[g]) begin
-          in_flight_q[g] <= 1'b0;
-          if (done_admit_s2) admit_busy_q[g] <= 1'b0;
-          if (!cfg_pending_q[g] && !cfg_arrive[g]) cfg_hold_q[g] <= 1'b0;
+        if (issue_onehot[g]) begin
+          in_flight_q[g] <= 1'b1;
+          if (background_issue) begin
+            cfg_pending_q[g]     <= 1'b0;
+            refresh_pending_q[g] <= 1'b0;
+          end
+        end
+        if (cancel_valid && (cancel_group == GROUP_AW'(g))) begin
+          if (cancel_refresh_cfg) cfg_pending_q[g] <= 1'b1;
+          if (cancel_refresh_sweep) refresh_pending_q[g] <= 1'b1;
         end
         if (scrub_tick && (scrub_group_q == GROUP_AW'(g))) begin
-          scrub_pending_q[g] <= 1'b1;
+          refresh_pending_q[g] <= 1'b1;
         end
         if (admit_arrive[g]) begin
-          admit_pending_q[g] <= 1'b1;
-          admit_busy_q[g]    <= 1'b1;
+          admit_busy_q[g] <= 1'b1;
         end
         if (cfg_arrive[g]) begin
+          cfg_hold_q[g] <= 1'b1;
+        end
+        if (cfg_written_valid && (cfg_written_group == GROUP_AW'(g))) begin
           cfg_pending_q[g] <= 1'b1;
-          cfg_hold_q[g]    <= 1'b1;
         end
         if (state_write_valid && (state_write_group == GROUP_AW'(g))) begin
           state_valid_q[g] <= 1'b1;
@@ -303,17 +333,20 @@ module okn_regulator
     end
   end
 
+  // A parameter reads as valid once the RAM holds it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < NUM_PARAMS; p++) begin
         param_valid_q[p] <= '0;
       end
-    end else if (mbx_reg_cfg_valid && (32'(mbx_reg_cfg.param) < NUM_PARAMS)) begin
-      param_valid_q[mbx_reg_cfg.param][GROUP_AW'(mbx_reg_cfg.group)] <= 1'b1;
+    end else if (cfg_written_valid) begin
+      for (int p = 0; p < NUM_PARAMS; p++) begin
+        if (cfg_written_param[p]) param_valid_q[p][cfg_written_group] <= 1'b1;
+      end
     end
   end
 
-  // admission count and time, and charges summed until their group issues
+  // charges summed until their group issues, by an admission or in the background
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -353,85 +386,43 @@ module okn_regulator
     return sum[CHG_UNITS_W] ? CHG_UNITS_MAX : sum[CHG_UNITS_W-1:0];
   endfunction
 
-  always_ff @(posedge clk) begin
+  // VERDICT FLOPS
+  // The open bit is written with each verdict and afterwards set in the cycle the counter
+  // five cycles ahead equals the release. The write has priority, because the equality test
+  // still sees the old release in that cycle.
+  okn_time_t                   release_q   [NUM_GROUPS];
+  logic       [NUM_GROUPS-1:0] blocked_q;
+  logic       [NUM_GROUPS-1:0] open_q;
+  admit_cnt_t                  allow_q     [NUM_GROUPS];
+  logic       [NUM_GROUPS-1:0] release_hit;
+
+  always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      if (admit_arrive[g]) begin
-        admit_count_q[g] <= arb_reg_admit.count;
-        admit_time_q[g]  <= reg_all_time;
-      end
+      release_hit[g] = (release_q[g] == time_ahead_5) && !blocked_q[g];
     end
   end
 
-  // VERDICT FLOPS
-  okn_time_t                   release_q      [NUM_GROUPS];
-  logic       [NUM_GROUPS-1:0] release_frac_q;
-  logic       [NUM_GROUPS-1:0] blocked_q;
-  logic       [NUM_GROUPS-1:0] free_q;
-  admit_cnt_t                  allow_q        [NUM_GROUPS];
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_frac_q <= '0;
-      blocked_q      <= '0;
-      free_q         <= '1;
+      blocked_q <= '0;
+      open_q    <= '1;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         release_q[g] <= '0;
         allow_q[g]   <= admit_cnt_t'(MAX_FETCH_ENTRIES);
       end
-    end else if (result_valid && !ctrl_all_clear) begin
-      release_q[result_group]      <= result_release;
-      release_frac_q[result_group] <= result_release_frac;
-      blocked_q[result_group]      <= result_blocked;
-      free_q[result_group]         <= result_free;
-      allow_q[result_group]        <= result_allow;
-    end
-  end
-
-  // OPEN BIT
-  // The group is open when time ahead - release - frac >= 0 modulo 2^40. The low half gives
-  // a borrow, and the high half is compared both ways so that the borrow only picks one.
-  logic [NUM_GROUPS-1:0] cmp_borrow_s1;
-  logic [NUM_GROUPS-1:0] cmp_late0_s1;
-  logic [NUM_GROUPS-1:0] cmp_late1_s1;
-  logic [NUM_GROUPS-1:0] cmp_free_s1;
-  logic [NUM_GROUPS-1:0] cmp_blocked_s1;
-  logic [NUM_GROUPS-1:0] open_q;
-  logic [NUM_GROUPS-1:0] cmp_borrow;
-  logic [NUM_GROUPS-1:0] cmp_late0;
-  logic [NUM_GROUPS-1:0] cmp_late1;
-
-  always_comb begin
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      logic [  TIME_HALF_W:0] lo_diff;
-      logic [TIME_HALF_W-1:0] hi_diff0;
-      logic [TIME_HALF_W-1:0] hi_diff1;
-      lo_diff = {1'b0, open_ahead_s2[TIME_HALF_W-1:0]} -
-                {1'b0, release_q[g][TIME_HALF_W-1:0]} - (TIME_HALF_W + 1)'(release_frac_q[g]);
-      hi_diff0 = open_ahead_s2[TIME_W-1:TIME_HALF_W] - release_q[g][TIME_W-1:TIME_HALF_W];
-      hi_diff1 = open_ahead_s2[TIME_W-1:TIME_HALF_W] + ~release_q[g][TIME_W-1:TIME_HALF_W];
-      cmp_borrow[g] = lo_diff[TIME_HALF_W];
-      cmp_late0[g] = hi_diff0[TIME_HALF_W-1];
-      cmp_late1[g] = hi_diff1[TIME_HALF_W-1];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmp_borrow_s1  <= '0;
-      cmp_late0_s1   <= '0;
-      cmp_late1_s1   <= '0;
-      cmp_free_s1    <= '1;
-      cmp_blocked_s1 <= '0;
-      open_q         <= '1;
     end else begin
-      cmp_borrow_s1  <= cmp_borrow;
-      cmp_late0_s1   <= cmp_late0;
-      cmp_late1_s1   <= cmp_late1;
-      cmp_free_s1    <= free_q;
-      cmp_blocked_s1 <= blocked_q;
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        open_q[g] <= cmp_free_s1[g] ||
-                     (!cmp_blocked_s1[g] && !(cmp_borrow_s1[g] ? cmp_late1_s1[g] : cmp_late0_s1[g]));
+        if (allow_onehot[g]) begin
+          allow_q[g] <= allow;
+        end
+        if (verdict_onehot[g]) begin
+          release_q[g] <= verdict_release;
+          blocked_q[g] <= verdict_blocked;
+          open_q[g]    <= verdict_open;
+          allow_q[g]   <= admit_cnt_t'(1);
+        end else if (release_hit[g]) begin
+          open_q[g] <= 1'b1;
+        end
       end
     end
   end

@@ -10,127 +10,90 @@ module okn_regulator_verdict
     input logic rst_n,
     input logic flush,
 
-    // UPDATED GROUP
-    input logic                in_valid,
-    input logic [GROUP_AW-1:0] in_group,
-    input logic [   TAT_W-1:0] in_tat_p,
-    input logic [   TAT_W-1:0] in_tat_s,
-    input logic [   TAT_W-1:0] in_tat_b,
-    input logic [   TAT_W-1:0] in_reserve,     // a maximum transfer per uncharged command
-    input logic [   TAT_W-1:0] in_allow_time,  // when the allowance is used
-    input logic [  RATE_W-1:0] in_t_p,
-    input logic [  RATE_W-1:0] in_tau_p,
-    input logic [  RATE_W-1:0] in_t_s,
-    input logic [  RATE_W-1:0] in_tau_s,
-    input logic [  RATE_W-1:0] in_t_b,
-    input logic [  RATE_W-1:0] in_tau_b,
-    input logic                in_admit,
+    // ISSUE, WHICH CANCELS OLDER OPERATIONS OF ITS GROUP
+    input logic                     issue_valid,
+    input logic      [GROUP_AW-1:0] issue_group,
+    input okn_time_t                time_ahead_7,
+    input okn_time_t                time_ahead_6,
 
-    // VERDICT
-    output logic                      result_valid,
-    output logic       [GROUP_AW-1:0] result_group,
-    output okn_time_t                 result_release,
-    output logic                      result_release_frac,
-    output logic                      result_blocked,
-    output logic                      result_free,
-    output admit_cnt_t                result_allow,
-    output logic                      result_admit
+    // UPDATED GROUP AT STAGE 6
+    input logic                     in_valid,
+    input logic      [GROUP_AW-1:0] in_group,
+    input logic                     in_on_p,
+    input logic                     in_on_s,
+    input logic                     in_on_b,
+    input logic                     in_reserve_over,
+    input logic      [   TAT_W-1:0] in_tat_p,
+    input logic      [   TAT_W-1:0] in_tat_s,
+    input logic      [   TAT_W-1:0] in_tat_b,
+    input okn_time_t                in_release_p,
+    input okn_time_t                in_release_s,
+    input okn_time_t                in_release_b,     // stage 7
+    input logic      [   TAT_W-1:0] in_allow_time,    // when the allowance is used
+    input logic      [  RATE_W-1:0] in_t_p,
+    input logic      [  RATE_W-1:0] in_tau_p,
+    input logic      [  RATE_W-1:0] in_t_s,
+    input logic      [  RATE_W-1:0] in_tau_s,
+    input logic      [  RATE_W-1:0] in_t_b,
+
+    // VERDICT AT STAGE 8
+    output logic                     verdict_valid,
+    output logic      [GROUP_AW-1:0] verdict_group,
+    output okn_time_t                verdict_release,
+    output logic                     verdict_open,
+    output logic                     verdict_blocked,
+
+    // ALLOWANCE AT STAGE 14
+    output logic                      allow_valid,
+    output logic       [GROUP_AW-1:0] allow_group,
+    output admit_cnt_t                allow
 );
 
   localparam int unsigned HALF_W = TAT_W / 2;
+  localparam int unsigned TIME_HALF_W = TIME_W / 2;
   localparam int unsigned MDTS_SHIFT = $clog2(MDTS_UNITS);
   localparam int unsigned DIV_STEPS = 4;
 
   typedef logic [TAT_W-1:0] tat_t;
   typedef logic [RATE_W-1:0] rate_t;
 
-  // per-contract view after the TAT update
   typedef struct packed {
     logic [GROUP_AW-1:0] group;
+    logic                cancel;
+    logic                on_p;
+    logic                on_s;
+    logic                on_b;
+    logic                reserve_over;
     rate_t               t_p;
     rate_t               t_s;
     rate_t               t_b;
-    logic                free_p;
-    logic                free_s;
-    logic                free_b;
-    logic                blocked;
-    logic                admit;
   } verdict_side_t;
 
-  // STAGES 8 AND 9: RELEASE TIMES OF THE COMMAND CONTRACTS AND THE BYTE SUM
-  // R = TAT - tau for the command contracts. The byte contract adds the reservation first.
-  // Allowances are taken at min(allow time, TAT), so time past TAT earns nothing.
-  logic                       valid_s8;
-  verdict_side_t              vside_s8;
-  logic          [HALF_W-1:0] rel_p_lo_s8;
-  logic          [HALF_W-1:0] rel_s_lo_s8;
-  logic          [HALF_W-1:0] sum_b_lo_s8;
-  logic                       rel_p_cy_s8;
-  logic                       rel_s_cy_s8;
-  logic                       sum_b_cy_s8;
-  logic                       gap_p_cy_s8;
-  logic                       gap_s_cy_s8;
-  logic                       gap_b_cy_s8;
-  tat_t                       tat_p_s8;
-  tat_t                       tat_s_s8;
-  tat_t                       tat_b_s8;
-  logic          [HALF_W-1:0] reserve_hi_s8;
-  tat_t                       allow_time_s8;
-  rate_t                      tau_p_s8;
-  rate_t                      tau_s_s8;
-  rate_t                      tau_b_s8;
+  // a < b modulo 2^40, split at bit 20: the borrow of the lower halves picks one of the two
+  // upper differences, which are both taken in the same stage
+  typedef struct packed {
+    logic borrow;
+    logic late0;
+    logic late1;
+  } split_cmp_t;
 
-  verdict_side_t              vside_s7;
+  function automatic split_cmp_t compare_split(okn_time_t a, okn_time_t b);
+    logic [TIME_HALF_W:0] lo;
+    logic [TIME_HALF_W-1:0] hi0;
+    logic [TIME_HALF_W-1:0] hi1;
+    split_cmp_t result;
+    lo = {1'b0, a[TIME_HALF_W-1:0]} - {1'b0, b[TIME_HALF_W-1:0]};
+    hi0 = a[TIME_W-1:TIME_HALF_W] - b[TIME_W-1:TIME_HALF_W];
+    hi1 = a[TIME_W-1:TIME_HALF_W] + ~b[TIME_W-1:TIME_HALF_W];
+    result.borrow = lo[TIME_HALF_W];
+    result.late0 = hi0[TIME_HALF_W-1];
+    result.late1 = hi1[TIME_HALF_W-1];
+    return result;
+  endfunction
 
-  always_comb begin
-    vside_s7.group = in_group;
-    vside_s7.t_p = in_t_p;
-    vside_s7.t_s = in_t_s;
-    vside_s7.t_b = in_t_b;
-    vside_s7.free_p = (in_t_p == '0);
-    vside_s7.free_s = (in_t_s == '0);
-    vside_s7.free_b = (in_t_b == '0);
-    vside_s7.blocked = (in_reserve[TAT_W-1:RATE_W] != '0) || (in_reserve[RATE_W-1:0] > in_tau_b);
-    vside_s7.admit = in_admit;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s8 <= 1'b0;
-    end else begin
-      valid_s8 <= in_valid && !flush;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      vside_s8 <= vside_s7;
-      {rel_p_cy_s8, rel_p_lo_s8} <= {1'b0, in_tat_p[HALF_W-1:0]} - {1'b0, in_tau_p[HALF_W-1:0]};
-      {rel_s_cy_s8, rel_s_lo_s8} <= {1'b0, in_tat_s[HALF_W-1:0]} - {1'b0, in_tau_s[HALF_W-1:0]};
-      {sum_b_cy_s8, sum_b_lo_s8} <= {1'b0, in_tat_b[HALF_W-1:0]} + {1'b0, in_reserve[HALF_W-1:0]};
-      gap_p_cy_s8 <= in_tat_p[HALF_W-1:0] < in_allow_time[HALF_W-1:0];
-      gap_s_cy_s8 <= in_tat_s[HALF_W-1:0] < in_allow_time[HALF_W-1:0];
-      gap_b_cy_s8 <= in_tat_b[HALF_W-1:0] < in_allow_time[HALF_W-1:0];
-      tat_p_s8 <= in_tat_p;
-      tat_s_s8 <= in_tat_s;
-      tat_b_s8 <= in_tat_b;
-      reserve_hi_s8 <= in_reserve[TAT_W-1:HALF_W];
-      allow_time_s8 <= in_allow_time;
-      tau_p_s8 <= in_tau_p;
-      tau_s_s8 <= in_tau_s;
-      tau_b_s8 <= in_tau_b;
-    end
-  end
-
-  logic          valid_s9;
-  verdict_side_t vside_s9;
-  tat_t          rel_p_s9;
-  tat_t          rel_s_s9;
-  tat_t          sum_b_s9;
-  tat_t          eval_p_s9;
-  tat_t          eval_s_s9;
-  tat_t          eval_b_s9;
-  rate_t         tau_b_s9;
+  function automatic logic earlier_split(split_cmp_t c);
+    return c.borrow ? c.late1 : c.late0;
+  endfunction
 
   function automatic logic [HALF_W-1:0] high_diff(logic [HALF_W-1:0] a, logic [HALF_W-1:0] b,
                                                   logic borrow);
@@ -144,6 +107,200 @@ module okn_regulator_verdict
     return diff[HALF_W-1];
   endfunction
 
+  function automatic verdict_side_t advance(verdict_side_t side);
+    verdict_side_t result;
+    result = side;
+    result.cancel = side.cancel || (issue_valid && (issue_group == side.group));
+    return result;
+  endfunction
+
+  // STAGE 6 INTO 7
+  // Releases of the command contracts against each other and against the counter, and the
+  // exact releases and times of use of the allowance path.
+  okn_time_t     release_p_in;
+  okn_time_t     release_s_in;
+  verdict_side_t vside_in;
+
+  assign release_p_in = in_release_p;
+  assign release_s_in = in_release_s;
+
+  always_comb begin
+    vside_in.group = in_group;
+    vside_in.cancel = 1'b0;
+    vside_in.on_p = in_on_p;
+    vside_in.on_s = in_on_s;
+    vside_in.on_b = in_on_b;
+    vside_in.reserve_over = in_reserve_over;
+    vside_in.t_p = in_t_p;
+    vside_in.t_s = in_t_s;
+    vside_in.t_b = in_t_b;
+  end
+
+  logic                       valid_s7;
+  verdict_side_t              vside_s7;
+  okn_time_t                  release_p_s7;
+  okn_time_t                  release_s_s7;
+  okn_time_t                  tat_b_cycles_s7;
+  split_cmp_t                 cmp_ps_s7;
+  split_cmp_t                 cmp_ahead_p_s7;
+  split_cmp_t                 cmp_ahead_s_s7;
+  logic          [HALF_W-1:0] rel_p_lo_s7;
+  logic          [HALF_W-1:0] rel_s_lo_s7;
+  logic                       rel_p_cy_s7;
+  logic                       rel_s_cy_s7;
+  logic                       gap_p_cy_s7;
+  logic                       gap_s_cy_s7;
+  logic                       gap_b_cy_s7;
+  tat_t                       tat_p_s7;
+  tat_t                       tat_s_s7;
+  tat_t                       tat_b_s7;
+  tat_t                       allow_time_s7;
+  logic          [HALF_W-1:0] tau_p_hi_s7;
+  logic          [HALF_W-1:0] tau_s_hi_s7;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s7 <= 1'b0;
+    end else begin
+      valid_s7 <= in_valid && !flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      vside_s7 <= advance(vside_in);
+      release_p_s7 <= release_p_in;
+      release_s_s7 <= release_s_in;
+      tat_b_cycles_s7 <= in_tat_b[TAT_W-1:RATE_FRAC_W];
+      cmp_ps_s7 <= compare_split(release_p_in, release_s_in);
+      cmp_ahead_p_s7 <= compare_split(time_ahead_7, release_p_in);
+      cmp_ahead_s_s7 <= compare_split(time_ahead_7, release_s_in);
+      {rel_p_cy_s7, rel_p_lo_s7} <= {1'b0, in_tat_p[HALF_W-1:0]} - {1'b0, in_tau_p[HALF_W-1:0]};
+      {rel_s_cy_s7, rel_s_lo_s7} <= {1'b0, in_tat_s[HALF_W-1:0]} - {1'b0, in_tau_s[HALF_W-1:0]};
+      gap_p_cy_s7 <= in_tat_p[HALF_W-1:0] < in_allow_time[HALF_W-1:0];
+      gap_s_cy_s7 <= in_tat_s[HALF_W-1:0] < in_allow_time[HALF_W-1:0];
+      gap_b_cy_s7 <= in_tat_b[HALF_W-1:0] < in_allow_time[HALF_W-1:0];
+      tat_p_s7 <= in_tat_p;
+      tat_s_s7 <= in_tat_s;
+      tat_b_s7 <= in_tat_b;
+      allow_time_s7 <= in_allow_time;
+      tau_p_hi_s7 <= HALF_W'(in_tau_p >> HALF_W);
+      tau_s_hi_s7 <= HALF_W'(in_tau_s >> HALF_W);
+    end
+  end
+
+  // STAGE 7 INTO 8
+  // The byte release arrives and is compared with the other two, with the counter and with
+  // the updated TAT_b.
+  okn_time_t release_b_in;
+  tat_t      rel_p_s7;
+  tat_t      rel_s_s7;
+
+  assign release_b_in = in_release_b;
+  assign rel_p_s7 = {high_diff(tat_p_s7[TAT_W-1:HALF_W], tau_p_hi_s7, rel_p_cy_s7), rel_p_lo_s7};
+  assign rel_s_s7 = {high_diff(tat_s_s7[TAT_W-1:HALF_W], tau_s_hi_s7, rel_s_cy_s7), rel_s_lo_s7};
+
+  logic          valid_s8;
+  verdict_side_t vside_s8;
+  okn_time_t     release_p_s8;
+  okn_time_t     release_s_s8;
+  okn_time_t     release_b_s8;
+  logic          p_before_s_s8;
+  logic          passed_p_s8;
+  logic          passed_s_s8;
+  split_cmp_t    cmp_pb_s8;
+  split_cmp_t    cmp_sb_s8;
+  split_cmp_t    cmp_tat_b_s8;
+  split_cmp_t    cmp_ahead_b_s8;
+  tat_t          rel_p_s8;
+  tat_t          rel_s_s8;
+  tat_t          rel_b_s8;
+  tat_t          eval_p_s8;
+  tat_t          eval_s_s8;
+  tat_t          eval_b_s8;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s8 <= 1'b0;
+    end else begin
+      valid_s8 <= valid_s7 && !flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s7) begin
+      vside_s8 <= advance(vside_s7);
+      release_p_s8 <= release_p_s7;
+      release_s_s8 <= release_s_s7;
+      release_b_s8 <= release_b_in;
+      p_before_s_s8 <= earlier_split(cmp_ps_s7);
+      passed_p_s8 <= !earlier_split(cmp_ahead_p_s7);
+      passed_s_s8 <= !earlier_split(cmp_ahead_s_s7);
+      cmp_pb_s8 <= compare_split(release_p_s7, release_b_in);
+      cmp_sb_s8 <= compare_split(release_s_s7, release_b_in);
+      cmp_tat_b_s8 <= compare_split(tat_b_cycles_s7, release_b_in);
+      cmp_ahead_b_s8 <= compare_split(time_ahead_6, release_b_in);
+      rel_p_s8 <= rel_p_s7;
+      rel_s_s8 <= rel_s_s7;
+      rel_b_s8 <= {in_release_b, RATE_FRAC_W'(0)};
+      // the sign of TAT - time of use picks the earlier of the two
+      eval_p_s8 <= earlier(
+          tat_p_s7[TAT_W-1:HALF_W], allow_time_s7[TAT_W-1:HALF_W], gap_p_cy_s7
+      ) ? tat_p_s7 : allow_time_s7;
+      eval_s_s8 <= earlier(
+          tat_s_s7[TAT_W-1:HALF_W], allow_time_s7[TAT_W-1:HALF_W], gap_s_cy_s7
+      ) ? tat_s_s7 : allow_time_s7;
+      eval_b_s8 <= earlier(
+          tat_b_s7[TAT_W-1:HALF_W], allow_time_s7[TAT_W-1:HALF_W], gap_b_cy_s7
+      ) ? tat_b_s7 : allow_time_s7;
+    end
+  end
+
+  // STAGE 8: VERDICT
+  // The release is the latest over the contracts that are on. A byte release after the
+  // updated TAT_b means the reservation alone exceeds tau_b.
+  logic p_before_b;
+  logic s_before_b;
+  logic passed_b;
+  logic peak_latest;
+  logic sust_latest;
+  logic passed;
+  logic blocked;
+  logic free;
+
+  assign p_before_b = earlier_split(cmp_pb_s8);
+  assign s_before_b = earlier_split(cmp_sb_s8);
+  assign passed_b = !earlier_split(cmp_ahead_b_s8);
+  assign peak_latest = vside_s8.on_p && !(vside_s8.on_s && p_before_s_s8) &&
+      !(vside_s8.on_b && p_before_b);
+  assign sust_latest = vside_s8.on_s && !peak_latest && !(vside_s8.on_b && s_before_b);
+  assign passed = (!vside_s8.on_p || passed_p_s8) && (!vside_s8.on_s || passed_s_s8) &&
+      (!vside_s8.on_b || passed_b);
+  assign blocked = vside_s8.on_b && (vside_s8.reserve_over || earlier_split(cmp_tat_b_s8));
+  assign free = !vside_s8.on_p && !vside_s8.on_s && !vside_s8.on_b;
+
+  assign verdict_valid = valid_s8 && !vside_s8.cancel;
+  assign verdict_group = vside_s8.group;
+  assign verdict_release = peak_latest ? release_p_s8 : (sust_latest ? release_s_s8 : release_b_s8);
+  assign verdict_open = free || (passed && !blocked);
+  assign verdict_blocked = blocked;
+
+  // STAGES 9 AND 10: SLACK PER CONTRACT
+  logic                       valid_s9;
+  verdict_side_t              vside_s9;
+  logic          [HALF_W-1:0] slack_p_lo_s9;
+  logic          [HALF_W-1:0] slack_s_lo_s9;
+  logic          [HALF_W-1:0] slack_b_lo_s9;
+  logic                       slack_p_cy_s9;
+  logic                       slack_s_cy_s9;
+  logic                       slack_b_cy_s9;
+  logic          [HALF_W-1:0] eval_p_hi_s9;
+  logic          [HALF_W-1:0] eval_s_hi_s9;
+  logic          [HALF_W-1:0] eval_b_hi_s9;
+  logic          [HALF_W-1:0] rel_p_hi_s9;
+  logic          [HALF_W-1:0] rel_s_hi_s9;
+  logic          [HALF_W-1:0] rel_b_hi_s9;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s9 <= 1'b0;
@@ -154,41 +311,27 @@ module okn_regulator_verdict
 
   always_ff @(posedge clk) begin
     if (valid_s8) begin
-      vside_s9 <= vside_s8;
-      rel_p_s9 <= {
-        high_diff(tat_p_s8[TAT_W-1:HALF_W], HALF_W'(tau_p_s8 >> HALF_W), rel_p_cy_s8), rel_p_lo_s8
-      };
-      rel_s_s9 <= {
-        high_diff(tat_s_s8[TAT_W-1:HALF_W], HALF_W'(tau_s_s8 >> HALF_W), rel_s_cy_s8), rel_s_lo_s8
-      };
-      sum_b_s9 <= {tat_b_s8[TAT_W-1:HALF_W] + reserve_hi_s8 + HALF_W'(sum_b_cy_s8), sum_b_lo_s8};
-      // the sign of TAT - allow time picks the earlier of the two
-      eval_p_s9 <= earlier(
-          tat_p_s8[TAT_W-1:HALF_W], allow_time_s8[TAT_W-1:HALF_W], gap_p_cy_s8
-      ) ? tat_p_s8 : allow_time_s8;
-      eval_s_s9 <= earlier(
-          tat_s_s8[TAT_W-1:HALF_W], allow_time_s8[TAT_W-1:HALF_W], gap_s_cy_s8
-      ) ? tat_s_s8 : allow_time_s8;
-      eval_b_s9 <= earlier(
-          tat_b_s8[TAT_W-1:HALF_W], allow_time_s8[TAT_W-1:HALF_W], gap_b_cy_s8
-      ) ? tat_b_s8 : allow_time_s8;
-      tau_b_s9 <= tau_b_s8;
+      vside_s9 <= advance(vside_s8);
+      eval_p_hi_s9 <= eval_p_s8[TAT_W-1:HALF_W];
+      eval_s_hi_s9 <= eval_s_s8[TAT_W-1:HALF_W];
+      eval_b_hi_s9 <= eval_b_s8[TAT_W-1:HALF_W];
+      rel_p_hi_s9 <= rel_p_s8[TAT_W-1:HALF_W];
+      rel_s_hi_s9 <= rel_s_s8[TAT_W-1:HALF_W];
+      rel_b_hi_s9 <= rel_b_s8[TAT_W-1:HALF_W];
+      {slack_p_cy_s9, slack_p_lo_s9} <= {1'b0, eval_p_s8[HALF_W-1:0]} -
+                                        {1'b0, rel_p_s8[HALF_W-1:0]};
+      {slack_s_cy_s9, slack_s_lo_s9} <= {1'b0, eval_s_s8[HALF_W-1:0]} -
+                                        {1'b0, rel_s_s8[HALF_W-1:0]};
+      {slack_b_cy_s9, slack_b_lo_s9} <= {1'b0, eval_b_s8[HALF_W-1:0]} -
+                                        {1'b0, rel_b_s8[HALF_W-1:0]};
     end
   end
 
-  // STAGES 10 AND 11: BYTE RELEASE AND THE LATER COMMAND RELEASE
-  logic                       valid_s10;
-  verdict_side_t              vside_s10;
-  tat_t                       rel_p_s10;
-  tat_t                       rel_s_s10;
-  logic          [HALF_W-1:0] sum_b_hi_s10;
-  rate_t                      tau_b_s10;
-  tat_t                       eval_p_s10;
-  tat_t                       eval_s_s10;
-  tat_t                       eval_b_s10;
-  logic          [HALF_W-1:0] rel_b_lo_s10;
-  logic                       rel_b_cy_s10;
-  logic                       order_ps_cy_s10;
+  logic          valid_s10;
+  verdict_side_t vside_s10;
+  tat_t          slack_p_s10;
+  tat_t          slack_s_s10;
+  tat_t          slack_b_s10;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,154 +343,14 @@ module okn_regulator_verdict
 
   always_ff @(posedge clk) begin
     if (valid_s9) begin
-      vside_s10 <= vside_s9;
-      rel_p_s10 <= rel_p_s9;
-      rel_s_s10 <= rel_s_s9;
-      sum_b_hi_s10 <= sum_b_s9[TAT_W-1:HALF_W];
-      tau_b_s10 <= tau_b_s9;
-      eval_p_s10 <= eval_p_s9;
-      eval_s_s10 <= eval_s_s9;
-      eval_b_s10 <= eval_b_s9;
-      {rel_b_cy_s10, rel_b_lo_s10} <= {1'b0, sum_b_s9[HALF_W-1:0]} - {1'b0, tau_b_s9[HALF_W-1:0]};
-      order_ps_cy_s10 <= rel_p_s9[HALF_W-1:0] < rel_s_s9[HALF_W-1:0];
+      vside_s10   <= advance(vside_s9);
+      slack_p_s10 <= {high_diff(eval_p_hi_s9, rel_p_hi_s9, slack_p_cy_s9), slack_p_lo_s9};
+      slack_s_s10 <= {high_diff(eval_s_hi_s9, rel_s_hi_s9, slack_s_cy_s9), slack_s_lo_s9};
+      slack_b_s10 <= {high_diff(eval_b_hi_s9, rel_b_hi_s9, slack_b_cy_s9), slack_b_lo_s9};
     end
   end
 
-  logic          valid_s11;
-  verdict_side_t vside_s11;
-  tat_t          rel_p_s11;
-  tat_t          rel_s_s11;
-  tat_t          rel_b_s11;
-  tat_t          rel_ps_s11;
-  logic          free_ps_s11;
-  tat_t          eval_p_s11;
-  tat_t          eval_s_s11;
-  tat_t          eval_b_s11;
-  logic          peak_earlier;
-
-  assign peak_earlier = earlier(
-      rel_p_s10[TAT_W-1:HALF_W], rel_s_s10[TAT_W-1:HALF_W], order_ps_cy_s10
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s11 <= 1'b0;
-    end else begin
-      valid_s11 <= valid_s10 && !flush;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s10) begin
-      vside_s11 <= vside_s10;
-      rel_p_s11 <= rel_p_s10;
-      rel_s_s11 <= rel_s_s10;
-      rel_b_s11 <= {
-        high_diff(sum_b_hi_s10, HALF_W'(tau_b_s10 >> HALF_W), rel_b_cy_s10), rel_b_lo_s10
-      };
-      free_ps_s11 <= vside_s10.free_p && vside_s10.free_s;
-      if (vside_s10.free_p) begin
-        rel_ps_s11 <= rel_s_s10;
-      end else if (vside_s10.free_s) begin
-        rel_ps_s11 <= rel_p_s10;
-      end else begin
-        rel_ps_s11 <= peak_earlier ? rel_s_s10 : rel_p_s10;
-      end
-      eval_p_s11 <= eval_p_s10;
-      eval_s_s11 <= eval_s_s10;
-      eval_b_s11 <= eval_b_s10;
-    end
-  end
-
-  // STAGES 12 AND 13: LATEST RELEASE AND SLACK PER CONTRACT
-  logic                       valid_s12;
-  verdict_side_t              vside_s12;
-  tat_t                       rel_ps_s12;
-  tat_t                       rel_b_s12;
-  logic                       free_ps_s12;
-  logic                       order_cy_s12;
-  logic          [HALF_W-1:0] slack_p_lo_s12;
-  logic          [HALF_W-1:0] slack_s_lo_s12;
-  logic          [HALF_W-1:0] slack_b_lo_s12;
-  logic                       slack_p_cy_s12;
-  logic                       slack_s_cy_s12;
-  logic                       slack_b_cy_s12;
-  logic          [HALF_W-1:0] eval_p_hi_s12;
-  logic          [HALF_W-1:0] eval_s_hi_s12;
-  logic          [HALF_W-1:0] eval_b_hi_s12;
-  logic          [HALF_W-1:0] rel_p_hi_s12;
-  logic          [HALF_W-1:0] rel_s_hi_s12;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s12 <= 1'b0;
-    end else begin
-      valid_s12 <= valid_s11 && !flush;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s11) begin
-      vside_s12 <= vside_s11;
-      rel_ps_s12 <= rel_ps_s11;
-      rel_b_s12 <= rel_b_s11;
-      free_ps_s12 <= free_ps_s11;
-      rel_p_hi_s12 <= rel_p_s11[TAT_W-1:HALF_W];
-      rel_s_hi_s12 <= rel_s_s11[TAT_W-1:HALF_W];
-      eval_p_hi_s12 <= eval_p_s11[TAT_W-1:HALF_W];
-      eval_s_hi_s12 <= eval_s_s11[TAT_W-1:HALF_W];
-      eval_b_hi_s12 <= eval_b_s11[TAT_W-1:HALF_W];
-      order_cy_s12 <= rel_ps_s11[HALF_W-1:0] < rel_b_s11[HALF_W-1:0];
-      {slack_p_cy_s12, slack_p_lo_s12} <= {1'b0, eval_p_s11[HALF_W-1:0]} -
-                                          {1'b0, rel_p_s11[HALF_W-1:0]};
-      {slack_s_cy_s12, slack_s_lo_s12} <= {1'b0, eval_s_s11[HALF_W-1:0]} -
-                                          {1'b0, rel_s_s11[HALF_W-1:0]};
-      {slack_b_cy_s12, slack_b_lo_s12} <= {1'b0, eval_b_s11[HALF_W-1:0]} -
-                                          {1'b0, rel_b_s11[HALF_W-1:0]};
-    end
-  end
-
-  logic          valid_s13;
-  verdict_side_t vside_s13;
-  tat_t          release_s13;
-  logic          free_s13;
-  tat_t          slack_p_s13;
-  tat_t          slack_s_s13;
-  tat_t          slack_b_s13;
-  logic          command_earlier;
-
-  assign command_earlier = earlier(
-      rel_ps_s12[TAT_W-1:HALF_W], rel_b_s12[TAT_W-1:HALF_W], order_cy_s12
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s13 <= 1'b0;
-    end else begin
-      valid_s13 <= valid_s12 && !flush;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s12) begin
-      vside_s13 <= vside_s12;
-      free_s13  <= free_ps_s12 && vside_s12.free_b;
-      if (free_ps_s12) begin
-        release_s13 <= rel_b_s12;
-      end else if (vside_s12.free_b) begin
-        release_s13 <= rel_ps_s12;
-      end else begin
-        release_s13 <= command_earlier ? rel_b_s12 : rel_ps_s12;
-      end
-      slack_p_s13 <= {high_diff(eval_p_hi_s12, rel_p_hi_s12, slack_p_cy_s12), slack_p_lo_s12};
-      slack_s_s13 <= {high_diff(eval_s_hi_s12, rel_s_hi_s12, slack_s_cy_s12), slack_s_lo_s12};
-      slack_b_s13 <= {
-        high_diff(eval_b_hi_s12, rel_b_s12[TAT_W-1:HALF_W], slack_b_cy_s12), slack_b_lo_s12
-      };
-    end
-  end
-
-  // STAGES 14 TO 17: ALLOWANCE PER CONTRACT
+  // STAGES 11 TO 14: ALLOWANCE PER CONTRACT
   // The allowance is 1 + floor(slack / T), at most eight, found by restoring division with
   // one 32-bit subtract per stage. Slack is clamped to 32 bits, which can only lower it.
   // The byte step is a maximum transfer, T_b * 2048, so its slack is shifted down instead.
@@ -373,42 +376,34 @@ module okn_regulator_verdict
     return {!diff[RATE_W], diff[RATE_W] ? rest : diff[RATE_W-1:0]};
   endfunction
 
-  // element k is stage 14 + k
-  division_t                     div_p_s14           [DIV_STEPS];
-  division_t                     div_s_s14           [DIV_STEPS];
-  division_t                     div_b_s14           [DIV_STEPS];
-  verdict_side_t                 vside_div_s14       [DIV_STEPS];
-  okn_time_t                     release_div_s14     [DIV_STEPS];
-  logic                          release_frac_div_s14[DIV_STEPS];
-  logic                          free_div_s14        [DIV_STEPS];
-  logic          [DIV_STEPS-1:0] valid_div_q;
-
-  division_t                     div_p_in;
-  division_t                     div_s_in;
-  division_t                     div_b_in;
-  tat_t                          slack_b_scaled;
-
-  always_comb begin
-    slack_b_scaled = {MDTS_SHIFT'(0), slack_b_s13[TAT_W-1:MDTS_SHIFT]};
-    div_p_in = '{rest: clamp_slack(slack_p_s13), late: slack_p_s13[TAT_W-1], quotient: '0};
-    div_s_in = '{rest: clamp_slack(slack_s_s13), late: slack_s_s13[TAT_W-1], quotient: '0};
-    div_b_in = '{rest: clamp_slack(slack_b_scaled), late: slack_b_s13[TAT_W-1], quotient: '0};
-  end
-
   function automatic division_t divide_step(division_t d, logic [RATE_W-1:0] increment,
                                             int unsigned shift);
     logic [RATE_W:0] r;
     division_t result;
     result = d;
     r = step_compare(d.rest, increment, shift);
-    if (shift == 3) begin
-      result.quotient[3] = r[RATE_W];
-    end else begin
-      result.quotient[shift] = r[RATE_W];
-      result.rest = r[RATE_W-1:0];
-    end
+    result.quotient[shift] = r[RATE_W];
+    if (shift != 3) result.rest = r[RATE_W-1:0];
     return result;
   endfunction
+
+  // element k is stage 11 + k
+  division_t                     div_p_s11      [DIV_STEPS];
+  division_t                     div_s_s11      [DIV_STEPS];
+  division_t                     div_b_s11      [DIV_STEPS];
+  verdict_side_t                 vside_div_s11  [DIV_STEPS];
+  logic          [DIV_STEPS-1:0] valid_div_q;
+  division_t                     div_p_in;
+  division_t                     div_s_in;
+  division_t                     div_b_in;
+  tat_t                          slack_b_scaled;
+
+  always_comb begin
+    slack_b_scaled = {MDTS_SHIFT'(0), slack_b_s10[TAT_W-1:MDTS_SHIFT]};
+    div_p_in = '{rest: clamp_slack(slack_p_s10), late: slack_p_s10[TAT_W-1], quotient: '0};
+    div_s_in = '{rest: clamp_slack(slack_s_s10), late: slack_s_s10[TAT_W-1], quotient: '0};
+    div_b_in = '{rest: clamp_slack(slack_b_scaled), late: slack_b_s10[TAT_W-1], quotient: '0};
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -416,81 +411,59 @@ module okn_regulator_verdict
     end else if (flush) begin
       valid_div_q <= '0;
     end else begin
-      valid_div_q <= {valid_div_q[DIV_STEPS-2:0], valid_s13};
+      valid_div_q <= {valid_div_q[DIV_STEPS-2:0], valid_s10};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s13) begin
-      div_p_s14[0] <= divide_step(div_p_in, vside_s13.t_p, 3);
-      div_s_s14[0] <= divide_step(div_s_in, vside_s13.t_s, 3);
-      div_b_s14[0] <= divide_step(div_b_in, vside_s13.t_b, 3);
-      vside_div_s14[0] <= vside_s13;
-      release_div_s14[0] <= release_s13[TAT_W-1:RATE_FRAC_W];
-      release_frac_div_s14[0] <= (release_s13[RATE_FRAC_W-1:0] != '0);
-      free_div_s14[0] <= free_s13;
+    if (valid_s10) begin
+      div_p_s11[0] <= divide_step(div_p_in, vside_s10.t_p, 3);
+      div_s_s11[0] <= divide_step(div_s_in, vside_s10.t_s, 3);
+      div_b_s11[0] <= divide_step(div_b_in, vside_s10.t_b, 3);
+      vside_div_s11[0] <= advance(vside_s10);
     end
     for (int k = 1; k < DIV_STEPS; k++) begin
       if (valid_div_q[k-1]) begin
-        div_p_s14[k] <= divide_step(div_p_s14[k-1], vside_div_s14[k-1].t_p, 3 - k);
-        div_s_s14[k] <= divide_step(div_s_s14[k-1], vside_div_s14[k-1].t_s, 3 - k);
-        div_b_s14[k] <= divide_step(div_b_s14[k-1], vside_div_s14[k-1].t_b, 3 - k);
-        vside_div_s14[k] <= vside_div_s14[k-1];
-        release_div_s14[k] <= release_div_s14[k-1];
-        release_frac_div_s14[k] <= release_frac_div_s14[k-1];
-        free_div_s14[k] <= free_div_s14[k-1];
+        div_p_s11[k] <= divide_step(div_p_s11[k-1], vside_div_s11[k-1].t_p, 3 - k);
+        div_s_s11[k] <= divide_step(div_s_s11[k-1], vside_div_s11[k-1].t_s, 3 - k);
+        div_b_s11[k] <= divide_step(div_b_s11[k-1], vside_div_s11[k-1].t_b, 3 - k);
+        vside_div_s11[k] <= advance(vside_div_s11[k-1]);
       end
     end
   end
 
-  // STAGE 18: VERDICT
-  function automatic admit_cnt_t allowance(logic [3:0] quotient, logic late, logic free);
-    if (free) return admit_cnt_t'(MAX_FETCH_ENTRIES);
+  // STAGE 14: ALLOWANCE
+  function automatic admit_cnt_t allowance(logic [3:0] quotient, logic late, logic on);
+    if (!on) return admit_cnt_t'(MAX_FETCH_ENTRIES);
     if (late) return '0;
     if (quotient[3]) return admit_cnt_t'(MAX_FETCH_ENTRIES);
     return admit_cnt_t'(quotient[2:0]) + admit_cnt_t'(1);
   endfunction
 
-  admit_cnt_t    allow_p;
-  admit_cnt_t    allow_s;
-  admit_cnt_t    allow_b;
-  admit_cnt_t    allow_ps;
+  admit_cnt_t allow_p;
+  admit_cnt_t allow_s;
+  admit_cnt_t allow_b;
+  admit_cnt_t allow_ps;
 
   // the increments in the sideband were used up by the division steps
   /* verilator lint_off UNUSEDSIGNAL */
   verdict_side_t vside_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign vside_last = vside_div_s14[DIV_STEPS-1];
+  assign vside_last = vside_div_s11[DIV_STEPS-1];
   assign allow_p = allowance(
-      div_p_s14[DIV_STEPS-1].quotient, div_p_s14[DIV_STEPS-1].late, vside_last.free_p
+      div_p_s11[DIV_STEPS-1].quotient, div_p_s11[DIV_STEPS-1].late, vside_last.on_p
   );
   assign allow_s = allowance(
-      div_s_s14[DIV_STEPS-1].quotient, div_s_s14[DIV_STEPS-1].late, vside_last.free_s
+      div_s_s11[DIV_STEPS-1].quotient, div_s_s11[DIV_STEPS-1].late, vside_last.on_s
   );
-  assign allow_b = (vside_last.blocked && !vside_last.free_b) ? '0 : allowance(
-      div_b_s14[DIV_STEPS-1].quotient, div_b_s14[DIV_STEPS-1].late, vside_last.free_b
+  assign allow_b = allowance(
+      div_b_s11[DIV_STEPS-1].quotient, div_b_s11[DIV_STEPS-1].late, vside_last.on_b
   );
   assign allow_ps = (allow_p < allow_s) ? allow_p : allow_s;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      result_valid <= 1'b0;
-    end else begin
-      result_valid <= valid_div_q[DIV_STEPS-1] && !flush;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_div_q[DIV_STEPS-1]) begin
-      result_group        <= vside_last.group;
-      result_release      <= release_div_s14[DIV_STEPS-1];
-      result_release_frac <= release_frac_div_s14[DIV_STEPS-1];
-      result_blocked      <= vside_last.blocked && !vside_last.free_b;
-      result_free         <= free_div_s14[DIV_STEPS-1];
-      result_allow        <= (allow_ps < allow_b) ? allow_ps : allow_b;
-      result_admit        <= vside_last.admit;
-    end
-  end
+  assign allow_valid = valid_div_q[DIV_STEPS-1] && !vside_last.cancel;
+  assign allow_group = vside_last.group;
+  assign allow = (allow_ps < allow_b) ? allow_ps : allow_b;
 
 endmodule

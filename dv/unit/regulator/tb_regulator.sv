@@ -537,6 +537,7 @@ module tb_regulator;
     check(reg_all_time >= okn_time_t'(64'd1 << 39), "counter did not pass 2^39");
     idle_restart(5);
     idle_restart(6);
+    tightened_limit(5);
 
     // controller reset: parameters stay, state starts again
     wait_cycles(200);
@@ -582,6 +583,57 @@ module tb_regulator;
     end else begin
       check(longest_run[g] == mbs(contract[g]), $sformatf(
             "group %0d burst after idle %0d, MBS %0d", g, longest_run[g], mbs(contract[g])));
+    end
+  endtask
+
+  // A waiting group whose tau_s is cut to zero must stay closed until its new release, also
+  // when the refresh writes its verdict in the cycle the open test reaches the old release.
+  // The parameter write is swept over offsets around that cycle.
+  task automatic tightened_limit(input int unsigned g);
+    contract_t c;
+    longint admitted_at;
+    longint old_release;
+    longint new_release;
+    longint opened_at;
+    c = '{
+        t_p: 0,
+        tau_p: 0,
+        t_s: 2000 * ONE_CYCLE,
+        tau_s: 1000 * ONE_CYCLE,
+        t_b: 0,
+        tau_b: 0,
+        charge: 0,
+        delay_min: 0,
+        delay_max: 0,
+        units_mix: 0
+    };
+    for (int offset = 978; offset <= 990; offset++) begin
+      set_contract(g, c);
+      while (!reg_arb_open[g]) @(negedge clk);
+      reset_checks(g);
+      u_admit.backlog[g] = 1;
+      while (commands[g] == 0) @(negedge clk);
+      admitted_at = first_at[g];
+      old_release = admitted_at + 1000;
+      new_release = admitted_at + 2000;
+      while (longint'(reg_all_time) < admitted_at + offset - 1) @(negedge clk);
+      cfg_write(g, GP_TAU_SUST, 0);
+      contract[g].tau_s = 0;
+      opened_at = -1;
+      while (longint'(reg_all_time) < new_release) begin
+        @(negedge clk);
+        if (reg_arb_open[g] && opened_at < 0) opened_at = longint'(reg_all_time);
+      end
+      $display("MEASURE regulator_tightened offset=%0d old_release=%0d new_release=%0d opened=%0d",
+               offset, old_release - admitted_at, new_release - admitted_at,
+               opened_at < 0 ? -1 : opened_at - admitted_at);
+      check(opened_at < 0 || opened_at + REG_VERDICT_LEAD >= new_release, $sformatf(
+            "offset %0d: group %0d opened %0d cycles after its admission, new release at %0d",
+            offset,
+            g,
+            opened_at - admitted_at,
+            new_release - admitted_at
+            ));
     end
   endtask
 
