@@ -25,11 +25,11 @@ module okn_regulator
   localparam int unsigned TIME_HALF_W = TIME_W / 2;
 
   // Verdict timing. A verdict written in cycle y shows at the port in y + 2 and covers an
-  // admission at y + 5. The pipeline compares releases two and one cycles before that write,
-  // and the allowance written at stage 14 is first used at stage 19.
+  // admission at y + 5. The pipeline writes it at stage 9 and compares releases at stages 6
+  // and 8, and the allowance written at stage 15 is first used at stage 20.
   localparam int unsigned AHEAD_FROM_WRITE = 2 + REG_VERDICT_LEAD;
-  localparam int unsigned AHEAD_7 = 2 + 2 + AHEAD_FROM_WRITE;
-  localparam int unsigned ALLOW_AHEAD = 2 + 14 + 2 + REG_VERDICT_LEAD;
+  localparam int unsigned AHEAD_8 = 2 + 3 + AHEAD_FROM_WRITE;
+  localparam int unsigned ALLOW_AHEAD = 2 + 15 + 2 + REG_VERDICT_LEAD;
 
   // The sweep visits every group once in 2^19 cycles, half the required bound.
   localparam int unsigned SCRUB_TIMER_W = 19 - GROUP_AW;
@@ -47,11 +47,12 @@ module okn_regulator
   end
 
   // Time ahead is added over two stages, low half first, so each register is two cycles
-  // behind the counter it adds to. The six- and five-cycle values are the seven-cycle one
+  // behind the counter it adds to. The six- and five-cycle values are the eight-cycle one
   // delayed.
   logic      [  TIME_HALF_W:0] ahead_lo_s1;
   logic      [  TIME_HALF_W:0] allow_ahead_lo_s1;
   logic      [TIME_HALF_W-1:0] time_hi_s1;
+  okn_time_t                   time_ahead_8;
   okn_time_t                   time_ahead_7;
   okn_time_t                   time_ahead_6;
   okn_time_t                   time_ahead_5;
@@ -62,17 +63,19 @@ module okn_regulator
       ahead_lo_s1       <= '0;
       allow_ahead_lo_s1 <= '0;
       time_hi_s1        <= '0;
+      time_ahead_8      <= '0;
       time_ahead_7      <= '0;
       time_ahead_6      <= '0;
       time_ahead_5      <= '0;
       allow_ahead_s2    <= '0;
     end else begin
-      ahead_lo_s1 <= {1'b0, reg_all_time[TIME_HALF_W-1:0]} + (TIME_HALF_W + 1)'(AHEAD_7);
+      ahead_lo_s1 <= {1'b0, reg_all_time[TIME_HALF_W-1:0]} + (TIME_HALF_W + 1)'(AHEAD_8);
       allow_ahead_lo_s1 <= {1'b0, reg_all_time[TIME_HALF_W-1:0]} + (TIME_HALF_W + 1)'(ALLOW_AHEAD);
       time_hi_s1 <= reg_all_time[TIME_W-1:TIME_HALF_W];
-      time_ahead_7 <= {
+      time_ahead_8 <= {
         time_hi_s1 + TIME_HALF_W'(ahead_lo_s1[TIME_HALF_W]), ahead_lo_s1[TIME_HALF_W-1:0]
       };
+      time_ahead_7 <= time_ahead_8;
       time_ahead_6 <= time_ahead_7;
       time_ahead_5 <= time_ahead_6;
       allow_ahead_s2 <= {
@@ -157,8 +160,10 @@ module okn_regulator
         !ctrl_all_clear;
     issue_valid = admit_issue || background_issue;
     issue_group = arb_reg_admit_valid ? GROUP_AW'(arb_reg_admit.group) : pick_group_q;
+    // decoded from the port and the pick flop separately, to keep the group mux off the path
     issue_onehot = '0;
-    if (issue_valid) issue_onehot[issue_group] = 1'b1;
+    if (background_issue) issue_onehot[pick_group_q] = 1'b1;
+    if (admit_issue) issue_onehot = issue_onehot | admit_arrive;
     for (int p = 0; p < NUM_PARAMS; p++) begin
       issue_param_valid[p] = param_valid_q[p][issue_group];
     end
@@ -244,7 +249,7 @@ module okn_regulator
       .issue_allow_time    (allow_ahead_s2),
       .issue_state_valid   (state_valid_q[issue_group]),
       .issue_param_valid   (issue_param_valid),
-      .time_ahead_7        (time_ahead_7),
+      .time_ahead_8        (time_ahead_8),
       .time_ahead_6        (time_ahead_6),
       .cancel_valid        (cancel_valid),
       .cancel_group        (cancel_group),
@@ -264,6 +269,29 @@ module okn_regulator
       .admit_conform       (admit_conform),
       .admit_cancelled     (admit_cancelled)
   );
+
+  // The refresh flags of a cancelled operation are raised a cycle later, which is early
+  // enough because the admission that cancelled it keeps the group in flight.
+  logic                cancel_q;
+  logic [GROUP_AW-1:0] cancel_group_q;
+  logic                cancel_refresh_cfg_q;
+  logic                cancel_refresh_sweep_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_q <= 1'b0;
+    end else begin
+      cancel_q <= cancel_valid && !ctrl_all_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cancel_valid) begin
+      cancel_group_q         <= cancel_group;
+      cancel_refresh_cfg_q   <= cancel_refresh_cfg;
+      cancel_refresh_sweep_q <= cancel_refresh_sweep;
+    end
+  end
 
   logic [NUM_GROUPS-1:0] verdict_onehot;
   logic [NUM_GROUPS-1:0] allow_onehot;
@@ -310,9 +338,9 @@ module okn_regulator
             refresh_pending_q[g] <= 1'b0;
           end
         end
-        if (cancel_valid && (cancel_group == GROUP_AW'(g))) begin
-          if (cancel_refresh_cfg) cfg_pending_q[g] <= 1'b1;
-          if (cancel_refresh_sweep) refresh_pending_q[g] <= 1'b1;
+        if (cancel_q && (cancel_group_q == GROUP_AW'(g))) begin
+          if (cancel_refresh_cfg_q) cfg_pending_q[g] <= 1'b1;
+          if (cancel_refresh_sweep_q) refresh_pending_q[g] <= 1'b1;
         end
         if (scrub_tick && (scrub_group_q == GROUP_AW'(g))) begin
           refresh_pending_q[g] <= 1'b1;

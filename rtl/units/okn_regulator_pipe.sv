@@ -32,7 +32,7 @@ module okn_regulator_pipe
     input okn_time_t                    issue_allow_time,     // when the allowance is used
     input logic                         issue_state_valid,
     input logic       [ NUM_PARAMS-1:0] issue_param_valid,
-    input okn_time_t                    time_ahead_7,
+    input okn_time_t                    time_ahead_8,
     input okn_time_t                    time_ahead_6,
 
     // CANCELLED BACKGROUND OPERATION
@@ -351,7 +351,7 @@ module okn_regulator_pipe
   tat_t tat_b_s6;
   okn_time_t release_p_s6;
   okn_time_t release_s_s6;
-  okn_time_t release_b_s7;
+  okn_time_t release_b_s8;
 
   okn_gcra #(
       .COUNT_W(ADMIT_W)
@@ -407,15 +407,21 @@ module okn_regulator_pipe
       .out_release (release_b_tat_unused)
   );
 
-  // STAGE 2: BYTE RELEASE
+  // STAGES 2 AND 3: BYTE RELEASE
   // The byte release counts a maximum transfer for every uncharged command on top of the
-  // charged units, so its GCRA starts a stage later with units + 2048 u as its count.
+  // charged units. Its count, units + 2048 u, is added in stage 2, and its GCRA starts in
+  // stage 3, because the add and the carry-save rows of 24 partial products do not fit in
+  // one cycle.
   tat_t                    tat_b_s2;
   tat_t                    now_s2;
   rate_t                   t_b_s2;
   rate_t                   tau_b_s2;
   logic  [SUM_UNITS_W-1:0] charge_units_s2;
-  logic  [  RESERVE_W-1:0] reserve_count_s2;
+  tat_t                    tat_b_s3;
+  tat_t                    now_s3;
+  rate_t                   t_b_s3;
+  rate_t                   tau_b_s3;
+  logic  [  RESERVE_W-1:0] reserve_count_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -446,14 +452,19 @@ module okn_regulator_pipe
       tau_b_s2 <= param_s1[GP_TAU_BYTE];
       charge_units_s2 <= charge_units_s1;
     end
+    if (valid_s2) begin
+      tat_b_s3 <= tat_b_s2;
+      now_s3 <= now_s2;
+      t_b_s3 <= t_b_s2;
+      tau_b_s3 <= tau_b_s2;
+      reserve_count_s3 <= RESERVE_W'(charge_units_s2) +
+          (RESERVE_W'(side_s2.uncharged) << MDTS_SHIFT);
+    end
   end
-
-  assign reserve_count_s2 = RESERVE_W'(charge_units_s2) +
-                            (RESERVE_W'(side_s2.uncharged) << MDTS_SHIFT);
 
   // A product that may reach 2^46 lies far beyond any limit, and the GCRA would wrap it, so it
   // is flagged from the bit lengths of its factors instead.
-  logic reserve_over_s2;
+  logic reserve_over_s3;
 
   function automatic int unsigned bit_length(logic [RATE_W-1:0] value);
     int unsigned length;
@@ -464,24 +475,24 @@ module okn_regulator_pipe
     return length;
   endfunction
 
-  assign reserve_over_s2 = (bit_length(RATE_W'(reserve_count_s2)) + bit_length(t_b_s2)) > TAT_W - 2;
+  assign reserve_over_s3 = (bit_length(RATE_W'(reserve_count_s3)) + bit_length(t_b_s3)) > TAT_W - 2;
 
   okn_gcra #(
       .COUNT_W(RESERVE_W)
   ) u_gcra_reserve (
       .clk         (clk),
       .rst_n       (rst_n),
-      .in_valid    (valid_s2),
-      .in_tat      (tat_b_s2),
-      .in_time     (now_s2),
-      .in_increment(t_b_s2),
-      .in_limit    (tau_b_s2),
-      .in_count    (reserve_count_s2),
+      .in_valid    (side_valid_q[0]),
+      .in_tat      (tat_b_s3),
+      .in_time     (now_s3),
+      .in_increment(t_b_s3),
+      .in_limit    (tau_b_s3),
+      .in_count    (reserve_count_s3),
       .in_police   (1'b0),
       .out_valid   (gcra_valid_r),
       .out_conform (conform_r_unused),
       .out_tat     (reserve_tat_unused),
-      .out_release (release_b_s7)
+      .out_release (release_b_s8)
   );
 
   // SIDEBAND, STAGES 3 TO 6
@@ -499,12 +510,12 @@ module okn_regulator_pipe
     if (valid_s2) begin
       side_s3[0] <= side_s2;
       side_s3[0].cancel <= side_s2.cancel || hits(side_s2.group);
-      side_s3[0].reserve_over <= reserve_over_s2;
     end
     for (int k = 1; k < SIDE_STAGES; k++) begin
       if (side_valid_q[k-1]) begin
         side_s3[k] <= side_s3[k-1];
         side_s3[k].cancel <= side_s3[k-1].cancel || hits(side_s3[k-1].group);
+        if (k == 1) side_s3[k].reserve_over <= reserve_over_s3;
       end
     end
   end
@@ -522,14 +533,17 @@ module okn_regulator_pipe
   assign state_wr_data.tat_s = tat_s_s6;
   assign state_wr_data.tat_b = tat_b_s6;
   assign state_wr_data.uncharged = side_s6.uncharged;
-  assign state_write_valid = state_wr_en;
+  // A cancelled operation still marks its group's state as written. No operation can read the
+  // group before the admission that cancelled it writes the word, and the flag then stays off
+  // the path from the admission port.
+  assign state_write_valid = valid_s6;
   assign state_write_group = side_s6.group;
 
   assign admit_checked = valid_s6 && side_s6.admit;
   assign admit_conform = (conform_p || !side_s6.on_p) && (conform_s || !side_s6.on_s);
   assign admit_cancelled = valid_s6 && side_s6.admit && killed_s6;
 
-  // STAGES 6 TO 14
+  // STAGES 6 TO 15
   okn_regulator_verdict #(
       .NUM_GROUPS(NUM_GROUPS)
   ) u_verdict (
@@ -538,9 +552,10 @@ module okn_regulator_pipe
       .flush          (flush),
       .issue_valid    (issue_valid),
       .issue_group    (issue_group),
-      .time_ahead_7   (time_ahead_7),
+      .time_ahead_8   (time_ahead_8),
       .time_ahead_6   (time_ahead_6),
-      .in_valid       (valid_s6 && !killed_s6),
+      .in_valid       (valid_s6),
+      .in_cancel      (killed_s6),
       .in_group       (side_s6.group),
       .in_on_p        (side_s6.on_p),
       .in_on_s        (side_s6.on_s),
@@ -551,7 +566,7 @@ module okn_regulator_pipe
       .in_tat_b       (tat_b_s6),
       .in_release_p   (release_p_s6),
       .in_release_s   (release_s_s6),
-      .in_release_b   (release_b_s7),
+      .in_release_b   (release_b_s8),
       .in_allow_time  (side_s6.allow_time),
       .in_t_p         (side_s6.param.t_p),
       .in_tau_p       (side_s6.param.tau_p),

@@ -13,11 +13,12 @@ module okn_regulator_verdict
     // ISSUE, WHICH CANCELS OLDER OPERATIONS OF ITS GROUP
     input logic                     issue_valid,
     input logic      [GROUP_AW-1:0] issue_group,
-    input okn_time_t                time_ahead_7,
+    input okn_time_t                time_ahead_8,
     input okn_time_t                time_ahead_6,
 
     // UPDATED GROUP AT STAGE 6
     input logic                     in_valid,
+    input logic                     in_cancel,
     input logic      [GROUP_AW-1:0] in_group,
     input logic                     in_on_p,
     input logic                     in_on_s,
@@ -28,7 +29,7 @@ module okn_regulator_verdict
     input logic      [   TAT_W-1:0] in_tat_b,
     input okn_time_t                in_release_p,
     input okn_time_t                in_release_s,
-    input okn_time_t                in_release_b,     // stage 7
+    input okn_time_t                in_release_b,     // stage 8
     input logic      [   TAT_W-1:0] in_allow_time,    // when the allowance is used
     input logic      [  RATE_W-1:0] in_t_p,
     input logic      [  RATE_W-1:0] in_tau_p,
@@ -36,14 +37,14 @@ module okn_regulator_verdict
     input logic      [  RATE_W-1:0] in_tau_s,
     input logic      [  RATE_W-1:0] in_t_b,
 
-    // VERDICT AT STAGE 8
+    // VERDICT AT STAGE 9
     output logic                     verdict_valid,
     output logic      [GROUP_AW-1:0] verdict_group,
     output okn_time_t                verdict_release,
     output logic                     verdict_open,
     output logic                     verdict_blocked,
 
-    // ALLOWANCE AT STAGE 14
+    // ALLOWANCE AT STAGE 15
     output logic                      allow_valid,
     output logic       [GROUP_AW-1:0] allow_group,
     output admit_cnt_t                allow
@@ -126,7 +127,7 @@ module okn_regulator_verdict
 
   always_comb begin
     vside_in.group = in_group;
-    vside_in.cancel = 1'b0;
+    vside_in.cancel = in_cancel;
     vside_in.on_p = in_on_p;
     vside_in.on_s = in_on_s;
     vside_in.on_b = in_on_b;
@@ -173,8 +174,8 @@ module okn_regulator_verdict
       release_s_s7 <= release_s_in;
       tat_b_cycles_s7 <= in_tat_b[TAT_W-1:RATE_FRAC_W];
       cmp_ps_s7 <= compare_split(release_p_in, release_s_in);
-      cmp_ahead_p_s7 <= compare_split(time_ahead_7, release_p_in);
-      cmp_ahead_s_s7 <= compare_split(time_ahead_7, release_s_in);
+      cmp_ahead_p_s7 <= compare_split(time_ahead_8, release_p_in);
+      cmp_ahead_s_s7 <= compare_split(time_ahead_8, release_s_in);
       {rel_p_cy_s7, rel_p_lo_s7} <= {1'b0, in_tat_p[HALF_W-1:0]} - {1'b0, in_tau_p[HALF_W-1:0]};
       {rel_s_cy_s7, rel_s_lo_s7} <= {1'b0, in_tat_s[HALF_W-1:0]} - {1'b0, in_tau_s[HALF_W-1:0]};
       gap_p_cy_s7 <= in_tat_p[HALF_W-1:0] < in_allow_time[HALF_W-1:0];
@@ -190,13 +191,11 @@ module okn_regulator_verdict
   end
 
   // STAGE 7 INTO 8
-  // The byte release arrives and is compared with the other two, with the counter and with
-  // the updated TAT_b.
-  okn_time_t release_b_in;
-  tat_t      rel_p_s7;
-  tat_t      rel_s_s7;
+  // The command releases wait a stage for the byte release, and the allowance path finds the
+  // exact releases and the times of use.
+  tat_t rel_p_s7;
+  tat_t rel_s_s7;
 
-  assign release_b_in = in_release_b;
   assign rel_p_s7 = {high_diff(tat_p_s7[TAT_W-1:HALF_W], tau_p_hi_s7, rel_p_cy_s7), rel_p_lo_s7};
   assign rel_s_s7 = {high_diff(tat_s_s7[TAT_W-1:HALF_W], tau_s_hi_s7, rel_s_cy_s7), rel_s_lo_s7};
 
@@ -204,17 +203,12 @@ module okn_regulator_verdict
   verdict_side_t vside_s8;
   okn_time_t     release_p_s8;
   okn_time_t     release_s_s8;
-  okn_time_t     release_b_s8;
+  okn_time_t     tat_b_cycles_s8;
   logic          p_before_s_s8;
   logic          passed_p_s8;
   logic          passed_s_s8;
-  split_cmp_t    cmp_pb_s8;
-  split_cmp_t    cmp_sb_s8;
-  split_cmp_t    cmp_tat_b_s8;
-  split_cmp_t    cmp_ahead_b_s8;
   tat_t          rel_p_s8;
   tat_t          rel_s_s8;
-  tat_t          rel_b_s8;
   tat_t          eval_p_s8;
   tat_t          eval_s_s8;
   tat_t          eval_b_s8;
@@ -232,17 +226,12 @@ module okn_regulator_verdict
       vside_s8 <= advance(vside_s7);
       release_p_s8 <= release_p_s7;
       release_s_s8 <= release_s_s7;
-      release_b_s8 <= release_b_in;
+      tat_b_cycles_s8 <= tat_b_cycles_s7;
       p_before_s_s8 <= earlier_split(cmp_ps_s7);
       passed_p_s8 <= !earlier_split(cmp_ahead_p_s7);
       passed_s_s8 <= !earlier_split(cmp_ahead_s_s7);
-      cmp_pb_s8 <= compare_split(release_p_s7, release_b_in);
-      cmp_sb_s8 <= compare_split(release_s_s7, release_b_in);
-      cmp_tat_b_s8 <= compare_split(tat_b_cycles_s7, release_b_in);
-      cmp_ahead_b_s8 <= compare_split(time_ahead_6, release_b_in);
       rel_p_s8 <= rel_p_s7;
       rel_s_s8 <= rel_s_s7;
-      rel_b_s8 <= {in_release_b, RATE_FRAC_W'(0)};
       // the sign of TAT - time of use picks the earlier of the two
       eval_p_s8 <= earlier(
           tat_p_s7[TAT_W-1:HALF_W], allow_time_s7[TAT_W-1:HALF_W], gap_p_cy_s7
@@ -256,50 +245,27 @@ module okn_regulator_verdict
     end
   end
 
-  // STAGE 8: VERDICT
-  // The release is the latest over the contracts that are on. A byte release after the
-  // updated TAT_b means the reservation alone exceeds tau_b.
-  logic p_before_b;
-  logic s_before_b;
-  logic passed_b;
-  logic peak_latest;
-  logic sust_latest;
-  logic passed;
-  logic blocked;
-  logic free;
-
-  assign p_before_b = earlier_split(cmp_pb_s8);
-  assign s_before_b = earlier_split(cmp_sb_s8);
-  assign passed_b = !earlier_split(cmp_ahead_b_s8);
-  assign peak_latest = vside_s8.on_p && !(vside_s8.on_s && p_before_s_s8) &&
-      !(vside_s8.on_b && p_before_b);
-  assign sust_latest = vside_s8.on_s && !peak_latest && !(vside_s8.on_b && s_before_b);
-  assign passed = (!vside_s8.on_p || passed_p_s8) && (!vside_s8.on_s || passed_s_s8) &&
-      (!vside_s8.on_b || passed_b);
-  assign blocked = vside_s8.on_b && (vside_s8.reserve_over || earlier_split(cmp_tat_b_s8));
-  assign free = !vside_s8.on_p && !vside_s8.on_s && !vside_s8.on_b;
-
-  assign verdict_valid = valid_s8 && !vside_s8.cancel;
-  assign verdict_group = vside_s8.group;
-  assign verdict_release = peak_latest ? release_p_s8 : (sust_latest ? release_s_s8 : release_b_s8);
-  assign verdict_open = free || (passed && !blocked);
-  assign verdict_blocked = blocked;
-
-  // STAGES 9 AND 10: SLACK PER CONTRACT
-  logic                       valid_s9;
-  verdict_side_t              vside_s9;
-  logic          [HALF_W-1:0] slack_p_lo_s9;
-  logic          [HALF_W-1:0] slack_s_lo_s9;
-  logic          [HALF_W-1:0] slack_b_lo_s9;
-  logic                       slack_p_cy_s9;
-  logic                       slack_s_cy_s9;
-  logic                       slack_b_cy_s9;
-  logic          [HALF_W-1:0] eval_p_hi_s9;
-  logic          [HALF_W-1:0] eval_s_hi_s9;
-  logic          [HALF_W-1:0] eval_b_hi_s9;
-  logic          [HALF_W-1:0] rel_p_hi_s9;
-  logic          [HALF_W-1:0] rel_s_hi_s9;
-  logic          [HALF_W-1:0] rel_b_hi_s9;
+  // STAGE 8 INTO 9
+  // The byte release arrives and is compared with the other two, with the counter and with
+  // the updated TAT_b.
+  logic          valid_s9;
+  verdict_side_t vside_s9;
+  okn_time_t     release_p_s9;
+  okn_time_t     release_s_s9;
+  okn_time_t     release_b_s9;
+  logic          p_before_s_s9;
+  logic          passed_p_s9;
+  logic          passed_s_s9;
+  split_cmp_t    cmp_pb_s9;
+  split_cmp_t    cmp_sb_s9;
+  split_cmp_t    cmp_tat_b_s9;
+  split_cmp_t    cmp_ahead_b_s9;
+  tat_t          rel_p_s9;
+  tat_t          rel_s_s9;
+  tat_t          rel_b_s9;
+  tat_t          eval_p_s9;
+  tat_t          eval_s_s9;
+  tat_t          eval_b_s9;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -312,26 +278,69 @@ module okn_regulator_verdict
   always_ff @(posedge clk) begin
     if (valid_s8) begin
       vside_s9 <= advance(vside_s8);
-      eval_p_hi_s9 <= eval_p_s8[TAT_W-1:HALF_W];
-      eval_s_hi_s9 <= eval_s_s8[TAT_W-1:HALF_W];
-      eval_b_hi_s9 <= eval_b_s8[TAT_W-1:HALF_W];
-      rel_p_hi_s9 <= rel_p_s8[TAT_W-1:HALF_W];
-      rel_s_hi_s9 <= rel_s_s8[TAT_W-1:HALF_W];
-      rel_b_hi_s9 <= rel_b_s8[TAT_W-1:HALF_W];
-      {slack_p_cy_s9, slack_p_lo_s9} <= {1'b0, eval_p_s8[HALF_W-1:0]} -
-                                        {1'b0, rel_p_s8[HALF_W-1:0]};
-      {slack_s_cy_s9, slack_s_lo_s9} <= {1'b0, eval_s_s8[HALF_W-1:0]} -
-                                        {1'b0, rel_s_s8[HALF_W-1:0]};
-      {slack_b_cy_s9, slack_b_lo_s9} <= {1'b0, eval_b_s8[HALF_W-1:0]} -
-                                        {1'b0, rel_b_s8[HALF_W-1:0]};
+      release_p_s9 <= release_p_s8;
+      release_s_s9 <= release_s_s8;
+      release_b_s9 <= in_release_b;
+      p_before_s_s9 <= p_before_s_s8;
+      passed_p_s9 <= passed_p_s8;
+      passed_s_s9 <= passed_s_s8;
+      cmp_pb_s9 <= compare_split(release_p_s8, in_release_b);
+      cmp_sb_s9 <= compare_split(release_s_s8, in_release_b);
+      cmp_tat_b_s9 <= compare_split(tat_b_cycles_s8, in_release_b);
+      cmp_ahead_b_s9 <= compare_split(time_ahead_6, in_release_b);
+      rel_p_s9 <= rel_p_s8;
+      rel_s_s9 <= rel_s_s8;
+      rel_b_s9 <= {in_release_b, RATE_FRAC_W'(0)};
+      eval_p_s9 <= eval_p_s8;
+      eval_s_s9 <= eval_s_s8;
+      eval_b_s9 <= eval_b_s8;
     end
   end
 
-  logic          valid_s10;
-  verdict_side_t vside_s10;
-  tat_t          slack_p_s10;
-  tat_t          slack_s_s10;
-  tat_t          slack_b_s10;
+  // STAGE 9: VERDICT
+  // The release is the latest over the contracts that are on. A byte release after the
+  // updated TAT_b means the reservation alone exceeds tau_b.
+  logic p_before_b;
+  logic s_before_b;
+  logic passed_b;
+  logic peak_latest;
+  logic sust_latest;
+  logic passed;
+  logic blocked;
+  logic free;
+
+  assign p_before_b = earlier_split(cmp_pb_s9);
+  assign s_before_b = earlier_split(cmp_sb_s9);
+  assign passed_b = !earlier_split(cmp_ahead_b_s9);
+  assign peak_latest = vside_s9.on_p && !(vside_s9.on_s && p_before_s_s9) &&
+      !(vside_s9.on_b && p_before_b);
+  assign sust_latest = vside_s9.on_s && !peak_latest && !(vside_s9.on_b && s_before_b);
+  assign passed = (!vside_s9.on_p || passed_p_s9) && (!vside_s9.on_s || passed_s_s9) &&
+      (!vside_s9.on_b || passed_b);
+  assign blocked = vside_s9.on_b && (vside_s9.reserve_over || earlier_split(cmp_tat_b_s9));
+  assign free = !vside_s9.on_p && !vside_s9.on_s && !vside_s9.on_b;
+
+  assign verdict_valid = valid_s9 && !vside_s9.cancel;
+  assign verdict_group = vside_s9.group;
+  assign verdict_release = peak_latest ? release_p_s9 : (sust_latest ? release_s_s9 : release_b_s9);
+  assign verdict_open = free || (passed && !blocked);
+  assign verdict_blocked = blocked;
+
+  // STAGES 10 AND 11: SLACK PER CONTRACT
+  logic                       valid_s10;
+  verdict_side_t              vside_s10;
+  logic          [HALF_W-1:0] slack_p_lo_s10;
+  logic          [HALF_W-1:0] slack_s_lo_s10;
+  logic          [HALF_W-1:0] slack_b_lo_s10;
+  logic                       slack_p_cy_s10;
+  logic                       slack_s_cy_s10;
+  logic                       slack_b_cy_s10;
+  logic          [HALF_W-1:0] eval_p_hi_s10;
+  logic          [HALF_W-1:0] eval_s_hi_s10;
+  logic          [HALF_W-1:0] eval_b_hi_s10;
+  logic          [HALF_W-1:0] rel_p_hi_s10;
+  logic          [HALF_W-1:0] rel_s_hi_s10;
+  logic          [HALF_W-1:0] rel_b_hi_s10;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -343,14 +352,46 @@ module okn_regulator_verdict
 
   always_ff @(posedge clk) begin
     if (valid_s9) begin
-      vside_s10   <= advance(vside_s9);
-      slack_p_s10 <= {high_diff(eval_p_hi_s9, rel_p_hi_s9, slack_p_cy_s9), slack_p_lo_s9};
-      slack_s_s10 <= {high_diff(eval_s_hi_s9, rel_s_hi_s9, slack_s_cy_s9), slack_s_lo_s9};
-      slack_b_s10 <= {high_diff(eval_b_hi_s9, rel_b_hi_s9, slack_b_cy_s9), slack_b_lo_s9};
+      vside_s10 <= advance(vside_s9);
+      eval_p_hi_s10 <= eval_p_s9[TAT_W-1:HALF_W];
+      eval_s_hi_s10 <= eval_s_s9[TAT_W-1:HALF_W];
+      eval_b_hi_s10 <= eval_b_s9[TAT_W-1:HALF_W];
+      rel_p_hi_s10 <= rel_p_s9[TAT_W-1:HALF_W];
+      rel_s_hi_s10 <= rel_s_s9[TAT_W-1:HALF_W];
+      rel_b_hi_s10 <= rel_b_s9[TAT_W-1:HALF_W];
+      {slack_p_cy_s10, slack_p_lo_s10} <= {1'b0, eval_p_s9[HALF_W-1:0]} -
+                                          {1'b0, rel_p_s9[HALF_W-1:0]};
+      {slack_s_cy_s10, slack_s_lo_s10} <= {1'b0, eval_s_s9[HALF_W-1:0]} -
+                                          {1'b0, rel_s_s9[HALF_W-1:0]};
+      {slack_b_cy_s10, slack_b_lo_s10} <= {1'b0, eval_b_s9[HALF_W-1:0]} -
+                                          {1'b0, rel_b_s9[HALF_W-1:0]};
     end
   end
 
-  // STAGES 11 TO 14: ALLOWANCE PER CONTRACT
+  logic          valid_s11;
+  verdict_side_t vside_s11;
+  tat_t          slack_p_s11;
+  tat_t          slack_s_s11;
+  tat_t          slack_b_s11;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s11 <= 1'b0;
+    end else begin
+      valid_s11 <= valid_s10 && !flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s10) begin
+      vside_s11   <= advance(vside_s10);
+      slack_p_s11 <= {high_diff(eval_p_hi_s10, rel_p_hi_s10, slack_p_cy_s10), slack_p_lo_s10};
+      slack_s_s11 <= {high_diff(eval_s_hi_s10, rel_s_hi_s10, slack_s_cy_s10), slack_s_lo_s10};
+      slack_b_s11 <= {high_diff(eval_b_hi_s10, rel_b_hi_s10, slack_b_cy_s10), slack_b_lo_s10};
+    end
+  end
+
+  // STAGES 12 TO 15: ALLOWANCE PER CONTRACT
   // The allowance is 1 + floor(slack / T), at most eight, found by restoring division with
   // one 32-bit subtract per stage. Slack is clamped to 32 bits, which can only lower it.
   // The byte step is a maximum transfer, T_b * 2048, so its slack is shifted down instead.
@@ -387,11 +428,11 @@ module okn_regulator_verdict
     return result;
   endfunction
 
-  // element k is stage 11 + k
-  division_t                     div_p_s11      [DIV_STEPS];
-  division_t                     div_s_s11      [DIV_STEPS];
-  division_t                     div_b_s11      [DIV_STEPS];
-  verdict_side_t                 vside_div_s11  [DIV_STEPS];
+  // element k is stage 12 + k
+  division_t                     div_p_s12      [DIV_STEPS];
+  division_t                     div_s_s12      [DIV_STEPS];
+  division_t                     div_b_s12      [DIV_STEPS];
+  verdict_side_t                 vside_div_s12  [DIV_STEPS];
   logic          [DIV_STEPS-1:0] valid_div_q;
   division_t                     div_p_in;
   division_t                     div_s_in;
@@ -399,10 +440,10 @@ module okn_regulator_verdict
   tat_t                          slack_b_scaled;
 
   always_comb begin
-    slack_b_scaled = {MDTS_SHIFT'(0), slack_b_s10[TAT_W-1:MDTS_SHIFT]};
-    div_p_in = '{rest: clamp_slack(slack_p_s10), late: slack_p_s10[TAT_W-1], quotient: '0};
-    div_s_in = '{rest: clamp_slack(slack_s_s10), late: slack_s_s10[TAT_W-1], quotient: '0};
-    div_b_in = '{rest: clamp_slack(slack_b_scaled), late: slack_b_s10[TAT_W-1], quotient: '0};
+    slack_b_scaled = {MDTS_SHIFT'(0), slack_b_s11[TAT_W-1:MDTS_SHIFT]};
+    div_p_in = '{rest: clamp_slack(slack_p_s11), late: slack_p_s11[TAT_W-1], quotient: '0};
+    div_s_in = '{rest: clamp_slack(slack_s_s11), late: slack_s_s11[TAT_W-1], quotient: '0};
+    div_b_in = '{rest: clamp_slack(slack_b_scaled), late: slack_b_s11[TAT_W-1], quotient: '0};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -411,28 +452,28 @@ module okn_regulator_verdict
     end else if (flush) begin
       valid_div_q <= '0;
     end else begin
-      valid_div_q <= {valid_div_q[DIV_STEPS-2:0], valid_s10};
+      valid_div_q <= {valid_div_q[DIV_STEPS-2:0], valid_s11};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s10) begin
-      div_p_s11[0] <= divide_step(div_p_in, vside_s10.t_p, 3);
-      div_s_s11[0] <= divide_step(div_s_in, vside_s10.t_s, 3);
-      div_b_s11[0] <= divide_step(div_b_in, vside_s10.t_b, 3);
-      vside_div_s11[0] <= advance(vside_s10);
+    if (valid_s11) begin
+      div_p_s12[0] <= divide_step(div_p_in, vside_s11.t_p, 3);
+      div_s_s12[0] <= divide_step(div_s_in, vside_s11.t_s, 3);
+      div_b_s12[0] <= divide_step(div_b_in, vside_s11.t_b, 3);
+      vside_div_s12[0] <= advance(vside_s11);
     end
     for (int k = 1; k < DIV_STEPS; k++) begin
       if (valid_div_q[k-1]) begin
-        div_p_s11[k] <= divide_step(div_p_s11[k-1], vside_div_s11[k-1].t_p, 3 - k);
-        div_s_s11[k] <= divide_step(div_s_s11[k-1], vside_div_s11[k-1].t_s, 3 - k);
-        div_b_s11[k] <= divide_step(div_b_s11[k-1], vside_div_s11[k-1].t_b, 3 - k);
-        vside_div_s11[k] <= advance(vside_div_s11[k-1]);
+        div_p_s12[k] <= divide_step(div_p_s12[k-1], vside_div_s12[k-1].t_p, 3 - k);
+        div_s_s12[k] <= divide_step(div_s_s12[k-1], vside_div_s12[k-1].t_s, 3 - k);
+        div_b_s12[k] <= divide_step(div_b_s12[k-1], vside_div_s12[k-1].t_b, 3 - k);
+        vside_div_s12[k] <= advance(vside_div_s12[k-1]);
       end
     end
   end
 
-  // STAGE 14: ALLOWANCE
+  // STAGE 15: ALLOWANCE
   function automatic admit_cnt_t allowance(logic [3:0] quotient, logic late, logic on);
     if (!on) return admit_cnt_t'(MAX_FETCH_ENTRIES);
     if (late) return '0;
@@ -450,15 +491,15 @@ module okn_regulator_verdict
   verdict_side_t vside_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign vside_last = vside_div_s11[DIV_STEPS-1];
+  assign vside_last = vside_div_s12[DIV_STEPS-1];
   assign allow_p = allowance(
-      div_p_s11[DIV_STEPS-1].quotient, div_p_s11[DIV_STEPS-1].late, vside_last.on_p
+      div_p_s12[DIV_STEPS-1].quotient, div_p_s12[DIV_STEPS-1].late, vside_last.on_p
   );
   assign allow_s = allowance(
-      div_s_s11[DIV_STEPS-1].quotient, div_s_s11[DIV_STEPS-1].late, vside_last.on_s
+      div_s_s12[DIV_STEPS-1].quotient, div_s_s12[DIV_STEPS-1].late, vside_last.on_s
   );
   assign allow_b = allowance(
-      div_b_s11[DIV_STEPS-1].quotient, div_b_s11[DIV_STEPS-1].late, vside_last.on_b
+      div_b_s12[DIV_STEPS-1].quotient, div_b_s12[DIV_STEPS-1].late, vside_last.on_b
   );
   assign allow_ps = (allow_p < allow_s) ? allow_p : allow_s;
 
