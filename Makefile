@@ -4,7 +4,7 @@ BUILD ?= $(CURDIR)/build
 export BUILD
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab formal coverage model mutants synth pnr unitpnr gate clean ci
+.PHONY: all lint test elab formal coverage model rate mutants synth pnr unitpnr gate clean ci
 
 all: lint test elab
 
@@ -25,6 +25,9 @@ coverage:
 
 model:
 	bash dv/model/run_models.sh
+
+rate:
+	$(MAKE) -f dv/unit/reg_arb/run.mk rate
 
 mutants:
 	python3 scripts/mutants.py run

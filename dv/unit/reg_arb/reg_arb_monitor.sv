@@ -43,6 +43,13 @@ module reg_arb_monitor
   longint last_count[NUM_GROUPS];  // entries before the last admission
   longint last_units[NUM_GROUPS];
 
+  // least-squares fit of entries against time over the rate window, both taken from its start
+  real fit_points[NUM_GROUPS];
+  real fit_time[NUM_GROUPS];
+  real fit_entries[NUM_GROUPS];
+  real fit_time_sq[NUM_GROUPS];
+  real fit_cross[NUM_GROUPS];
+
   // bursts, runs of entries at the peak spacing rounded up to a whole cycle, and runs of entries
   // closer than the midpoint of T_p and T_s with the span of the longest
   longint burst_gap[NUM_GROUPS];
@@ -111,6 +118,7 @@ module reg_arb_monitor
     last_time[g] = 0;
     last_count[g] = 0;
     last_units[g] = 0;
+    fit_clear(g);
     burst_gap[g] = (c.peak_t + ONE_CYCLE - 1) / ONE_CYCLE * ONE_CYCLE + 1;
     burst_run[g] = 0;
     burst_longest[g] = 0;
@@ -143,6 +151,34 @@ module reg_arb_monitor
     if (rate_first_time[g] < 0 || last_time[g] <= rate_first_time[g]) return 0.0;
     return real'(last_count[g] - rate_first_count[g]) * 256.0 /
         real'(last_time[g] - rate_first_time[g]);
+  endfunction
+
+  function automatic void fit_clear(int unsigned g);
+    fit_points[g]  = 0.0;
+    fit_time[g]    = 0.0;
+    fit_entries[g] = 0.0;
+    fit_time_sq[g] = 0.0;
+    fit_cross[g]   = 0.0;
+  endfunction
+
+  function automatic void fit_add(int unsigned g);
+    real x;
+    real y;
+    x = real'(last_time[g] - rate_first_time[g]) / 256.0;
+    y = real'(last_count[g] - rate_first_count[g]);
+    fit_points[g] += 1.0;
+    fit_time[g] += x;
+    fit_entries[g] += y;
+    fit_time_sq[g] += x * x;
+    fit_cross[g] += x * y;
+  endfunction
+
+  // admitted commands a cycle, slope of the least-squares line over the rate window
+  function automatic real fitted_rate(int unsigned g);
+    real denominator;
+    denominator = fit_points[g] * fit_time_sq[g] - fit_time[g] * fit_time[g];
+    if (fit_points[g] < 3.0 || denominator <= 0.0) return 0.0;
+    return (fit_points[g] * fit_cross[g] - fit_time[g] * fit_entries[g]) / denominator;
   endfunction
 
   // 512-byte units a cycle over the same span
@@ -285,6 +321,7 @@ module reg_arb_monitor
         last_time[g]  = now;
         last_count[g] = entries[g];
         last_units[g] = units_total[g];
+        if (rate_first_time[g] >= 0) fit_add(g);
         if (burst_longest[g] != 0 && now - previous_time[g] < burst_gap[g])
           burst_run[g] += longint'(count);
         else burst_run[g] = longint'(count);

@@ -9,6 +9,7 @@ module tb_reg_arb;
   localparam longint IDLE_JUMP = longint'(1) << 38;
   localparam longint SCRUB_WAIT = 600_000;  // every group swept at least once
   localparam longint IDLE_DOORBELL_LATENCY = 4;  // idle doorbell to admission, queue arbiter
+  localparam longint CI_RATE_COMMANDS = 20_000;
 
   // CLOCK, RESET AND WATCHDOG
   logic clk;
@@ -18,6 +19,7 @@ module tb_reg_arb;
   string test_name;
   int unsigned errors;
   string first_error;
+  longint rate_commands;  // measured per group, +COMMANDS=n
 
   initial begin
     clk = 1'b0;
@@ -32,6 +34,7 @@ module tb_reg_arb;
     errors = 0;
     first_error = "";
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = DEFAULT_MAX_CYCLES;
+    if (!$value$plusargs("COMMANDS=%d", rate_commands)) rate_commands = CI_RATE_COMMANDS;
   end
 
   always @(posedge clk) begin
@@ -182,6 +185,76 @@ module tb_reg_arb;
       .reg_all_time          (reg_all_time)
   );
 
+  // ARBITER WAIT
+  // Cycles an admission landed after the earliest cycle its open verdict allowed, which is the
+  // share of any rate loss that the regulator does not cause.
+  longint open_since  [NUM_GROUPS];
+  longint arbiter_wait[NUM_GROUPS];
+  longint arbiter_late[NUM_GROUPS];
+
+  initial begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      open_since[g]   = -1;
+      arbiter_wait[g] = 0;
+      arbiter_late[g] = 0;
+    end
+  end
+
+  // Cycles the port opened after the earliest admission the command contracts allow, which is
+  // the share the regulator causes.
+  longint reopen_late[NUM_GROUPS];
+  longint reopen_wait[NUM_GROUPS];
+
+  initial begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      reopen_late[g] = 0;
+      reopen_wait[g] = 0;
+    end
+  end
+
+  function automatic longint earliest_cycle(int unsigned g);
+    longint earliest;
+    earliest = 0;
+    if (u_mon.peak[g].increment != 0 && u_mon.peak[g].started)
+      earliest = u_mon.peak[g].tat - u_mon.peak[g].limit;
+    if (u_mon.sust[g].increment != 0 && u_mon.sust[g].started &&
+        u_mon.sust[g].tat - u_mon.sust[g].limit > earliest)
+      earliest = u_mon.sust[g].tat - u_mon.sust[g].limit;
+    return (earliest + ONE_CYCLE - 1) / ONE_CYCLE;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (reg_arb_open[g] && open_since[g] < 0 && u_mon.entries[g] > 0) begin
+          longint late;
+          late = longint'(reg_all_time) + REG_VERDICT_LEAD - earliest_cycle(g);
+          if (late > 0) begin
+            reopen_late[g]++;
+            reopen_wait[g] += late;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (arb_reg_admit_valid) begin
+        int unsigned g;
+        g = int'(arb_reg_admit.group);
+        if (open_since[g] >= 0 && cycle > open_since[g] + REG_VERDICT_LEAD) begin
+          arbiter_wait[g] += cycle - open_since[g] - REG_VERDICT_LEAD;
+          arbiter_late[g]++;
+        end
+      end
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (!reg_arb_open[g]) open_since[g] = -1;
+        else if (open_since[g] < 0) open_since[g] = cycle;
+      end
+    end
+  end
+
   // SETUP HELPERS
   int unsigned used_queues[$];
 
@@ -277,23 +350,27 @@ module tb_reg_arb;
              u_env.doorbells_sent, cycle);
   endtask
 
-  // rate of the group against the contract and against the reference GCRA of a greedy source
+  // Rate of the group against the contract and against the reference GCRA of a greedy source,
+  // from the least-squares slope of its entries over time.
   function automatic void check_rate(string label, int unsigned g);
     real contract_rate;
     real model_rate;
     real measured;
+    real endpoints;
     longint binding;
     contract_t c;
     c = u_mon.contracts[g];
     binding = c.sust_t > c.peak_t ? c.sust_t : c.peak_t;
     contract_rate = 256.0 / real'(binding);
     model_rate = greedy_rate(c, 20000);
-    measured = u_mon.rate(g);
+    measured = u_mon.fitted_rate(g);
+    endpoints = u_mon.rate(g);
     $display(
-        "MEASURE %s_%s group=%0d commands=%0d T=%0.4f tau_s=%0.2f measured/contract=%0.5f model/contract=%0.5f measured/model=%0.5f",
+        "MEASURE %s_%s group=%0d commands=%0d T=%0.4f tau_s=%0.2f measured/contract=%0.5f model/contract=%0.5f measured/model=%0.5f endpoints/model=%0.5f late_admissions=%0d arbiter_wait=%0d late_reopens=%0d regulator_wait=%0d",
         test_name, label, g, u_mon.last_count[g] - u_mon.rate_first_count[g], cycles(binding),
         cycles(c.sust_tau), measured / contract_rate, model_rate / contract_rate,
-        measured / model_rate);
+        measured / model_rate, endpoints / model_rate, arbiter_late[g], arbiter_wait[g],
+        reopen_late[g], reopen_wait[g]);
     if (measured < model_rate * (1.0 - RATE_TOLERANCE) ||
         measured > model_rate * (1.0 + RATE_TOLERANCE))
       fail($sformatf(
@@ -358,7 +435,7 @@ module tb_reg_arb;
     add_queue(7, 3, 40, 120);
     u_env.start_run();
     foreach (used_queues[i]) u_env.keep_backlogged(used_queues[i]);
-    for (int g = 1; g <= 3; g++) wait_entries(g, 101_000, 8_000_000);
+    for (int g = 1; g <= 3; g++) wait_entries(g, rate_commands + 1000, rate_commands * 80);
     drain_all(100_000);
     check_rate("dual_fraction", 1);
     check_rate("four_queues", 2);
@@ -366,19 +443,23 @@ module tb_reg_arb;
     for (int g = 1; g <= 3; g++) report_windows(g);
   endtask
 
-  // a zero limit, with a whole and with a fractional increment
+  // a zero limit, with a whole and with fractional increments
   task automatic test_rate_tau0();
     add_group(1, contract(0, 0, 47, 0));
     add_group(2, contract(0, 0, 40.5, 0));
-    add_queue(1, 1, 40, 120);
-    add_queue(2, 2, 40, 120);
+    add_group(3, contract(0, 0, 33.3, 0));
+    for (int g = 1; g <= 3; g++) add_queue(g, g, 40, 120);
     u_env.start_run();
     foreach (used_queues[i]) u_env.keep_backlogged(used_queues[i]);
-    for (int g = 1; g <= 2; g++) wait_entries(g, 101_000, 8_000_000);
+    for (int g = 1; g <= 3; g++) wait_entries(g, rate_commands + 1000, rate_commands * 80);
     drain_all(100_000);
     check_rate("T47", 1);
     check_rate("T40_5", 2);
-    for (int g = 1; g <= 2; g++) report_windows(g);
+    check_rate("T33_3", 3);
+    for (int g = 1; g <= 3; g++) begin
+      check_burst("window", g);
+      report_windows(g);
+    end
   endtask
 
   task automatic test_burst();
@@ -541,6 +622,7 @@ module tb_reg_arb;
       u_mon.mark(g);
       u_mon.rate_from[g] = u_mon.entries[g] + 20;
       u_mon.rate_first_time[g] = -1;
+      u_mon.fit_clear(g);
       u_env.submit(g, 300);
       wait_cycles(50);
     end
@@ -598,16 +680,55 @@ module tb_reg_arb;
     for (int g = 1; g <= 6; g++) report_windows(g);
   endtask
 
-  // tau = 0 below the pipeline's turnaround, held to the contract like any other
+  // A zero limit down to the regulator's 14-cycle loop, one group at a time, so
+  // that no other queue takes the arbiter's cycle. The groups at T_s 14, 16 and 20 also have a
+  // byte contract that their charges update but that never binds. The queues at T_s 14 and 16
+  // have a shorter host latency, so that eight unfetched entries never hold them back.
   task automatic test_rate_tau0_short();
-    add_group(1, contract(0, 0, 24, 0));
-    add_queue(1, 1, 40, 120);
-    u_mon.rate_from[1] = 200;
+    contract_t c[4];
+    int unsigned latency[4];
+    string label[4];
+    c[0] = contract(0, 0, 16, 0, 0.01, 4000);
+    c[1] = contract(0, 0, 20, 0, 0.01, 4000);
+    c[2] = contract(0, 0, 24, 0);
+    c[3] = contract(0, 0, 14, 0, 0.01, 4000);
+    latency = '{20, 40, 40, 20};
+    label = '{"T16_bytes", "T20_bytes", "T24", "T14_bytes"};
     u_env.start_run();
-    u_env.keep_backlogged(1);
-    wait_entries(1, 20_200, 2_000_000);
+    for (int g = 1; g <= 4; g++) begin
+      add_group(g, c[g-1]);
+      add_queue(g, g, latency[g-1], 3 * latency[g-1], g == 2 ? UNITS_MIXED : UNITS_FIXED);
+      u_env.keep_backlogged(g);
+      wait_entries(g, rate_commands + 1000, rate_commands * 80);
+      u_env.stop_submitting(g);
+      wait_queues_drained('{g}, 50_000);
+    end
     drain_all(100_000);
-    check_rate("T24", 1);
+    for (int g = 1; g <= 4; g++) begin
+      check_rate(label[g-1], g);
+      check_burst("window", g);
+      report_windows(g);
+    end
+  endtask
+
+  // Eight backlogged groups at T_s 20 keep the update pipeline busy with admissions. The host
+  // model returns one SQE every two cycles, so more groups would be held back by fetch.
+  task automatic test_rate_many();
+    int unsigned MANY_GROUPS = 8;
+    for (int g = 1; g <= MANY_GROUPS; g++) begin
+      add_group(g, contract(0, 0, 20, 0, 0.01, 4000));
+      add_queue(g, g, 40, 120);
+    end
+    u_env.start_run();
+    foreach (used_queues[i]) u_env.keep_backlogged(used_queues[i]);
+    for (int g = 1; g <= MANY_GROUPS; g++)
+      wait_entries(g, rate_commands + 1000, rate_commands * 80);
+    drain_all(100_000);
+    for (int g = 1; g <= MANY_GROUPS; g++) begin
+      check_rate($sformatf("T20_group%0d", g), g);
+      check_burst("window", g);
+      report_windows(g);
+    end
   endtask
 
   // Rate against the increment for a zero limit and a one-cycle limit. The mean gap shows where
@@ -616,11 +737,11 @@ module tb_reg_arb;
     int unsigned g;
     u_env.start_run();
     for (int series = 0; series < 2; series++) begin
-      for (int t = 24; t <= 48; t += 4) begin
+      for (int t = 16; t <= 48; t += 4) begin
         real ratio;
-        g = 1 + series * 8 + (t - 24) / 4;
+        g = 1 + series * 9 + (t - 16) / 4;
         add_group(g, contract(0, 0, t, series));
-        add_queue(g, g, 40, 120);
+        add_queue(g, g, 20, 60);
         u_mon.rate_from[g] = 100;
         u_env.keep_backlogged(g);
         wait_entries(g, 1600, 200_000);
@@ -648,6 +769,7 @@ module tb_reg_arb;
       "idle": test_idle();
       "deferred": test_deferred();
       "rate_tau0_short": test_rate_tau0_short();
+      "rate_many": test_rate_many();
       "limit_sweep": test_limit_sweep();
       default: fail($sformatf("no test named %s", test_name));
     endcase
