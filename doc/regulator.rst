@@ -12,8 +12,8 @@ The arbiter never waits on the regulator. Each group's verdict sits in flops
 at the port as an open bit and an allowance, the number of back-to-back
 admissions (0 to 8) that conform to every contract of the group. An
 admission enters the update pipeline in its own cycle, and its new release
-time reaches the verdict flops eight cycles later, so a backlogged group can
-be admitted every 13 cycles. The allowance follows six cycles after the
+time reaches the verdict flops nine cycles later, so a backlogged group can
+be admitted every 14 cycles. The allowance follows six cycles after the
 release.
 
 The unit has four pieces. ``okn_regulator`` holds the per-group request
@@ -131,9 +131,9 @@ and open again.
 
 With an admission of k commands, TAT_p and TAT_s advance by k increments
 at the admission time. From an admission in cycle a, the verdict write is
-in cycle a + 8, the port shows the new verdict from a + 10, and the next
-admission can land at a + 13. A backlogged group with tau = 0 therefore
-keeps its rate for every T from 13 cycles up. The data path carries one
+in cycle a + 9, the port shows the new verdict from a + 11, and the next
+admission can land at a + 14. A backlogged group with tau = 0 therefore
+keeps its rate for every T from 14 cycles up. The data path carries one
 512-byte command every 16 cycles.
 
 Byte rule
@@ -153,11 +153,14 @@ overshoot is at most one maximum transfer for each uncharged command.
 
 The byte release is max(TAT_b, t) + (units + 2048 u) x T_b - tau_b, with u
 taken after the operation. It comes from a fourth ``okn_gcra`` whose count
-is units + 2048 u, so no multiplier is needed. When the byte release lies
-after the updated TAT_b, the reservation alone exceeds tau_b and the byte
-contract is blocked until a charge arrives, whatever the time. The test is
-made on the rounded-up release, so a reservation that comes within one
-cycle of tau_b also counts as blocked.
+is units + 2048 u, so no multiplier is needed. That count is added in a
+stage of its own, so the byte release comes a stage after the others. When
+the byte release lies after the updated TAT_b, the reservation alone exceeds
+tau_b and the byte contract is blocked until a charge arrives, whatever the
+time. The test is made on the rounded-up release, so a reservation that
+comes within one cycle of tau_b also counts as blocked. So does a
+reservation whose count and T_b together have more than 46 significant bits,
+because the 48-bit TAT would wrap it.
 
 Operations
 ----------
@@ -200,13 +203,13 @@ an admission never waits. The older operation is then cancelled:
        raised again. The pipeline finds that operation by comparing the
        issuing group with stages 1 to 6, where at most one background
        operation of a group can be.
-   * - at stage 7
+   * - at stage 7 or 8
      - the state write stands and the verdict write is dropped. The
        admission read the updated state.
-   * - at stages 8 to 13
-     - the verdict write of stage 8 stands, the allowance write is
+   * - at stages 9 to 14
+     - the verdict write of stage 9 stands, the allowance write is
        dropped, so the allowance stays 1 until the admission's own
-   * - at stage 14
+   * - at stage 15
      - the allowance is written, but the gate hides it and the admission's
        verdict write sets it back to 1
 
@@ -231,20 +234,22 @@ Stage n is n cycles after issue.
        current time, compute u and the byte count, start the peak, sustained
        and byte ``okn_gcra`` instances
    * - 2
+     - add the byte release count, units + 2048 u
+   * - 3
      - start the byte release ``okn_gcra``
    * - 6
      - updated TATs and the peak and sustained releases, state write-back,
        compare the two releases with each other and with the counter
-   * - 7
+   * - 8
      - byte release, compare it with the other two, with the counter and
        with TAT_b
-   * - 8
+   * - 9
      - pick the latest release, verdict write
-   * - 6 to 9
+   * - 6 to 11
      - exact releases, time of use, and slack of each contract
-   * - 10 to 13
+   * - 12 to 15
      - restoring division of each slack by its increment, one bit a stage
-   * - 14
+   * - 15
      - the allowance is the minimum over the contracts, allowance write
 
 ``okn_gcra`` returns the updated TAT and the release TAT - limit rounded up
@@ -359,15 +364,15 @@ from the contracts:
    * - Case
      - Contract (cycles)
      - Result
-   * - dual contract, 100,019 commands, charges 50 to 400 cycles late
+   * - dual contract, 100,020 commands, charges 50 to 400 cycles late
      - T_p 12, tau_p 24, T_s 20.5, tau_s 400
-     - rate 1.00019 x 1/T_s
+     - rate 1.00020 x 1/T_s
    * - zero limit, 20,500 commands
      - T_s 100, tau_s 0
-     - rate 0.99997 x 1/T_s
+     - rate 0.99996 x 1/T_s
    * - every charge 1,150 cycles late, ample byte rate
      - T_s 200, tau_s 0, T_b 0.05, tau_b 2000
-     - rate 0.99997 x 1/T_s
+     - rate 1.00000 x 1/T_s
    * - on/off source
      - T_p 30, T_s 120, tau_s 1000
      - longest burst 12, MBS 12
@@ -376,23 +381,74 @@ from the contracts:
      - byte use 1.011 of the contract, window bound held
    * - 1 MB commands charged 20,000 to 30,000 cycles late
      - T_b 1, tau_b 3000
-     - byte rule held, 158 commands
+     - byte rule held, 157 commands
    * - idle across 2^39 (two forced jumps of the counter)
      - T_s 100 and tau_s 0, or T_p 40, T_s 100 and tau_s 600
      - rate 1.00000, burst equal to MBS, first admission at once
+   * - tau_s cut from 1000 to 0 while waiting, write swept over 13 cycles
+     - T_s 2000
+     - port opens 1997 cycles after the admission in every case, which is
+       the new release less ``REG_VERDICT_LEAD``
    * - controller reset
      - T_p 30, T_s 120, tau_s 1000
      - closed, reopened from the kept parameters, burst equal to MBS
 
 The reopening loop is measured behind the real arbiter in
-``dv/unit/reg_arb``. Backlogged zero-limit groups run at T_s 13, 16, 20,
-24, 33.3, 40.5 and 47 cycles, and sixteen groups at T_s 24 together. The
-groups at T_s 13, 16 and 20 and the sixteen groups also have a byte
-contract that their charges update but that never binds. Every case also
-checks the burst and window bounds. ``make test`` runs each reg_arb case on
-20,000 commands per group, with the rate taken from a fitted slope.
+``dv/unit/reg_arb``. Backlogged zero-limit groups run one at a time at T_s
+13, 16, 20 and 24 cycles (``rate_tau0_short``), three together at T_s
+33.3, 40.5 and 47 (``rate_tau0``), and eight together at T_s 20
+(``rate_many``). The groups at T_s 13, 16 and 20 also have a byte contract
+that their charges update but that never binds. Every case also checks the
+burst and window bounds. ``make test`` runs each reg_arb case on 20,000
+commands per group, with the rate taken from a least-squares slope.
 ``make rate`` runs the same cases on 101,000 commands per group, which is
 the length the rate target is stated for.
+
+Each rate line also gives two delays. The regulator delay counts the cycles
+by which the port opened later than the earliest admission the command
+contracts allow. The arbiter delay counts the cycles by which an admission
+landed later than the open port allowed, which a zero limit cannot make up.
+
+.. list-table:: Zero-limit rates behind the arbiter (seed 3, ``make test``)
+   :header-rows: 1
+
+   * - Case
+     - Measured over model rate
+     - Regulator delay (cycles)
+     - Arbiter delay (cycles)
+   * - T_s 14, one group, byte contract
+     - 0.99996
+     - 0
+     - 27
+   * - T_s 16, one group, byte contract
+     - 1.00000
+     - 0
+     - 0
+   * - T_s 20, one group, byte contract, mixed lengths
+     - 0.99710
+     - 0
+     - 1,271
+   * - T_s 24, one group
+     - 0.99972
+     - 0
+     - 129
+   * - T_s 33.3, 40.5 and 47 together
+     - 0.99688, 0.99750, 0.99688
+     - 0
+     - 2,515 to 3,143
+   * - T_s 20, eight groups together
+     - 0.99189 to 0.99326
+     - 0
+     - 2,636 to 3,746
+
+The regulator reopened every zero-limit group at the earliest cycle its
+contract allows. What these cases lose comes from admissions that landed
+later than the open port allowed, because another queue held the
+arbiter's cycle or the queue had eight unfetched entries. A zero limit
+cannot make that up, and with eight groups at once the loss passes 0.5%
+(``rate_many``, a known issue). The ``limit_sweep`` case, one group at a
+time with a short host latency, measures 1.00000 at every T_s from 16 to
+48.
 
 The regulator test also tightens tau_s of a waiting group so that the
 refresh's verdict write falls in the cycle where the equality test sees

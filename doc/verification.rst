@@ -386,9 +386,16 @@ apply it, so the model never refuses an admission the specification allows.
   admitted before entry k times T_b, and the whole window, last entry
   included, must stay within the byte bound plus one maximum transfer per
   queue of the group.
-- Rate: from entry 1,000 (20 in the short runs) to the last, within 0.5% of
-  the rate that a source on whole cycles gets from the model. That is 1/T,
-  except for a zero limit with a fractional T, where it is 1/ceil(T).
+- Rate: the least-squares slope of admitted entries against time, from
+  entry 1,000 (20 or 100 in the short runs) to the last, within 0.5% of the
+  rate that a source on whole cycles gets from the model. That is 1/T,
+  except for a zero limit with a fractional T, where it is 1/ceil(T). The
+  rate cases measure 20,000 commands per group under ``make test`` and
+  101,000 under ``make rate`` (``+COMMANDS=<n>``).
+- Delays: each rate line gives the cycles by which the port opened later
+  than the earliest admission the command contracts allow (the regulator's
+  share) and the cycles by which admissions landed later than the open port
+  allowed (the arbiter's share).
 - Burst: the longest run at the peak spacing, rounded up to a whole cycle,
   is at most MBS = 1 + floor(tau_s / (T_s - T_p)) (same text, section 6.1,
   equation (5)). The longest run with gaps below the midpoint of T_p and
@@ -422,12 +429,18 @@ Tests
        T_s, tau_s) of (12, 24, 20.5, 400) on one queue, (8, 64, 25.75, 2000)
        on four queues and (0, 0, 22.25, 100) on two queues
    * - ``rate_tau0``
-     - zero limit for 100,000 commands, T_s 47 and T_s 40.5
+     - zero limit, T_s 47, 40.5 and 33.3 at once, one queue each
    * - ``rate_tau0_short``
-     - zero limit, T_s 24, 20,000 commands
+     - zero limit, one group at a time: T_s 16 and 13 at 20 to 60 cycles
+       host latency and T_s 20 and 24 at 40 to 120, with a byte contract
+       that never binds (T_b 0.01, tau_b 4000) at T_s 13, 16 and 20, mixed
+       lengths at T_s 20
+   * - ``rate_many``
+     - zero limit, eight groups at T_s 20 at once with the same byte
+       contract
    * - ``limit_sweep``
-     - T_s 24 to 48 with tau_s 0 and with tau_s one cycle, 1,500 commands
-       each, measured only
+     - T_s 16 to 48 with tau_s 0 and with tau_s one cycle, one group at a
+       time, 1,500 commands each, measured only
    * - ``burst``
      - on/off sources, 12 rounds of two to three MBS after an idle gap:
        (T_p, T_s, tau_s) of (50, 200, 1500), (60, 150, 900), (48, 120, 1000)
@@ -455,7 +468,9 @@ Tests
 Results
 ~~~~~~~
 
-Measured on seed 3. Rates are given as a fraction of the contract rate.
+Measured on seed 3 at the CI length of 20,000 commands per group. Rates are
+given as a fraction of the model rate, which is the contract rate unless
+noted.
 
 .. list-table::
    :header-rows: 1
@@ -464,39 +479,43 @@ Measured on seed 3. Rates are given as a fraction of the contract rate.
      - Result
      - Verdict
    * - ``rate``
-     - 1.00000 over 125,853 commands (T_s 20.5), 0.99999 over 100,257
-       (four queues), 1.00000 over 115,929 (two queues), smallest window
-       margin 3 cycles
+     - 1.00000 in all three groups, smallest window margin 0 cycles
      - pass
    * - ``rate_tau0``
-     - 1.00000 at T_s 47, 0.98184 at T_s 40.5, which is 0.99396 of the
-       model's 1/41
-     - fail
+     - 0.99688 of the model at T_s 47, 0.99750 at T_s 40.5 (model 1/41)
+       and 0.99688 at T_s 33.3 (model 1/34), no regulator delay, the
+       shortfall all arbiter delay
+     - pass
    * - ``rate_tau0_short``
-     - 0.76154 at T_s 24, mean gap 31.4 cycles
+     - 1.00000 at T_s 16, 0.99710 at T_s 20 (mixed lengths), 0.99972 at
+       T_s 24 and 0.99996 at T_s 14, no regulator delay
+     - pass
+   * - ``rate_many``
+     - 0.99189 to 0.99326 in the eight groups, no regulator delay, 2,636 to
+       3,746 cycles of arbiter delay per group
      - fail
    * - ``limit_sweep``
-     - with tau_s 0 the rate is 0.99554 at T 40, 0.99819 at T 44 and
-       1.00000 at T 48, with mean gaps of 31.4 to 36.6 cycles below T 40.
-       With tau_s one cycle it is 0.99547 at T 40 and 1.00000 at T 48
+     - 1.00000 at every T from 16 to 48, with tau_s 0 and with tau_s one
+       cycle
      - measured
    * - ``burst``
      - longest runs 11, 11, 15 and 11 entries, each within the bound for
-       its span. With tau_p one cycle, 11 entries in 501 cycles, equal to
+       its span. With tau_p one cycle, 11 entries in 500 cycles, equal to
        MBS
      - pass
    * - ``window``
-     - 42,103 entries, every window within its bound
+     - 43,633 entries, every window within its bound
      - pass
    * - ``dr13``
-     - 1.00000 at T_s 575, 0.99470 at T_s 200 (1.00000 when a read may
-       cross a page, ``+NO_PAGE_SPLIT``), open queue 7.84 commands per
+     - 1.00000 at T_s 575, 0.99433 at T_s 200 (0.99470 between the first
+       and last admission, and 1.00000 in an earlier run where a read may
+       cross a page, ``+NO_PAGE_SPLIT``), open queue 7.85 commands per
        1,150 cycles
      - fail
    * - ``bytes``
-     - mixed lengths 0.732 of the byte contract with a margin of 2,114
+     - mixed lengths 0.725 of the byte contract with a margin of 2,042
        cycles, 1 MB commands 0.987. After the idle stretch at most two 1 MB
-       commands in any 2,048 cycles, the second 1,425 cycles after the
+       commands in any 2,048 cycles, the second 1,420 cycles after the
        first
      - pass
    * - ``idle``
@@ -505,16 +524,18 @@ Measured on seed 3. Rates are given as a fraction of the contract rate.
        contract run of 11
      - pass
    * - ``deferred``
-     - 20,669 entries on 24 queues, all admitted and completed
+     - 20,663 entries on 24 queues, all admitted and completed
      - pass
 
 Every admission conformed to the reference GCRAs and no window bound was
 broken in any test. The failures are rate shortfalls:
 
-- Below T of about 44 the regulator turnaround sets the spacing. A group is
-  admitted again at the earliest about 31 cycles after an admission, and
-  operations of other groups in the regulator pipeline delay its reopening
-  further, so a zero-limit contract near 40 cycles loses up to 0.6%.
+- A zero-limit group cannot make up an admission that lands after its
+  release. With several such groups on the arbiter, one often takes the
+  cycle another could have used, and with eight groups at T_s 20 the loss
+  passes 0.5%. The regulator reopened every group on time in every rate
+  case. The T_s 20 case of ``rate_tau0_short`` shows the same effect alone,
+  when its queue reaches eight unfetched entries.
 - A single queue at 1,150 cycles host latency is held up every 64 entries.
   The read at a page end covers only the entries up to it, the rest wait a
   round trip, and admission stops at 8 unfetched entries. The delay grows
@@ -527,10 +548,8 @@ cycles ahead while its admission landed three cycles later. The verdict now
 looks three cycles ahead (``REG_VERDICT_LEAD``), and the verdict used for
 the pick is also the one used for the count.
 
-The tests run side by side. On a shared machine with a load of 40 to 60 on
-8 cores the whole run took 16 minutes. The binary builds in about two minutes, and the longest
-test, ``rate_tau0``, simulates 4.9 million cycles at about 25,000 cycles per
-second of CPU time.
+The tests run side by side. The longest CI case, ``rate_tau0_short``,
+simulates 1.5 million cycles, a fifth of what it takes under ``make rate``.
 
 Formal
 ------

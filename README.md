@@ -77,6 +77,7 @@ Verilog.
 | `make formal` | the SymbiYosys proofs of `dv/formal` |
 | `make coverage` | line and branch coverage of the tests, and the test plan's cover points |
 | `make model` | the Murphi models of `dv/model` (outside CI) |
+| `make rate` | the regulator rate cases of `dv/unit/reg_arb` on 101,000 commands per group (outside CI) |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 | `make unitpnr UNIT=NAME` | one unit laid out on ASAP7 with routed timing at both corners (outside CI) |
 | `make gate UNIT=NAME` | the reset check of a unit's or the block's netlist in Icarus Verilog (outside CI) |
@@ -105,7 +106,10 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | CQE AW to MSI-X AW, coalescing off | at most 4 cycles | 2 | `make test` (top_lat_msix) |
 | 128 KB Reads, PRP1 offsets 0 and 0x100 | at least 27.4 bytes/cycle | 31.4 | `make test` (top_bw_read) |
 | 128 KB Writes, PRP1 offsets 0 and 0x100 | at least 27.4 bytes/cycle | 27.6 | `make test` (top_bw_write) |
-| admitted rate, three backlogged dual contracts of 100,000+ commands each, behind the real arbiter | within 0.5% of sustained | 1.00000, 1.00000, 1.00000 of contract | `make test` (reg_arb_rate) |
+| admitted rate, three backlogged dual contracts, behind the real arbiter | within 0.5% of sustained | 1.00000, 1.00000, 1.00000 of contract over 20,000 commands each | `make test` (reg_arb_rate) |
+| admitted rate, one backlogged group with tau_s = 0 at a time, T_s 14, 16, 20 and 24 | within 0.5% of sustained | 0.99996, 1.00000, 0.99710, 0.99972 over 20,000 commands each | `make test` (reg_arb_rate_tau0_short) |
+| same, three groups at once, T_s 33.3, 40.5 and 47 | within 0.5% of sustained | 0.99688, 0.99750, 0.99688 of the whole-cycle rate over 20,000 commands each | `make test` (reg_arb_rate_tau0) |
+| same, eight groups at once at T_s 20 | within 0.5% of sustained | 0.99189 to 0.99326, all of it arbiter delay | `make test` (reg_arb_rate_many, known issue) |
 | longest run at the peak spacing | at most MBS | at most MBS in every case | `make test` (reg_arb_burst) |
 | commands in any window w | at most 1 + (w + tau)/T | never exceeded | `make test` (reg_arb_window, every reg_arb test) |
 | one queue, 2 us host latency, one command per 575 cycles, tau_s = 0 | within 0.5% of contract | 1.00000 (reg_arb), 0.17% off over 400 commands (top level) | `make test` (reg_arb_dr13, top_single_queue_contract) |
@@ -147,10 +151,12 @@ target and missing feature is listed here with its reason.
   narrow two-port RAMs take several 64-bit macros each (273 at release).
 - Firmware data tasks and the slot window are not built. The event kind for
   a finished task is reserved, and DR-07 is open.
-- A group can be admitted again at the earliest about 31 cycles after an
-  admission, so a zero-limit contract with an increment below about 44
-  cycles loses rate (0.76 of contract at 24 cycles, 0.994 at 40.5). These
-  are the known-issue tests reg_arb_rate_tau0 and reg_arb_rate_tau0_short.
+- A zero-limit contract cannot make up an admission that lands after its
+  release, so several zero-limit groups that share the arbiter lose rate
+  whenever another queue takes the cycle they could have used. Eight such
+  groups at T_s 20 reach 0.992 to 0.993 of their contract
+  (reg_arb_rate_many, known issue). The regulator reopened every one of
+  them on time. A limit of a few cycles absorbs this.
 - One queue with a 2 us host latency holds at eight admitted but unfetched
   entries, and its fetch stops at the queue's page end, so a contract of one
   command per 200 cycles reaches 0.99470 of its rate (reg_arb_dr13, known
