@@ -234,8 +234,11 @@ Regulator reopening
 -------------------
 
 The regulator was changed so that an admission reaches the pipeline in its
-own cycle and its release reaches the port eight cycles later. The change
-was reviewed before its RTL was written.
+own cycle and its release reaches the port soon after. The change was
+reviewed before its RTL was written, with the verdict write at stage 8.
+Synthesis later moved the byte release count into a stage of its own, so
+the verdict is written at stage 9 and a group can be admitted every 14
+cycles.
 
 .. list-table::
    :header-rows: 1
@@ -258,8 +261,8 @@ was reviewed before its RTL was written.
        a background operation it cancels, and applies them with the byte
        GCRA. A cancelled operation's parameter and sweep refresh flags are
        raised again.
-     - unit_reg_arb_rate_tau0_short (T_s 13, 16 and 20 with byte
-       contracts), unit_reg_arb_rate_many (sixteen groups at T_s 24)
+     - unit_reg_arb_rate_tau0_short (T_s 14, 16 and 20 with byte
+       contracts), unit_reg_arb_rate_many (eight groups at T_s 20)
    * - R3-02
      - A refresh after tau_s was tightened has its verdict write in the
        cycle where the equality test matches the old release. If the set
