@@ -25,8 +25,11 @@ module okn_gcra
   localparam int unsigned OFFSET_W = RATE_W + 1;
   localparam logic [OFFSET_W-1:0] ROUND_UP = OFFSET_W'((1 << RATE_FRAC_W) - 1);
 
+  // Product bits past the TAT width are dropped when the count is wide.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [          PROD_W-1:0] product_sum;
   logic [          PROD_W-1:0] product_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [            HALF_W:0] diff_lo;
 
   logic                        valid_s1;
@@ -79,19 +82,62 @@ module okn_gcra
   logic [          TIME_W-1:0] release_s5;
 
   // COUNT TIMES INCREMENT
-  // Partial products go through a carry-save chain, so only the final add carries.
-  always_comb begin
-    logic [PROD_W-1:0] partial;
-    logic [PROD_W-1:0] sum_next;
-    product_sum   = '0;
-    product_carry = '0;
-    for (int b = 0; b < COUNT_W; b++) begin
-      partial = in_count[b] ? (PROD_W'(in_increment) << b) : '0;
-      sum_next = product_sum ^ product_carry ^ partial;
-      product_carry = ((product_sum & product_carry) | (product_sum & partial) |
-                       (product_carry & partial)) << 1;
-      product_sum = sum_next;
+  // Partial products are reduced three rows to two in a tree, so the depth grows with the log
+  // of the count width, and only the final add carries.
+  function automatic int unsigned rows_after(int unsigned rows, int unsigned levels);
+    int unsigned left;
+    left = rows;
+    for (int unsigned l = 0; l < levels; l++) begin
+      if (left > 2) left = 2 * (left / 3) + left % 3;
     end
+    return left;
+  endfunction
+
+  function automatic int unsigned tree_levels(int unsigned rows);
+    int unsigned levels;
+    levels = 0;
+    while (rows_after(rows, levels) > 2) levels++;
+    return levels;
+  endfunction
+
+  localparam int unsigned TREE_LEVELS = tree_levels(COUNT_W);
+
+  // Rows past each level's count are tied to zero and never read. Each level reads only the
+  // one before, so the loop Verilator sees through the shared array is not real.
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNOPTFLAT */
+  logic [PROD_W-1:0] tree[TREE_LEVELS+1][COUNT_W];
+  /* verilator lint_on UNOPTFLAT */
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar b = 0; b < COUNT_W; b++) begin : g_partial
+    assign tree[0][b] = in_count[b] ? (PROD_W'(in_increment) << b) : '0;
+  end
+
+  for (genvar l = 0; l < TREE_LEVELS; l++) begin : g_level
+    localparam int unsigned ROWS = rows_after(COUNT_W, l);
+    localparam int unsigned TRIPLES = ROWS / 3;
+    localparam int unsigned NEXT_ROWS = 2 * TRIPLES + ROWS % 3;
+
+    for (genvar t = 0; t < TRIPLES; t++) begin : g_compress
+      assign tree[l+1][2*t] = tree[l][3*t] ^ tree[l][3*t+1] ^ tree[l][3*t+2];
+      assign tree[l+1][2*t+1] = ((tree[l][3*t] & tree[l][3*t+1]) |
+                                 (tree[l][3*t] & tree[l][3*t+2]) |
+                                 (tree[l][3*t+1] & tree[l][3*t+2])) << 1;
+    end
+    for (genvar r = 3 * TRIPLES; r < ROWS; r++) begin : g_pass
+      assign tree[l+1][r-TRIPLES] = tree[l][r];
+    end
+    for (genvar r = NEXT_ROWS; r < COUNT_W; r++) begin : g_unused
+      assign tree[l+1][r] = '0;
+    end
+  end
+
+  assign product_sum = tree[TREE_LEVELS][0];
+  if (rows_after(COUNT_W, TREE_LEVELS) > 1) begin : g_two_rows
+    assign product_carry = tree[TREE_LEVELS][1];
+  end else begin : g_one_row
+    assign product_carry = '0;
   end
 
   assign diff_lo = {1'b0, in_tat[HALF_W-1:0]} - {1'b0, in_time[HALF_W-1:0]};
