@@ -474,6 +474,62 @@ picoseconds. The logic depth ahead of the net is real.
 the expiry compare and a 129-way pick to the MSI-X table read address, so
 it has no margin left for wire delay.
 
+Regulator size
+--------------
+
+Synthesized alone at release sizes with the speed script
+(``NUM_CORES=1 syn/run_flow.sh unit okn_regulator``), the regulator before
+its reopening change had 172,211 cells and 24,925 um2. Most of it was
+state that is read one group at a time but sat in flops:
+
+- the six 64 x 32 parameter RAMs, each under the wrappers' 4,096-bit rule,
+  with 66,000 cells between them (38%)
+- the admission count and time held per group for the pipeline's pick,
+  64 x 44 bits with their write decoders and read muxes
+- the open test, a 40-bit magnitude compare per group split over two
+  stages, with its three flag bits per group
+
+The parameters are now one 192-bit word per group in a RAM kept twice,
+which the wrappers place in macros. Admissions enter the pipeline in their
+own cycle, so nothing is held per group for them, and the open bit is set
+by an equality test per group. The per-group flops that remain are the
+release time, the charge sums, the allowance and the request flags, which
+the port and the pick read for every group at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells before
+     - Cells after
+   * - ``okn_regulator`` itself
+     - 58,699
+     - 34,633
+   * - parameter RAMs
+     - 66,559
+     - 8 (macros)
+   * - ``okn_regulator_verdict``
+     - 16,650
+     - 14,461
+   * - ``okn_regulator_pipe`` with its four ``okn_gcra``
+     - 30,898
+     - 42,267
+   * - state RAM
+     - 5 (macros)
+     - 5 (macros)
+   * - all
+     - 172,211
+     - 95,374
+
+The area falls from 24,925 to 15,492 um2, macros included (three
+``fakeregfile_64x64`` before, nine after). The before run met 1739 ps by
+171 ps. The first run after the change failed by 522 ps on 85 endpoints,
+every one of them at the end of the carry-save rows of a GCRA instance:
+the byte release instance with its 24-bit count, and the byte instance
+with the charge and taken units added ahead of its 17 rows. The rows were
+a linear chain, 24 full adders deep. They are now a three-to-two tree,
+seven levels for 24 rows.
+
 
 Whole block
 -----------

@@ -441,6 +441,12 @@ landed later than the open port allowed, which a zero limit cannot make up.
      - 0
      - 2,636 to 3,746
 
+Over 101,000 commands per group (``make rate``) the same groups measure
+0.99984 at T_s 14, 1.00000 at 16, 0.99634 at 20 and 0.99958 at 24, and
+0.99688, 0.99750 and 0.99688 at 33.3, 40.5 and 47 together, again with no
+regulator delay. The rate and eight-group cases were not run at that
+length.
+
 The regulator reopened every zero-limit group at the earliest cycle its
 contract allows. What these cases lose comes from admissions that landed
 later than the open port allowed, because another queue held the

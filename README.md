@@ -110,6 +110,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | admitted rate, one backlogged group with tau_s = 0 at a time, T_s 14, 16, 20 and 24 | within 0.5% of sustained | 0.99996, 1.00000, 0.99710, 0.99972 over 20,000 commands each | `make test` (reg_arb_rate_tau0_short) |
 | same, three groups at once, T_s 33.3, 40.5 and 47 | within 0.5% of sustained | 0.99688, 0.99750, 0.99688 of the whole-cycle rate over 20,000 commands each | `make test` (reg_arb_rate_tau0) |
 | same, eight groups at once at T_s 20 | within 0.5% of sustained | 0.99189 to 0.99326, all of it arbiter delay | `make test` (reg_arb_rate_many, known issue) |
+| zero-limit rates over 101,000 commands per group: T_s 14, 16, 20, 24 one at a time, then 33.3, 40.5, 47 at once | within 0.5% of sustained | 0.99984, 1.00000, 0.99634, 0.99958, then 0.99688, 0.99750, 0.99688 | `make rate` (rate_tau0_short, rate_tau0) |
 | longest run at the peak spacing | at most MBS | at most MBS in every case | `make test` (reg_arb_burst) |
 | commands in any window w | at most 1 + (w + tau)/T | never exceeded | `make test` (reg_arb_window, every reg_arb test) |
 | one queue, 2 us host latency, one command per 575 cycles, tau_s = 0 | within 0.5% of contract | 1.00000 (reg_arb), 0.17% off over 400 commands (top level) | `make test` (reg_arb_dr13, top_single_queue_contract) |
