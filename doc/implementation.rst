@@ -362,10 +362,10 @@ the flow settings were changing, and only the slack was compared.
      - 0
      - area
    * - ``okn_regulator``
-     - 171,242
-     - 24,866
-     - 3
-     - 171
+     - 86,239
+     - 14,565
+     - 9
+     - 71
      - 0
      - speed
    * - ``okn_sqe_fetch``
@@ -504,31 +504,36 @@ the port and the pick read for every group at once.
      - Cells after
    * - ``okn_regulator`` itself
      - 58,699
-     - 34,633
+     - 38,633
    * - parameter RAMs
      - 66,559
      - 8 (macros)
    * - ``okn_regulator_verdict``
      - 16,650
-     - 14,461
+     - 13,984
    * - ``okn_regulator_pipe`` with its four ``okn_gcra``
      - 30,898
-     - 42,267
+     - 33,609
    * - state RAM
      - 5 (macros)
      - 5 (macros)
    * - all
      - 172,211
-     - 95,374
+     - 86,239
 
-The area falls from 24,925 to 15,492 um2, macros included (three
-``fakeregfile_64x64`` before, nine after). The before run met 1739 ps by
-171 ps. The first run after the change failed by 522 ps on 85 endpoints,
-every one of them at the end of the carry-save rows of a GCRA instance:
-the byte release instance with its 24-bit count, and the byte instance
-with the charge and taken units added ahead of its 17 rows. The rows were
-a linear chain, 24 full adders deep. They are now a three-to-two tree,
-seven levels for 24 rows.
+The area falls from 24,925 to 14,565 um2, macros included (three
+``fakeregfile_64x64`` before, nine after). The run before the change met
+1739 ps by 171 ps and took 19 minutes. An earlier run of the new design
+failed by 522 ps on 85 endpoints, every one of them at the end of the
+carry-save rows of a GCRA instance, because the rows were a linear chain,
+24 full adders deep for the byte release count. With a three-to-two tree,
+seven levels for 24 rows, the regulator meets 1739 ps by 71 ps with no
+failing endpoint, and the run took 17 minutes. The worst path runs from
+the ``arb_reg_admit_valid`` input through the cancel match to
+``cancel_group_q`` (20 levels). The background group pick, whose path
+into the parameter RAM address failed by 446 ps in the whole-block run
+below, is now registered a cycle ahead, and an admission drives the RAM
+address from the port.
 
 
 Whole block

@@ -122,7 +122,8 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 
 Timing at the slow corner is in `doc/implementation.rst`. Before placement
 every unit meets 1739 ps when synthesized alone (`syn/run_flow.sh unit
-NAME`), `okn_intr` by 18 ps and the others by 111 ps or more. Three units
+NAME`), `okn_intr` by 18 ps, `okn_regulator` by 71 ps and the others by
+111 ps or more. Three units
 are laid out and routed with no DRC and positive setup and hold slack at
 both corners (`make unitpnr UNIT=okn_ctrl_fsm`, `okn_bar_regs`,
 `okn_gcra`), and their netlists leave reset with every control output known
