@@ -338,6 +338,48 @@ faults below were fixed in the specification first.
      - The specification now leaves the order between tasks free.
      - no test needed (the order is free)
 
+Regulator reopening
+-------------------
+
+The regulator was changed so that an admission reaches the pipeline in its
+own cycle and its release reaches the port soon after. The change was
+reviewed before its RTL was written, with the verdict write at stage 8.
+Synthesis later moved the byte release count into a stage of its own, so
+the verdict is written at stage 9 and a group can be admitted every 14
+cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-01
+     - A group admitted every 16 cycles has a background operation issued
+       a cycle after each verdict write, and the next admission cancels it
+       at stage 6. Its charges go back to the sums every time, so u only
+       grows, the byte contract blocks after about 20 admissions and the
+       rate falls to about 0.90 of contract. With the byte contract off
+       the charge sums saturate.
+     - high
+     - An admission takes the group's charge sums, and also the charges of
+       a background operation it cancels, and applies them with the byte
+       GCRA. A cancelled operation's parameter and sweep refresh flags are
+       raised again.
+     - unit_reg_arb_rate_tau0_short (T_s 14, 16 and 20 with byte
+       contracts), unit_reg_arb_rate_many (eight groups at T_s 20)
+   * - R3-02
+     - A refresh after tau_s was tightened has its verdict write in the
+       cycle where the equality test matches the old release. If the set
+       won, the group would open under the new contract at once.
+     - low
+     - The verdict write has priority over the equality set in its own
+       cycle.
+     - unit_regulator (tightened limit at offsets around that cycle)
+
 Queue state RAMs and page-crossing fetch
 ----------------------------------------
 

@@ -408,12 +408,12 @@ does not change them.
      - 0
      - area
    * - ``okn_regulator``
-     - 115,037
-     - 17,610
+     - 86,239
+     - 14,565
      - 9
-     - -418
-     - 1,881
-     - area
+     - 71
+     - 0
+     - speed
    * - ``okn_sqe_fetch``
      - 74,331
      - 13,812
@@ -524,6 +524,67 @@ pick is now a tree of pairs, eight levels deep, and the unit meets timing by
 merge of a BAR write to the table macros (25 levels). The tree takes about
 3,100 more cells than the chain under the area script, and the MSI-X send
 FIFO now sits in two macros.
+
+Regulator size
+--------------
+
+Synthesized alone at release sizes with the speed script
+(``NUM_CORES=1 syn/run_flow.sh unit okn_regulator``), the regulator before
+its reopening change had 172,211 cells and 24,925 um2. Most of it was
+state that is read one group at a time but sat in flops:
+
+- the six 64 x 32 parameter RAMs, each under the wrappers' 4,096-bit rule,
+  with 66,000 cells between them (38%)
+- the admission count and time held per group for the pipeline's pick,
+  64 x 44 bits with their write decoders and read muxes
+- the open test, a 40-bit magnitude compare per group split over two
+  stages, with its three flag bits per group
+
+The parameters are now one 192-bit word per group in a RAM kept twice,
+which the wrappers place in macros. Admissions enter the pipeline in their
+own cycle, so nothing is held per group for them, and the open bit is set
+by an equality test per group. The per-group flops that remain are the
+release time, the charge sums, the allowance and the request flags, which
+the port and the pick read for every group at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells before
+     - Cells after
+   * - ``okn_regulator`` itself
+     - 58,699
+     - 38,633
+   * - parameter RAMs
+     - 66,559
+     - 8 (macros)
+   * - ``okn_regulator_verdict``
+     - 16,650
+     - 13,984
+   * - ``okn_regulator_pipe`` with its four ``okn_gcra``
+     - 30,898
+     - 33,609
+   * - state RAM
+     - 5 (macros)
+     - 5 (macros)
+   * - all
+     - 172,211
+     - 86,239
+
+The area falls from 24,925 to 14,565 um2, macros included (three
+``fakeregfile_64x64`` before, nine after). The run before the change met
+1739 ps by 171 ps and took 19 minutes. An earlier run of the new design
+failed by 522 ps on 85 endpoints, every one of them at the end of the
+carry-save rows of a GCRA instance, because the rows were a linear chain,
+24 full adders deep for the byte release count. With a three-to-two tree,
+seven levels for 24 rows, the regulator meets 1739 ps by 71 ps with no
+failing endpoint, and the run took 17 minutes. The worst path runs from
+the ``arb_reg_admit_valid`` input through the cancel match to
+``cancel_group_q`` (20 levels). The background group pick, whose path
+into the parameter RAM address failed by 446 ps in the whole-block run
+below, is now registered a cycle ahead, and an admission drives the RAM
+address from the port.
 
 
 Whole block
