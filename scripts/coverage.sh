@@ -7,7 +7,8 @@ build="${BUILD:-build}"
 case "$build" in /*) ;; *) build="$root/$build" ;; esac
 out="$build/coverage"
 seed="${SEED:-1}"
-jobs="${COV_JOBS:-4}"
+jobs="${COV_JOBS:-$(nproc)}"
+from_tests="${COV_TOP_FROM_TESTS:-0}"
 test_timeout="${COV_TEST_TIMEOUT:-1200}"
 line_goal=90
 branch_goal=90
@@ -29,14 +30,18 @@ make_var() {
 collect() {
   # TOP-LEVEL BUILD
   # The top level is built by its own makefile into our folder, so the flags and sources stay those of make test.
+  # With COV_TOP_FROM_TESTS=1 the build and the runs of scripts/run_tests.sh in the same folder are used.
   top_mk=dv/top/run.mk
   top_flags="$(make_var $top_mk TOP_FLAGS) $cov_flags"
   run_flags=$(make_var $top_mk RUN_FLAGS)
   top_tests=$(make_var $top_mk TOP_TESTS)
   top_bin="$out/top/obj/Vokn_tb_top"
-  echo "coverage: building the top level in $out/top"
-  make --no-print-directory -f $top_mk BUILD="$out" TOP_FLAGS="$top_flags" build &
-  top_build=$!
+  top_build=""
+  if [ "$from_tests" != 1 ]; then
+    echo "coverage: building the top level in $out/top"
+    make --no-print-directory -f $top_mk BUILD="$out" TOP_FLAGS="$top_flags" build &
+    top_build=$!
+  fi
 
   # UNIT SUITES
   # Each suite runs from its makefile's own commands, with coverage flags added to every Verilator
@@ -75,20 +80,18 @@ collect() {
 
   # A failed build can leave an older binary behind, so no test runs then.
   top_built=1
-  if ! wait $top_build; then
+  if [ -n "$top_build" ] && ! wait $top_build; then
     top_built=0
   fi
 
   # TOP-LEVEL TESTS
-  top_test() {
+  top_verdict() {
     local name="$1"
     local log="$out/top/$name.log"
-    rm -f "$out/dat/top_$name.dat"
-    timeout "$test_timeout" "$top_bin" +TEST="$name" +SEED="$seed" $run_flags \
-      +verilator+coverage+file+"$out/dat/top_$name.dat" >"$log" 2>&1
     local asserts
-    asserts=$(grep -c 'Assertion failed' "$log")
-    if [ "$asserts" -ne 0 ]; then
+    if [ ! -f "$log" ]; then
+      echo "TEST FAIL top_$name: no log"
+    elif asserts=$(grep -c 'Assertion failed' "$log") && [ "$asserts" -ne 0 ]; then
       echo "TEST FAIL top_$name: $asserts assertion failures"
     elif grep -qE '^TEST (PASS|FAIL) ' "$log"; then
       grep -E '^TEST (PASS|FAIL) ' "$log"
@@ -97,9 +100,20 @@ collect() {
     fi
     [ -s "$out/dat/top_$name.dat" ] || echo "COVERAGE DATA MISSING top_$name"
   }
-  export -f top_test
+  top_test() {
+    local name="$1"
+    rm -f "$out/dat/top_$name.dat"
+    timeout "$test_timeout" "$top_bin" +TEST="$name" +SEED="$seed" $run_flags \
+      +verilator+coverage+file+"$out/dat/top_$name.dat" >"$out/top/$name.log" 2>&1
+    top_verdict "$name"
+  }
+  export -f top_test top_verdict
   export top_bin seed run_flags test_timeout
-  if [ "$top_built" -eq 1 ]; then
+  if [ "$from_tests" = 1 ]; then
+    for name in $top_tests; do
+      top_verdict "$name"
+    done >"$out/top/verdicts.txt"
+  elif [ "$top_built" -eq 1 ]; then
     echo $top_tests | tr ' ' '\n' | xargs -P "$jobs" -I{} bash -c 'top_test {}' >"$out/top/verdicts.txt"
   else
     echo "COVERAGE DATA MISSING top: build failed, see $out/top/build.log" >"$out/top/verdicts.txt"

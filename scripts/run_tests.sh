@@ -20,24 +20,55 @@ if [ "${#suites[@]}" -eq 0 ]; then
   exit 1
 fi
 
+make_var() {
+  make --no-print-directory -f "$1" --eval "print-var: ; @echo \$($2)" print-var
+}
+
+# TOP-LEVEL BUILD
+# The top level is built once with line coverage, into the folder that scripts/coverage.sh reads,
+# and every test writes its own coverage file there. CI then runs these tests once for both stages.
+# Coverage counting slows the runs, so the test time-out is doubled.
+case "$build" in /*) build_abs="$build" ;; *) build_abs="$PWD/$build" ;; esac
+top_build="$build_abs/coverage"
+mkdir -p "$top_build/dat"
+rm -f "$top_build"/dat/top_*.dat
+top_flags="$(make_var dv/top/run.mk TOP_FLAGS) --coverage-line --coverage-user"
+top_flags="${top_flags/-j 0/-j ${BUILD_JOBS:-0}}"
+top_args=(BUILD="$top_build" TOP_FLAGS="$top_flags"
+  RUN_FLAGS="$(make_var dv/top/run.mk RUN_FLAGS) +verilator+coverage+file+$top_build/dat/top_\$*.dat"
+  TEST_TIMEOUT="$((2 * $(make_var dv/top/run.mk TEST_TIMEOUT)))")
+
 # Suites run side by side, the top level first because its build is the longest.
-jobs="${TEST_JOBS:-4}"
+jobs="${TEST_JOBS:-$(nproc)}"
 run_suite() {
   local mk="$1"
   local name
   name=$(basename "$(dirname "$mk")")
   local slog="$build/test/$name.log"
-  make --no-print-directory -f "$mk" BUILD="$build" run >"$slog" 2>&1
+  if [ "$mk" = dv/top/run.mk ]; then
+    make --no-print-directory -f "$mk" "${top_args[@]}" JOBS="$jobs" run >"$slog" 2>&1
+  else
+    make --no-print-directory -f "$mk" BUILD="$build" run >"$slog" 2>&1
+  fi
   echo $? >"$build/test/$name.rc"
 }
-export -f run_suite
-export build
+
 ordered=()
 for mk in "${suites[@]}"; do
   [ "$mk" = dv/top/run.mk ] && ordered=("$mk" "${ordered[@]}") || ordered+=("$mk")
 done
-printf '%s\n' "${ordered[@]}" | xargs -P "$jobs" -I{} bash -c 'run_suite {}'
+running=0
+for mk in "${ordered[@]}"; do
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+  run_suite "$mk" &
+  running=$((running + 1))
+done
+wait
 
+# VERDICTS
 for mk in "${suites[@]}"; do
   name=$(basename "$(dirname "$mk")")
   slog="$build/test/$name.log"
