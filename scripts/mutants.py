@@ -4,8 +4,10 @@ import argparse
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -154,17 +156,38 @@ def run_one(row, build):
     with open(path, "w") as handle:
         handle.writelines(lines)
     suite = row["test"]
-    try:
-        result = subprocess.run(["make", "--no-print-directory", "-f", f"dv/unit/{suite}/run.mk",
-                                 f"BUILD={os.path.join(work, 'build')}", "run"],
-                                cwd=work, capture_output=True, text=True, timeout=900)
-    except subprocess.TimeoutExpired:
-        return row["id"], "SURVIVED", "wall-clock time-out (not a kill)"
-    output = result.stdout + result.stderr
+    # The suite is stopped at its first unexpected failure, since one failing test kills the mutant.
+    known = known_failures()
+    output = []
+    killed_early = False
+    process = subprocess.Popen(["make", "--no-print-directory", "-f", f"dv/unit/{suite}/run.mk",
+                                f"BUILD={os.path.join(work, 'build')}", "run"],
+                               cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
+    timed_out = threading.Event()
+
+    def stop_on_time():
+        timed_out.set()
+        os.killpg(process.pid, signal.SIGKILL)
+
+    timer = threading.Timer(900, stop_on_time)
+    timer.start()
+    for text in process.stdout:
+        output.append(text)
+        failed = re.match(r"TEST FAIL ([^:\s]+)", text)
+        if (failed and failed.group(1) not in known) or "Assertion failed" in text:
+            killed_early = True
+            os.killpg(process.pid, signal.SIGKILL)
+            break
+    process.wait()
+    timer.cancel()
+    output = "".join(output)
     with open(os.path.join(work, "run.log"), "w") as handle:
         handle.write(output)
+    if timed_out.is_set() and not killed_early:
+        return row["id"], "SURVIVED", "wall-clock time-out (not a kill)"
     failed_tests = re.findall(r"^TEST FAIL ([^:\s]+)", output, re.MULTILINE)
-    if any(name not in known_failures() for name in failed_tests):
+    if any(name not in known for name in failed_tests):
         return row["id"], "KILLED", "a test failed"
     if "Assertion failed" in output or "%Fatal" in output:
         return row["id"], "KILLED", "an assertion fired"
@@ -193,7 +216,7 @@ def run(args):
         return 1
     skipped = len(rows) - len(active)
     passed = failed = 0
-    with ThreadPoolExecutor(max_workers=int(os.environ.get("MUTANT_JOBS", "4"))) as pool:
+    with ThreadPoolExecutor(max_workers=int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 2))) as pool:
         for mutant, verdict, reason in pool.map(lambda row: run_one(row, build), active):
             if verdict == "SURVIVED" and os.path.exists(os.path.join(ROOT, "dv/mutants/eqy", mutant + ".eqy")):
                 proof = subprocess.run(["bash", os.path.join(ROOT, "dv/mutants/eqy/run_eqy.sh"), mutant],
