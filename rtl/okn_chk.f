@@ -14,3 +14,4 @@ rtl/chk/okn_queue_arb_chk.sv
 rtl/chk/okn_regulator_chk.sv
 rtl/chk/okn_sqe_fetch_chk.sv
 rtl/chk/okn_stage_buf_chk.sv
+rtl/chk/okn_top_chk.sv
