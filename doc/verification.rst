@@ -151,6 +151,11 @@ and the measurement tests also print ``MEASURE <name> <value> <unit> limit
 <limit>``. An assertion failure does not stop the run, but the test is
 reported as failed with the first failing assertion.
 
+``make test`` builds this binary with line coverage added, into
+``$BUILD/coverage/top``, where the coverage run finds it, and allows each
+test twice the time limit of ``dv/top/run.mk`` because coverage counting
+slows the run.
+
 Models
 ~~~~~~
 
@@ -537,8 +542,8 @@ Formal
 
 We use SymbiYosys for the rules that random simulation is least likely to
 break: exactly one CQE per command, a CQE behind its data on the host port,
-tags and write records that are neither lost nor duplicated, and a bounded
-release. Each proof is a wrapper under ``dv/formal`` that instantiates the
+tags and write records that are neither lost nor duplicated, a bounded
+release, and no CQE written into an entry the host has not consumed. Each proof is a wrapper under ``dv/formal`` that instantiates the
 design with an environment driven only by free choice inputs. The
 environment turns every choice into a legal move, so the only assumption is
 ``rst_n`` low in the first cycle and high after it. The properties are
@@ -578,17 +583,28 @@ takes no implications or sequences.
      - three sources, two AWIDs
      - smtbmc bitwuzla
      - bounded, depth 11
-   * - ``cpl_join_cover``, ``cpl_order_cover``, ``wr_order_cover``
+   * - ``cq_room_bmc``
+     - ``okn_queue_arb``
+     - two I/O SQs, 8 tags, 2 groups
+     - abc bmc3
+     - bounded, depth 16
+   * - ``cpl_join_cover``, ``cpl_order_cover``, ``wr_order_cover``,
+       ``cq_room_cover``
      - as above
      - as above
      - smtbmc bitwuzla
      - reachability of the events the bounded proofs rely on
 
-``bash dv/formal/run_formal.sh`` runs every task into ``$BUILD/formal`` with
-a limit of 300 seconds each, prints ``FORMAL PASS <task> (proof)``,
-``(bmc depth N)`` or ``(cover depth N)``, or ``FORMAL FAIL <task>``, and ends
-with the counts. A task that times out or errors is a failure. The eight
-tasks took ten minutes together on a shared eight-core machine.
+``bash dv/formal/run_formal.sh`` runs the tasks side by side, as many at
+once as ``nproc`` reports (``FORMAL_JOBS`` overrides it, and
+``FORMAL_ONLY=cq_room,wr_order`` picks proofs). Each task runs into
+``$BUILD/formal`` with a limit of 1,800 seconds, because the load of a
+shared machine sets the time more than the task does
+(``cpl_order_cover`` has taken 282 seconds in one run and over 900 in
+another). The script prints ``FORMAL PASS <task> (proof, T s)``,
+``(bmc depth N, T s)`` or ``(cover depth N, T s)``, or ``FORMAL FAIL
+<task>``, and ends with the counts. A task that times out, errors or gives
+no verdict is a failure.
 
 Environment
 ~~~~~~~~~~~
@@ -616,6 +632,25 @@ tag, AWID 0 or 1 and one to four beats until it is taken, and sends the
 beats of its accepted requests in order when it chooses to. Every beat
 carries its source, tag and index in the low data bits. The host is the
 one described below.
+
+In ``cq_room`` the arbiter runs at three queues, so qid 1 and 2 are the
+I/O pairs and the admin pair is never created. The environment creates CQ
+1, SQ 1 on CQ 1, CQ 2 and SQ 2 on CQ 1 or CQ 2 in the first four cycles,
+each of 2, 4, 6 or 8 entries, with ``ctrl_all_run`` high from the start.
+The two SQs are in different groups whose verdicts open and close at
+random, with an allowance of 1 or 8. Then, at random in every cycle:
+
+- a doorbell on qid 0 to 3 with a value of 0 to 15, for an SQ tail or a CQ
+  head
+- fetch reports up to the admitted and unfetched entries of one SQ
+- one CQE of a fetched command is posted, moving its CQ tail, and later
+  its tag is released on its SQ
+- ``ctrl_all_clear``, after which the environment forgets every count and
+  creates the queues again
+
+The environment predicts the CQ head from the rule of the specification (a
+value within the size field and in the posted region, tail included), and
+counts per CQ the entries admitted on its SQs that have no CQE yet.
 
 In ``cpl_order`` the data mover issues a Read's data writes on the I/O CQ's
 AWID and raises data-done at least one cycle after its last AW was accepted.
@@ -664,6 +699,14 @@ Properties
 - ``wr_ctrl_idle`` is high only when no request waits for the port, no
   beat is owed and no B is outstanding
 
+``cq_room``:
+
+- for every CQ, the entries between the host's head and the tail plus the
+  completions owed to it never exceed its size field, so a CQE never lands
+  in an entry the host has not consumed
+- a posted CQE finds its slot free (the tail plus one is not the head)
+- an admission names a created I/O SQ and at least one entry
+
 Depth
 ~~~~~
 
@@ -677,18 +720,37 @@ host port in ``cpl_order``, including same-cycle halves and errors. They do
 not reach the reuse of a tag or long interleavings of many commands, which
 only the SVA twins see.
 
+In ``cq_room`` an SQ doorbell can be presented in cycle 2 and is admitted
+four cycles later. The cover task reaches a CQ shared by both SQs full with
+completions owed at step 8, a controller reset with completions owed on
+both CQs at step 10, and an admission to CQ 1 after it was full and a head
+doorbell returned room at step 16. Depth 16 (steps 0 to 15) therefore
+follows a CQ from empty to full and through a head doorbell that meets an
+admission to the same CQ, with both SQs active and a controller reset
+possible in any cycle. It stops one step short of the admission that uses
+the returned room, which only the twin reaches. A deeper run reached its
+600-second limit while solving step 16, on a shared machine where the task
+at depth 16 took 376 seconds.
+
 Each further step roughly triples the solver time. abc pdr did not close
 ``cpl_join`` within the limit, and we did not try k-induction, which would
 need invariants that tie the environment to the join bits inside
 ``okn_cpl``. ``wr_order`` is the shallowest because its sources issue from
 the first cycle, so the solver meets many writes early. The free list
-proof is unbounded at four tags and bounded at eight.
+proof is unbounded at four tags and bounded at eight. For ``cq_room``, abc
+pdr ran for 25 minutes without closing. An induction proof would need
+invariants on the room counts inside ``okn_queue_state``, which is being
+rewritten to keep its state in SRAM, so we kept the proof at the ports.
 
 As a check that the environments do not hide faults, we ran two one-line
 faults in scratch copies of the RTL. An FTL completion that joins with any
 tag's data-done in the same cycle fails the CQE acceptance property of
 ``cpl_join`` at step 12, and WLAST forced on every beat fails the W order
-property of ``wr_order`` at step 5.
+property of ``wr_order`` at step 5. A created CQ given one entry of room
+more than its size fails the room property of ``cq_room`` at step 8. A
+head doorbell that adds its room without taking off an admission committed
+to the same CQ in that cycle fails it at step 15, so depth 15 would have
+missed it. The twin finds that fault within 6,000 cycles.
 
 SVA twins
 ~~~~~~~~~
@@ -718,12 +780,18 @@ makes no progress for 2,000 cycles while work is outstanding fails as hung.
      - 14,975 releases, 6,243 refused firmware completions
    * - ``formal_wr_order``
      - 35,835 responses
+   * - ``formal_cq_room``
+     - 6,483 CQEs, 49,723 cycles with a CQ full, 58 controller resets
 
 Left out
 ~~~~~~~~
 
 - the controller reset (quiesce, clear and discarded responses) and
-  ``rst_n`` in mid-traffic
+  ``rst_n`` in mid-traffic in the completion proofs (``cq_room`` has the
+  clear)
+- exactly-once completion across the whole command path, from the free
+  list through parse to ``okn_cpl``, which only the top-level checker
+  below sees in simulation
 - interrupt writes and data bursts longer than one beat in the
   completion proofs (``wr_order`` has both)
 - the limit of 64 write records per AWID, which only the ``wr_order``
@@ -734,7 +802,57 @@ Left out
   completion unit test checks
 - progress from the second completion half to the CQE AW, which depends on
   host backpressure
-- CQ room accounting in ``okn_queue_arb``
+- CQ deletion and SQ stop in ``cq_room``, and the admin CQ, whose room is
+  checked by ``okn_cpl`` instead
+
+Top-level checker
+~~~~~~~~~~~~~~~~~
+
+``okn_top_chk`` is bound into ``okn_top`` and runs in every top-level test.
+It watches only the unit ports, so it follows the rules of the
+specification across units rather than inside one. Per command tag it keeps
+the SQ and CID of the entry that took the tag, whether the tag was
+dispatched, routed, wrote data, finished its data and sent its CQE, and the
+AWID of its data writes. A release forgets the tag, and ``ctrl_all_clear``
+forgets every tag, because a controller reset drops the commands in flight
+without a CQE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``a_take_free``, ``a_release_taken``, ``a_take_not_released``
+     - an SQE that parse keeps carries a tag nobody holds, and only a held
+       tag is released
+   * - ``a_release_sq``
+     - the release names the SQ the entry came from
+   * - ``a_dispatch_once``, ``a_dispatch_sq``, ``a_dispatch_cid``,
+       ``a_dispatch_cq``
+     - one completion context per tag, with the SQ and CID of its entry and
+       the CQ its SQ was created on
+   * - ``a_route_ftl``, ``a_route_firmware``, ``a_route_error``,
+       ``a_route_apart``
+     - the tag reaches exactly one of the FTL command port, the firmware
+       forward and the parse error path
+   * - ``a_cqe_once``, ``a_release_after_cqe``
+     - one CQE write request per dispatch, after routing, and the tag is
+       released only after it
+   * - ``a_data_before_done``, ``a_data_done_once``, ``a_data_one_awid``
+     - a tag's data writes are requested before its data-done and its CQE,
+       all on one AWID
+   * - ``a_cqe_after_data``, ``a_cqe_not_with_data``
+     - the CQE of a tag that wrote data follows its data-done and uses the
+       AWID of its data
+   * - ``a_tail_not_on_head``
+     - a CQ tail that moves never lands on the CQ head, outside the cycles of
+       a create or a controller reset
+
+Together with ``wr_order``, which proves that the write port keeps the
+requests of one AWID in order on the host port, the data and CQE rules give
+the CQE-after-data order at the host port. ``a_tail_not_on_head`` uses the
+head of ``okn_queue_arb``, which lags the host's doorbell, so it can only
+be stricter than the host's view.
 
 Coverage
 --------
@@ -755,7 +873,10 @@ neither a line nor a branch to Verilator, so a corner that lives only in an
 The script builds the top-level testbench through the rule in
 ``dv/top/run.mk`` with the coverage flags added, into
 ``$BUILD/coverage/top``, and runs every top-level test once on seed 1, each
-writing its own coverage file. Every unit suite runs from the commands of
+writing its own coverage file. ``make test`` builds and runs the top level
+the same way into the same folder, so in CI the coverage stage sets
+``COV_TOP_FROM_TESTS=1`` and takes the binary, the logs and the coverage
+files of the test stage instead of building and running them again. Every unit suite runs from the commands of
 its own makefile with the same flags plus ``--coverage-toggle``. Toggle
 counting is left out of the top level because it slows the release-size
 build severalfold. The files are merged with ``verilator_coverage`` and
@@ -779,7 +900,7 @@ testbenches are left out.
      - 1
      - seed of the top-level tests
    * - ``COV_JOBS``
-     - 4
+     - ``nproc``
      - tests and unit suites run side by side
    * - ``COV_TEST_TIMEOUT``
      - 1200
@@ -787,6 +908,9 @@ testbenches are left out.
    * - ``COV_REPORT_ONLY``
      - 0
      - 1 merges and reports the data already on disk
+   * - ``COV_TOP_FROM_TESTS``
+     - 0
+     - 1 takes the top-level build, logs and data of ``make test``
 
 The run ends with ``COVERAGE PASS`` when lines and branches are each at
 least 90% over all files, every cover point is hit and every test run wrote
@@ -877,3 +1001,81 @@ verdict pipeline never run. No file is below 95% of lines.
 
 Not measured: expression and FSM coverage, toggle coverage at the top
 level, and cover properties, as the checkers hold none yet.
+
+Mutants
+-------
+
+The 30 one-line faults live in ``dv/mutants/mutants.tsv`` as old text, new
+text and the unit suite that must catch them. ``python3 scripts/mutants.py
+run`` copies the tree for each row into ``$BUILD/mutants/<id>``, applies the
+row and runs the suite there. A mutant is killed by the first failing test
+that is not in ``dv/known_issues.txt``, or by an assertion, and the suite is
+stopped at that point, as the rest of it cannot change the verdict. A
+survivor with an eqy script under ``dv/mutants/eqy`` is checked for
+equivalence, and a suite that runs past 900 seconds counts as a survivor.
+``MUTANT_JOBS`` mutants run side by side, ``nproc`` by default.
+
+Builds are not shared between mutants, because every mutant changes the
+RTL that its build compiles.
+
+Continuous integration
+----------------------
+
+``bash .ci/run`` runs ``scripts/ci.sh``, which runs the stages one after
+the other and prints ``CI STAGE <name> took N s`` after each. Every stage
+sizes its parallel jobs from ``nproc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Runs
+   * - lint
+     - Verilator ``-Wall`` and slang, with and without the checkers
+   * - test
+     - every unit suite, the formal twins, and the top-level tests on the
+       binary built with line coverage
+   * - elab
+     - Yosys elaboration checks
+   * - mutants
+     - every row of the mutant table against its suite
+   * - formal
+     - every SymbiYosys task
+   * - coverage
+     - the unit suites again with toggle coverage, then the merge and the
+       report over the top-level data of the test stage
+
+The top-level binary is the longest single step, and most of its build is
+one generated C++ file that compiles on one core. Sharing it between the
+test and coverage stages removes one such build and one run of the 40
+tests. The regulator runs of ``dv/unit/reg_arb`` take 100,000 commands per
+contract and are the longest unit suite.
+
+Measured on the shared eight-core machine with three jobs and a load of 30
+to 57, in pieces, since a whole CI run was not made:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Wall
+     - CPU
+   * - top-level build with line coverage, as ``make test`` runs it
+     - 37 min
+     - 12.4 min
+   * - the 40 top-level tests on that build
+     - 19 min
+     - 6.1 min
+   * - ``make formal``, ten tasks, ``cpl_order_cover`` stopped at the
+       former limit of 900 seconds
+     - 26 min
+     - 7.2 min
+   * - ``make lint``
+     - 1.3 min
+     - 0.3 min
+   * - ``make elab``
+     - 3.1 min
+     - 1.0 min
+   * - one mutant (``M03``, intr suite)
+     - 1.4 min
+     - 0.9 min

@@ -7,7 +7,7 @@ bmc: mode bmc
 bmc: depth 15
 cover: mode cover
 cover: depth 16
-timeout 300
+timeout 1800
 
 [engines]
 smtbmc bitwuzla

@@ -4,10 +4,10 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 15
+bmc: depth 16
 cover: mode cover
-cover: depth 16
-timeout 900
+cover: depth 17
+timeout 1800
 
 [engines]
 bmc: abc bmc3

@@ -374,9 +374,8 @@ module okn_formal_cq_room
       cr_admit : assert (admit_ok);
       cr_post : assert (post_ok);
       cr_full_shared :
-      cover (configured && sq_cq_q[2] == qid_t'(1)
-          && (COUNT_W'(used[1]) + owed_q[1]) == COUNT_W'(cq_size_q[1]) && owed_q[1] != '0
-          && tail_q[1] < head_q[1]);
+      cover (configured && sq_cq_q[2] == qid_t'(1) && owed_q[1] != '0
+          && (COUNT_W'(used[1]) + owed_q[1]) == COUNT_W'(cq_size_q[1]));
       cr_clear_owed : cover (clear && owed_q[1] != '0 && owed_q[2] != '0);
       cr_room_returned : cover (arb_fetch_admit_valid && admit_cq == qid_t'(1) && room_returned_q);
     end

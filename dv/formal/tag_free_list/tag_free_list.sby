@@ -6,7 +6,7 @@ bmc
 prove: mode prove
 bmc: mode bmc
 bmc: depth 16
-timeout 300
+timeout 1800
 
 [engines]
 prove: abc pdr

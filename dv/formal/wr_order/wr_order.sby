@@ -7,7 +7,7 @@ bmc: mode bmc
 bmc: depth 11
 cover: mode cover
 cover: depth 12
-timeout 300
+timeout 1800
 
 [engines]
 smtbmc bitwuzla

@@ -112,7 +112,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | byte contracts, mixed lengths | byte bound plus one 1 MB transfer per queue | within it | `make test` (reg_arb_bytes) |
 | group idle past 2^39 cycles | conforms | first admission 4 cycles after the doorbell, then at contract | `make test` (reg_arb_idle) |
 | line and branch coverage of rtl/units and rtl/common | 90% each | 99.6% lines, 98.7% branches | `make coverage` |
-| formal proofs at two queues and eight tags | pass | 8 of 8 tasks pass (bounded, depth 11 to 16, except the free list) | `make formal` |
+| formal proofs at two queues and eight tags | pass | 10 of 10 tasks pass (bounded, depth 11 to 16, except the free list) | `make formal` |
 | one-line RTL mutants | 30, at most two waived | 26 killed, 4 proved equivalent by eqy, none waived | `make mutants` |
 
 Timing at the slow corner is in `doc/implementation.rst`. Before placement
@@ -157,10 +157,14 @@ target and missing feature is listed here with its reason.
   issue). One per 575 cycles is met exactly.
 - The Write bandwidth margin is small. 64 read tags held for the 1,150-cycle
   latency cap Write data near 27.7 bytes/cycle.
-- The formal proofs of `okn_cpl` and the write port are bounded (depth 11 to
-  16). Only the tag free list is proved unbounded, at four tags. Controller
-  reset is not modelled, and the CQ room proof of `okn_queue_arb` is not
-  written.
+- The formal proofs of `okn_cpl`, the write port and the CQ room of
+  `okn_queue_arb` are bounded (depth 11 to 16). Only the tag free list is
+  proved unbounded, at four tags, and abc pdr did not close the CQ room
+  proof. The completion proofs do not model the controller reset, and the
+  CQ room proof stops one step short of an admission on room returned by a
+  head doorbell. Exactly-once completion across the whole command path,
+  with CC.EN cleared midway, is checked by the top-level checker in
+  simulation only.
 - CI runs the top-level tests on seed 1. Seeds 2 to 5 were run by hand
   before the last changes to the arbiter, PRP engine, data mover,
   completion unit and write port, and since then only for top_two_tenants,
@@ -174,8 +178,11 @@ target and missing feature is listed here with its reason.
   host driver keeps at most size minus one commands outstanding per SQ.
 - `.ci/run` took 41 minutes on an 8-core machine, against an aim of half an
   hour: test 9.4 min, mutants 15 min, formal 6.7 min, coverage 9.2 min and
-  elab 1 min. Most of it is the two top-level builds (plain and with
-  coverage), the 30 mutant builds and the long regulator runs.
+  elab 1 min. Since then the coverage stage reuses the top-level build and
+  runs of the test stage, a mutant's suite stops at its first failure, and
+  formal tasks and mutants run as many at once as the machine has cores.
+  No whole CI run has been made since, so the new time is not measured.
+  The regulator runs in CI still take 100,000 commands per contract.
 - Verilator counts branches inside procedural blocks only, and the top-level
   coverage build has no toggle coverage. Expression and FSM coverage are not
   measured.
