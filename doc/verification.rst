@@ -543,8 +543,9 @@ Formal
 We use SymbiYosys for the rules that random simulation is least likely to
 break: exactly one CQE per command, a CQE behind its data on the host port,
 tags and write records that are neither lost nor duplicated, a bounded
-release, and no CQE written into an entry the host has not consumed. Each proof is a wrapper under ``dv/formal`` that instantiates the
-design with an environment driven only by free choice inputs. The
+release, and no CQE written into an entry the host has not consumed. Each
+proof is a wrapper under ``dv/formal`` that instantiates the design with an
+environment driven only by free choice inputs. The
 environment turns every choice into a legal move, so the only assumption is
 ``rst_n`` low in the first cycle and high after it. The properties are
 immediate assertions over registered history, because the Yosys front end
@@ -644,7 +645,8 @@ random, with an allowance of 1 or 8. Then, at random in every cycle:
   head
 - fetch reports up to the admitted and unfetched entries of one SQ
 - one CQE of a fetched command is posted, moving its CQ tail, and later
-  its tag is released on its SQ
+  a release names its SQ (with tag 0, as the arbiter counts releases per
+  SQ)
 - ``ctrl_all_clear``, after which the environment forgets every count and
   creates the queues again
 
@@ -738,7 +740,7 @@ need invariants that tie the environment to the join bits inside
 ``okn_cpl``. ``wr_order`` is the shallowest because its sources issue from
 the first cycle, so the solver meets many writes early. The free list
 proof is unbounded at four tags and bounded at eight. For ``cq_room``, abc
-pdr ran for 25 minutes without closing. An induction proof would need
+pdr did not close within ten minutes. An induction proof would need
 invariants on the room counts inside ``okn_queue_state``, which is being
 rewritten to keep its state in SRAM, so we kept the proof at the ports.
 
@@ -1070,6 +1072,13 @@ to 57, in pieces, since a whole CI run was not made:
        former limit of 900 seconds
      - 26 min
      - 7.2 min
+   * - ``cpl_order_cover`` again, alone
+     - 4.1 min
+     - 1.5 min
+   * - coverage stage on the test stage's top level (unit suites with
+       toggle coverage, merge, report)
+     - 31 min
+     - 24 min
    * - ``make lint``
      - 1.3 min
      - 0.3 min
