@@ -45,8 +45,9 @@ collect() {
 
   # UNIT SUITES
   # Each suite runs from its makefile's own commands, with coverage flags added to every Verilator
-  # call and a coverage file named after each simulation binary. A makefile without a run target
-  # is taken through its first phony target.
+  # call and a coverage file named after each simulation binary with a random number added, because
+  # a binary run in a shell loop would otherwise overwrite its own data. A makefile without a run
+  # target is taken through its first phony target.
   unit_suite() {
     local mk="$1"
     local name
@@ -64,7 +65,7 @@ collect() {
       return
     fi
     sed -E -e "s/^([[:space:]]*)verilator /\1verilator $unit_cov_flags /" \
-      -e 's#^([^[:space:]]+)( .*)?\+verilator\+rand\+reset\+2#\1\2+verilator+rand+reset+2 +verilator+coverage+file+\1.cov.dat#' \
+      -e 's#^([[:space:]]*)([^[:space:]]+)( .*)?\+verilator\+rand\+reset\+2#\1\2\3+verilator+rand+reset+2 +verilator+coverage+file+\2.$RANDOM$RANDOM.cov.dat#' \
       "$dir/commands.raw" >"$dir/commands.sh"
     bash "$dir/commands.sh" >"$dir/run.log" 2>&1
     grep -E '^TEST (PASS|FAIL) ' "$dir/run.log" || echo "TEST FAIL cov_unit_$name: no verdict, see $dir/run.log"
