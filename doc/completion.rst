@@ -97,11 +97,12 @@ completion handshake.
        status RAMs read
    * - 2
      - status
-     - status picked from the carried value or a status RAM, built bit set
+     - status picked from the carried value or a status RAM, built bit set,
+       CQ size and allocation tail read
    * - 3
      - slot
-     - CQ slot taken, full check, firmware refusal, SQHD sampled, base RAM
-       read
+     - CQ slot taken and tail written back, full check, firmware refusal,
+       SQHD sampled, CQ setup RAM read
    * - 4
      - address low
      - base + tail × 16, low 32 bits and carry
@@ -120,10 +121,12 @@ The stated limit is 10 cycles. We measure 7.
 Timing
 ~~~~~~
 
-The unit synthesized alone at release sizes and timed at the slow corner
-before placement meets the 1739 ps clock with 281 ps of slack. The worst
-path runs from the join FIFO's output pointer through the entry tag into the
-read-ahead of the built bit. Before placement the entry tag nets, which drive
+The unit synthesized alone at release sizes with the area script and timed
+at the slow corner before placement meets the 1739 ps clock with 147 ps of
+slack (``ABC_AREA=1 syn/run_flow.sh unit okn_cpl``). The worst path runs
+from the join FIFO's output pointer through the entry tag into the
+read-ahead of the built bit. None of the five worst paths passes through
+the size and tail RAMs of the CQ state. Before placement the entry tag nets, which drive
 the address pins of 24 RAM macros, exceed the maximum slew, and we leave
 them to the buffering done during placement.
 
@@ -187,17 +190,55 @@ An FTL completion with an error status before data-done is set sends
 CQ state
 ~~~~~~~~
 
-Per CQ, flops hold size, vector, interrupt enable, enable, the allocation
-tail and phase, and the committed tail. The base page sits in a RAM. CQ
-CREATE on the queue configuration broadcast loads them and sets both tails
-to 0 and the phase to 1. DELETE clears the enable.
+Per CQ, flops hold the enable, a fresh bit and the committed tail. Three
+RAMs of ``NUM_QUEUES`` entries hold the rest.
 
-The slot stage reads the allocation tail, takes the slot and writes the next
-tail back in the same cycle, so a CQE right behind on the same CQ sees the
-advanced tail with no compare against later stages. The phase flips when
-the tail wraps. The committed tail (``cpl_arb_cq_tail``) advances only when
-the write port accepts the CQE AW, so the arbiter never counts a slot as
-used before its write is on its way.
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Contents
+     - Written
+     - Read
+   * - size
+     - queue size
+     - CREATE
+     - status stage
+   * - tail
+     - allocation tail and phase
+     - slot stage, when it takes a slot
+     - status stage
+   * - setup
+     - base page, vector, interrupt enable
+     - CREATE
+     - slot stage, for the address stage
+
+CQ CREATE on the queue configuration broadcast writes the size and setup
+RAMs, sets the enable and the fresh bit and clears the committed tail.
+DELETE clears the enable. A fresh CQ counts as tail 0 and phase 1 whatever
+its tail RAM holds, and the slot stage clears the fresh bit when it takes a
+slot on that CQ, so CREATE never writes the tail RAM. When CREATE and a
+slot meet on one CQ in one cycle, CREATE wins and the fresh bit stays set.
+
+The status stage reads size and tail at the CQ that the context RAM returns
+(``okn_cpl_cq`` takes it as ``join_cq_early_cqid``), one cycle before the
+slot stage uses them. The slot stage takes the tail in this order:
+
+- the fresh bit of the CQ, as it stands in the slot stage: tail 0, phase 1
+- the CQE one ahead took a slot on the same CQ: its next tail and phase,
+  from a register loaded in the cycle of the read
+- otherwise the tail RAM
+
+Only the CQE one ahead can write between the read and the use, because the
+slot stage takes at most one CQE per cycle. The size is taken from a
+register in the same way when CREATE writes the CQ's size in the cycle of
+the read. A CREATE in the cycle the CQE is in the slot stage is not seen by
+that CQE.
+
+The slot stage takes the slot and writes the next tail and phase back to
+the tail RAM. The phase flips when the tail wraps. The committed tail
+(``cpl_arb_cq_tail``) advances only when the write port accepts the CQE AW,
+so the arbiter never counts a slot as used before its write is on its way.
 
 The full check is (tail + 1) mod (size + 1) == head, against
 ``arb_cpl_cq_head``. Admission reserved room for every I/O completion, so on
@@ -236,9 +277,11 @@ Controller reset
 ----------------
 
 ``ctrl_all_clear`` returns the join bits, the pipeline, both FIFOs, the CQ
-configuration and both tails to reset (tails 0, phase 1). RAM contents are
-left as they are and are never read before a new dispatch or CREATE writes
-them. Firmware has acknowledged the reset before the clear and posts no
+enables and the committed tails to reset and sets every fresh bit, so every
+CQ starts again from tail 0 and phase 1. RAM contents are left as they are.
+The context, status, size and setup RAMs are never read before a new
+dispatch or CREATE writes them, and the tail RAM is not used while the
+fresh bit is set. Firmware has acknowledged the reset before the clear and posts no
 completion during it, so no firmware result is owed at that point. A late
 error event not yet taken by the mailbox is dropped.
 
@@ -264,6 +307,9 @@ Directed parts:
 - back-to-back completions on a five-entry CQ across several wraps
 - admin CQ full: the host stops reading CQ0 and firmware completions past
   its room are refused and retried
+- CQ 4 created again, over cleared host memory, while a Flush on it is in
+  the join stage or in the cycle of its size and tail read, six times with
+  changing sizes
 - quiesce holding new CQEs back, then clear, a recreated CQ and one more
   completion in slot 0
 - ``rst_n`` with six completions in the pipeline and their CQE responses
@@ -276,7 +322,8 @@ backpressure, B delays and injected CQE write errors. The host checks every
 CQE's CID, SQID, status, DW0, phase and that SQHD lies within the values
 the SQ head had while the command was in flight. It also checks that no
 CQE overwrites an entry the host has not consumed and that every tag is
-released only after its CQE's B.
+released only after its CQE's B. The bound checker keeps the size, tail and
+phase of every CQ in flops and compares them with what the slot stage uses.
 
 .. list-table:: Measured (seed 11)
    :header-rows: 1
@@ -289,15 +336,15 @@ released only after its CQE's B.
      - Same-cycle joins
    * - cpl
      - 7 cycles
-     - 2229
-     - 130
-     - 110
-     - 240
+     - 2241
+     - 157
+     - 94
+     - 225
    * - cpl_full
      - 7 cycles
-     - 2183
-     - 134
-     - 91
-     - 219
+     - 2168
+     - 159
+     - 95
+     - 222
 
 ``cpl`` also passes at seeds 1 to 5.

@@ -70,16 +70,36 @@ nothing has to be searched. Each list takes two pushes a cycle because an
 admission and the requeue of a finished fetch can arrive together.
 
 Every cycle the issue stage takes the admin queue, else the head of the
-urgent list, else the head of the normal list, and reads
+urgent list, else the head of the normal list, and fetches
 
-``n = min(pending, 8, entries to the ring end, entries to the 4 KB page end)``
+``n = min(pending, 8, entries to the ring end)``
 
-entries in one burst of 2n beats (AXI length 2n - 1). The last three terms
-only change when the fetch pointer moves, so their minimum is kept per queue
-(the fetch limit) and recomputed two cycles after the issue. The issue cycle
-then compares a 5-bit pending count with a 4-bit limit. The rest of the
-queue's entries are fetched after parse reports the read done, which also
-keeps the SQEs of one queue in ring order.
+entries under one fetch tag. The last two terms only change when the fetch
+pointer moves, so their minimum is kept per queue (the fetch limit) and
+recomputed two cycles after the issue, beside the entries left to the 4 KB
+page end (the page limit, at most 8). The issue cycle then compares a 5-bit
+pending count with a 4-bit limit. The rest of the queue's entries are
+fetched after parse reports the fetch done, which also keeps the SQEs of one
+queue in ring order.
+
+A fetch that fits its page is one read of 2n beats (AXI length 2n - 1). A
+fetch of more entries than the page limit is split at the page end into two
+reads with the same ARID, the second starting at entry 0 of the next page.
+The request stage presents the second read in the cycle after the first is
+accepted and issues nothing else until then. Reads of one ID return in
+order, so the tracker counts the beats of both reads as one and the SQEs
+leave in ring order. A batch that crosses a page end therefore costs no
+round trip. ``fetch_arb_fetched`` reports each read with its own count, so
+the two reports of a split fetch add up to n.
+
+One queue still has one fetch outstanding at a time, and admission stops at
+eight unfetched entries, so one queue gets at most eight commands per fetch
+round trip. From one fetch request to the next of the same queue the round
+trip is the host latency plus the 16 beats of the read and the cycles from
+the last beat through parse back to the next issue. At a host latency of
+1150 cycles this is longer than 8 x 144 cycles, so a single queue cannot
+keep a contract of one command per 144 cycles within 0.5%. Several queues
+share the round trip and are not limited this way.
 
 Fetch tags are taken lowest first from a 64-bit free vector. Every enabled
 admin or urgent SQ keeps one tag back, so a normal queue issues only while
@@ -99,7 +119,7 @@ Trackers and pairing
 --------------------
 
 Each fetch tag has a tracker in flops with the queue, start index, last
-entry number, class and a count of beats received. Beats of different tags
+entry number of the fetch, class and a count of beats received. Beats of different tags
 interleave at beat granularity and arrive in order within a tag, so beat 2j
 is the low 32 bytes of entry j and beat 2j + 1 its high 32 bytes. A low half
 is written into a 64 x 256-bit RAM at its fetch tag. On the high half the
@@ -131,11 +151,15 @@ Errors and reset
 ----------------
 
 A beat with SLVERR or DECERR marks its entry and every later entry of the
-same read with ``error``, and pulses ``fetch_ctrl_fatal``. Earlier entries of
+same fetch, both reads of a split fetch included, with ``error``, and pulses ``fetch_ctrl_fatal``. Earlier entries of
 that read have already left with good data. The read then retires normally.
 
 While ``ctrl_all_quiesce`` is high no read is issued. A request already
 presented keeps its valid, because the read mux stops accepting on its own.
+This includes the second read of a split fetch. If quiesce rises between the
+two reads, the second is never accepted, the beats of the first return
+discarded without the last entry, and the tracker and its fetch tag stay
+busy until ``ctrl_all_clear``.
 Beats that arrive with ``discard`` set mark their entries the same way, and
 the trackers retire through ``parse_fetch_done``. ``ctrl_all_clear`` returns
 every list, tracker, counter, pointer and valid to its reset value.
@@ -163,7 +187,8 @@ pages chosen so that the page add carries across the split increment.
        between rows, forwards of admin, other, fused and PSDT commands
    * - ``random``
      - random SQEs on every queue with backpressure on every consumer,
-       ring-end and page-end limited reads, tag reuse, mailbox window reads
+       ring-end limited reads, fetches split at the page end, tag reuse,
+       mailbox window reads
    * - ``burst``
      - no backpressure and short latency, SQEs in consecutive cycles
    * - ``fetch_errors``
@@ -178,7 +203,14 @@ pages chosen so that the page add carries across the split increment.
    * - ``latency``
      - idle admission to read, and last beat to FTL issue
 
-Every test passes at both sizes with the fixed seeds of the run file. The
+The model expects a fetch past the page end as two reads on one tag, the
+second at the page end with the rest of the entries and its own fetched
+report, and it returns no beat of the second read before that read is
+accepted. The top-level host memory model accepts a second read on an SQE
+fetch ID only when it starts at the 4 KB page end of the outstanding one,
+and returns reads of one ID in order. Every test passes at both sizes with
+the fixed seeds of the run file. A controller reset between the two reads of
+a split fetch can occur in ``reset_drain`` but is not forced there. The
 checker module ``okn_sqe_fetch_chk`` asserts the request handshake, a constant
 ``fetch_rd_rsp_ready``, that beats and done reports only name busy tags,
 that no queue is both listed and fetching, and, with a shadow vector, that

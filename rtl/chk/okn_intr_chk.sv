@@ -36,7 +36,10 @@ module okn_intr_chk
     input vec_t                           send_vector,
     input logic                           aw_fire,
     input vec_t                           out_vector,
-    input logic         [NUM_VECTORS-1:0] queued_q
+    input logic         [NUM_VECTORS-1:0] queued_q,
+    input logic         [NUM_VECTORS-1:0] expired,
+    input logic                           expire_any,
+    input vec_t                           expire_vector
 );
 
   default clocking cb @(posedge clk);
@@ -110,6 +113,20 @@ module okn_intr_chk
   a_one_waiting_message :
   assert property (waiting_many == '0);
 
+  // EXPIRY PICK
+  vec_t lowest_expired;
+  always_comb begin
+    lowest_expired = '0;
+    for (int v = NUM_VECTORS - 1; v >= 0; v--) begin
+      if (expired[v]) lowest_expired = vec_t'(v);
+    end
+  end
+
+  a_expire_any :
+  assert property (expire_any == (expired != '0));
+  a_expire_lowest :
+  assert property (expire_any |-> expire_vector == lowest_expired);
+
 endmodule
 
 bind okn_intr okn_intr_chk #(
@@ -144,5 +161,8 @@ bind okn_intr okn_intr_chk #(
     .send_vector            (send_vector),
     .aw_fire                (aw_fire),
     .out_vector             (out_head.vector),
-    .queued_q               (queued_q)
+    .queued_q               (queued_q),
+    .expired                (expired),
+    .expire_any             (expire_any),
+    .expire_vector          (vec_t'(expire_vector))
 );

@@ -201,16 +201,47 @@ module okn_intr
     assign expired[v] = armed_q[v] && (time_q[v] != '0) && (timer_q[v] >= time_q[v]);
   end
 
-  always_comb begin
-    expire_any    = 1'b0;
-    expire_vector = '0;
-    for (int v = NUM_VECTORS - 1; v >= 0; v--) begin
-      if (expired[v]) begin
-        expire_any    = 1'b1;
-        expire_vector = vec_idx_t'(v);
+  // EXPIRY PICK
+  // The lowest expired vector comes from a tree of pairs, which keeps the path to the table read
+  // address short. A node at level k holds the low k bits of its pick, and the pair adds one.
+  localparam int unsigned PICK_LEVELS = VEC_IDX_W;
+  localparam int unsigned PICK_LEAVES = 1 << PICK_LEVELS;
+
+  logic     [PICK_LEAVES-1:0] pick_valid[PICK_LEVELS+1];
+  vec_idx_t [PICK_LEAVES-1:0] pick_index[PICK_LEVELS+1];
+
+  for (genvar leaf = 0; leaf < PICK_LEAVES; leaf++) begin : g_pick_leaf
+    if (leaf < NUM_VECTORS) begin : g_vector
+      assign pick_valid[0][leaf] = expired[leaf];
+    end else begin : g_pad
+      assign pick_valid[0][leaf] = 1'b0;
+    end
+  end
+
+  for (genvar level = 0; level < PICK_LEVELS; level++) begin : g_pick_level
+    for (genvar node = 0; node < PICK_LEAVES; node++) begin : g_node
+      if (node < (PICK_LEAVES >> (level + 1))) begin : g_pair
+        logic left;
+
+        assign left = pick_valid[level][2*node];
+        assign pick_valid[level+1][node] = left || pick_valid[level][2*node+1];
+        if (level == 0) begin : g_first
+          assign pick_index[level+1][node] = vec_idx_t'(!left);
+        end else begin : g_upper
+          assign pick_index[level+1][node] = vec_idx_t'({
+            !left,
+            left ? pick_index[level][2*node][level-1:0] : pick_index[level][2*node+1][level-1:0]
+          });
+        end
+      end else begin : g_empty
+        assign pick_valid[level+1][node] = 1'b0;
+        assign pick_index[level+1][node] = '0;
       end
     end
   end
+
+  assign expire_any    = pick_valid[PICK_LEVELS][0];
+  assign expire_vector = pick_index[PICK_LEVELS][0];
 
   // GLOBAL UNMASK SCAN
   // Clearing the function mask or setting MSI-X enable walks every vector once for pending bits.
