@@ -747,18 +747,21 @@ need invariants that tie the environment to the join bits inside
 the first cycle, so the solver meets many writes early. The free list
 proof is unbounded at four tags and bounded at eight. For ``cq_room``, abc
 pdr did not close within ten minutes. An induction proof would need
-invariants on the room counts inside ``okn_queue_state``, which is being
-rewritten to keep its state in SRAM, so we kept the proof at the ports.
+invariants on the room counts inside ``okn_queue_state``, whose storage
+moves between flops and RAM as the unit is reworked, so we kept the proof at
+the ports. It was run again after the per-queue state moved to RAM, and
+passed at depth 16 in 193 seconds.
 
 As a check that the environments do not hide faults, we ran two one-line
 faults in scratch copies of the RTL. An FTL completion that joins with any
 tag's data-done in the same cycle fails the CQE acceptance property of
 ``cpl_join`` at step 12, and WLAST forced on every beat fails the W order
 property of ``wr_order`` at step 5. A created CQ given one entry of room
-more than its size fails the room property of ``cq_room`` at step 8. A
+more than its size fails the room property of ``cq_room`` at step 8, and a
 head doorbell that adds its room without taking off an admission committed
 to the same CQ in that cycle fails it at step 15, so depth 15 would have
-missed it. The twin finds that fault within 6,000 cycles.
+missed it. The twin finds that fault within 6,000 cycles. These two faults
+were run on the queue state before its per-queue state moved to RAM.
 
 SVA twins
 ~~~~~~~~~
@@ -789,7 +792,7 @@ makes no progress for 2,000 cycles while work is outstanding fails as hung.
    * - ``formal_wr_order``
      - 35,835 responses
    * - ``formal_cq_room``
-     - 6,483 CQEs, 49,723 cycles with a CQ full, 58 controller resets
+     - 5,420 CQEs, 46,567 cycles with a CQ full, 58 controller resets
 
 Left out
 ~~~~~~~~

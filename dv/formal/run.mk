@@ -24,7 +24,8 @@ SRC_wr_order := $(COMMON) rtl/units/okn_axi_wr_mux.sv \
 	dv/formal/wr_order/okn_formal_wr_order.sv \
 	dv/formal/wr_order/tb_formal_wr_order.sv
 
-SRC_cq_room := rtl/common/okn_pkg.sv rtl/common/okn_fifo.sv rtl/units/okn_arb_pick.sv \
+SRC_cq_room := rtl/common/okn_pkg.sv rtl/common/okn_fifo.sv rtl/common/okn_ram_1r1w.sv \
+	rtl/units/okn_arb_pick.sv rtl/units/okn_queue_state_ram.sv rtl/units/okn_queue_doorbell.sv \
 	rtl/units/okn_queue_state.sv rtl/units/okn_queue_arb_count.sv rtl/units/okn_queue_arb.sv \
 	dv/formal/cq_room/okn_formal_cq_room.sv dv/formal/cq_room/tb_formal_cq_room.sv
 
