@@ -6,19 +6,38 @@ set_clock_uncertainty -setup 50 [get_clocks clk]
 # between the router's parasitics and the extracted ones is left to cover.
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
+# CLOCK REFERENCE FOR THE PORTS
+# Port delays are taken from the clock pin of one of the design's own flops.
+# The neighbouring units sit on the same clock tree and see about the same
+# insertion delay, so once the clock is propagated the port delays move with
+# it and hold repair no longer buffers every input against the insertion
+# delay. Before clock tree synthesis the pin is ideal and the delays are
+# plain. A macro clock pin is avoided because its insertion delay differs.
+set reference_pin {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  set master [get_property [get_cells -of_objects $pin] ref_name]
+  if {[string match "*DFF*" $master]} {
+    set reference_pin $pin
+    break
+  }
+}
+if {$reference_pin eq {}} {
+  error "no flop clock pin to take the port delays from"
+}
+
 # PORT DELAYS
-# Ports face flops of the neighbouring units on the same clock tree, whose
-# insertion delay at the fast corner is about 60 ps for a unit of a few
-# thousand cells. An input therefore arrives no earlier than that plus 20 ps
-# of clock to output, and an output must hold for that plus 10 ps of hold
-# time. Without the insertion delay every input needs a hold buffer.
-set input_min 80
-set output_min -70
+# Maximum delays leave 70 % of the period to the neighbour. A neighbour's
+# flop changes an input no earlier than its fastest clock to Q (about 20 ps
+# at the fast corner), and an output must hold for the neighbour's hold
+# time (about 10 ps), both measured from the reference pin.
+set io_max [expr {$clk_period * 0.30}]
+set input_min 20
+set output_min -10
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -clock clk -max [expr {$clk_period * 0.30}] $data_inputs
-set_input_delay -clock clk -min $input_min $data_inputs
-set_output_delay -clock clk -max [expr {$clk_period * 0.30}] [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+set_input_delay -clock clk -max $io_max -reference_pin $reference_pin $data_inputs
+set_input_delay -clock clk -min $input_min -reference_pin $reference_pin $data_inputs
+set_output_delay -clock clk -max $io_max -reference_pin $reference_pin [all_outputs]
+set_output_delay -clock clk -min $output_min -reference_pin $reference_pin [all_outputs]
 
 # RESET
 # In okn_top the reset port only feeds the synchronizer, whose flops take it
@@ -28,6 +47,6 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 if {[current_design] eq "okn_top"} {
   set_false_path -from [get_ports rst_n]
 } else {
-  set_input_delay -clock clk -max [expr {$clk_period * 0.30}] [get_ports rst_n]
-  set_input_delay -clock clk -min $input_min [get_ports rst_n]
+  set_input_delay -clock clk -max $io_max -reference_pin $reference_pin [get_ports rst_n]
+  set_input_delay -clock clk -min $input_min -reference_pin $reference_pin [get_ports rst_n]
 }
