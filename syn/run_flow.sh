@@ -1,10 +1,4 @@
 #!/usr/bin/env bash
-# Runs the OpenROAD flow on ASAP7.
-#   run_flow.sh synth          okn_top at release sizes, synthesis and pre-placement timing
-#   run_flow.sh pnr            okn_top at the reduced sizes of asap7/pnr_params.txt, to GDS
-#   run_flow.sh unit NAME      one unit at release sizes, synthesis and pre-placement timing
-#   run_flow.sh unitpnr NAME   one unit at release sizes, to GDS, then timing at both corners
-#   run_flow.sh arrays [pnr]   RAM arrays and flop bits of okn_top, at release or pnr sizes
 set -eu
 stage="${1:-synth}"
 root="$(cd "$(dirname "$0")/.." && pwd)"
@@ -12,6 +6,8 @@ root="$(cd "$(dirname "$0")/.." && pwd)"
 
 top=okn_top
 target=synth
+PNR_UNITS="${PNR_UNITS:-okn_ctrl_fsm okn_bar_regs okn_axi_rd_mux okn_axi_wr_mux okn_fw_mailbox okn_stage_buf \
+  okn_intr okn_prp okn_parse okn_sqe_fetch okn_cpl okn_data_mover okn_regulator okn_queue_arb}"
 params=""
 abc_area="${ABC_AREA:-0}"
 case "$stage" in
@@ -19,8 +15,17 @@ case "$stage" in
     abc_area="${ABC_AREA:-1}"
     ;;
   pnr)
-    target=finish
-    params=$(grep -v '^#' "$root/syn/asap7/pnr_params.txt")
+    # Past 40,000 cells the block is laid out unit by unit, each at release
+    # sizes from the same config and SDC.
+    for unit in $PNR_UNITS; do
+      "$0" unitpnr "$unit"
+    done
+    python3 "$root/syn/flow_figures.py" "${BUILD:-$root/build}" $PNR_UNITS
+    exit 0
+    ;;
+  gate)
+    abc_area="${ABC_AREA:-1}"
+    params=$(grep -v '^#' "$root/dv/gate/gate_params.txt")
     ;;
   unit)
     top="${2:?unit name missing}"
@@ -68,7 +73,38 @@ flow_make() {
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$build/config.mk" WORK_HOME="$build" \
     NUM_CORES="${NUM_CORES:-3}" "$@"
 }
-flow_make "$target"
+flow_make synth
+
+# DIE SIZE
+# The core is sized for the cells at the config's utilization, and grown
+# where the pins need more edge. A pin takes every second track of M4 or M5
+# (96 nm), and a fifth of the edge is left for the corners and the power
+# straps.
+if [ "$target" = finish ]; then
+  netlist="$build/results/asap7/$top/base/1_2_yosys.v"
+  area=$(sed -n 's/^ *Chip area for .*: *//p' "$build/reports/asap7/$top/base/synth_stat.txt" | tail -1)
+  utilization=$(sed -n 's/^export CORE_UTILIZATION = //p' "$build/config.mk")
+  pins=$(awk -v top="$top" '
+    $1 == "module" { name = $2; sub(/\(.*/, "", name); inside = (name == top); next }
+    inside && ($1 == "input" || $1 == "output" || $1 == "inout") {
+      width = 1
+      if (match($0, /\[[0-9]+:[0-9]+\]/)) {
+        split(substr($0, RSTART + 1, RLENGTH - 2), range, ":")
+        width = (range[1] > range[2] ? range[1] - range[2] : range[2] - range[1]) + 1
+      }
+      count += width
+    }
+    END { print count + 0 }' "$netlist")
+  [ -n "$area" ] && [ "$pins" -gt 0 ] || { echo "no cell area or pins for $top" >&2; exit 1; }
+  utilization=$(awk -v area="$area" -v pins="$pins" -v cells="$utilization" 'BEGIN {
+    side = sqrt(area * 100 / cells)
+    pin_side = pins * 0.096 / 0.8 / 4 - 2
+    if (pin_side > side) side = pin_side
+    printf "%.1f", area * 100 / (side * side)
+  }')
+  echo "die: $pins pins, $area um2 of cells, utilization $utilization %" | tee "$build/die_size.txt"
+  flow_make "$target" CORE_UTILIZATION="$utilization"
+fi
 
 results="$build/results/asap7/$top/base"
 reports="$build/reports/asap7/$top/base"
