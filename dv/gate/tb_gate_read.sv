@@ -292,9 +292,10 @@ module tb_gate_read;
   logic [AXI_ID_W-1:0] msix_awid;
 
   task automatic host_memory_drive();
-    axi_ax_t        head;
-    integer         base;
-    logic    [63:0] beat_addr;
+    axi_ax_t                  head;
+    integer                   base;
+    logic    [          63:0] beat_addr;
+    logic    [AXI_DATA_W-1:0] beat_data;
     host_dma_arready = read_count < FIFO_DEPTH;
     host_dma_awready = write_count < FIFO_DEPTH;
     host_dma_wready  = write_count > 0;
@@ -314,8 +315,9 @@ module tb_gate_read;
         host_dma_r.resp = AXI_RESP_DECERR;
       end else begin
         for (int i = 0; i < 32; i++) begin
-          host_dma_r.data[8*i+:8] = host_bytes[base+i];
+          beat_data[8*i+:8] = host_bytes[base+i];
         end
+        host_dma_r.data = beat_data;
       end
     end
   endtask
@@ -325,6 +327,8 @@ module tb_gate_read;
     integer base;
     integer slot;
     logic [63:0] beat_addr;
+    logic [AXI_DATA_W-1:0] beat_data;
+    logic [AXI_STRB_W-1:0] beat_strb;
 
     for (int i = 0; i < read_count; i++) begin
       slot = (read_head + i) % FIFO_DEPTH;
@@ -394,9 +398,11 @@ module tb_gate_read;
       aw = write_fifo[write_head];
       beat_addr = {aw.addr[63:5], 5'b0} + 64'(32 * write_beat);
       base = host_index(beat_addr);
+      beat_strb = dma_host_w.strb;
+      beat_data = dma_host_w.data;
       for (int i = 0; i < 32; i++) begin
-        if (dma_host_w.strb[i] && base >= 0) begin
-          host_bytes[base+i] = dma_host_w.data[8*i+:8];
+        if (beat_strb[i] && base >= 0) begin
+          host_bytes[base+i] = beat_data[8*i+:8];
           if (base + i >= DATA_OFFSET && base + i < DATA_OFFSET + 4096) begin
             data_bytes_written = data_bytes_written + 1;
           end
@@ -472,10 +478,11 @@ module tb_gate_read;
   end
 
   task automatic ftl_play_read();
-    slot_t  slot;
-    integer rows;
-    integer base;
-    logic   accepted;
+    slot_t    slot;
+    integer   rows;
+    integer   base;
+    logic     accepted;
+    buf_row_t row_data;
 
     while (ftl_commands == 0 || granted_count == 0) begin
       @(negedge clk);
@@ -503,8 +510,9 @@ module tb_gate_read;
       ftl_buf_req.dword_en = '1;
       base = 64 * row;
       for (int i = 0; i < 64; i++) begin
-        ftl_buf_req.data[8*i+:8] = transfer_byte(base + i);
+        row_data[8*i+:8] = transfer_byte(base + i);
       end
+      ftl_buf_req.data = row_data;
       accepted = 1'b0;
       while (!accepted) begin
         settle();
