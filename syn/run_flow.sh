@@ -16,9 +16,10 @@ case "$stage" in
     ;;
   pnr)
     # Past 40,000 cells the block is laid out unit by unit, each at release
-    # sizes from the same config and SDC.
+    # sizes from the same config and SDC. A unit whose run stops is reported
+    # as missing by the figures script, so the others still run.
     for unit in $PNR_UNITS; do
-      "$0" unitpnr "$unit"
+      "$0" unitpnr "$unit" || echo "unitpnr $unit stopped" >&2
     done
     python3 "$root/syn/flow_figures.py" "${BUILD:-$root/build}" $PNR_UNITS
     exit 0
