@@ -22,9 +22,9 @@ same SDC.
      - release
      - synthesis, then OpenSTA at the slow corner
    * - ``make pnr``
-     - ``okn_top``
-     - reduced (``syn/asap7/pnr_params.txt``)
-     - ``finish`` (routed, GDS)
+     - every unit of ``okn_top``, one after another
+     - release
+     - as ``make unitpnr``, then ``syn/flow_figures.py``
    * - ``syn/run_flow.sh unit NAME``
      - one unit
      - release (the unit's defaults)
@@ -35,10 +35,14 @@ same SDC.
      - ``finish``, then timing at both corners, unrouted nets and router DRC
    * - ``syn/run_flow.sh arrays [pnr]``
      - ``okn_top``
-     - release or reduced
+     - release or reduced (``syn/asap7/pnr_params.txt``)
      - elaboration only, RAM arrays and flop bits per unit
+   * - ``make gate``
+     - ``okn_top``
+     - gate (``dv/gate/gate_params.txt``)
+     - synthesis, then the reset check and a directed Read in Icarus
    * - ``make gate UNIT=NAME``
-     - ``okn_top`` or one unit
+     - one unit, or ``okn_top`` at release sizes
      - as built
      - gate-level reset check in Icarus
 
@@ -46,17 +50,18 @@ Synthesis reads the sources with the slang front end, as listed in
 ``rtl/okn.f``, plus the two macro wrappers, with ``OKN_ASAP7_MACROS``
 defined. It runs with ``-noabc`` and keeps the hierarchy, so cells are
 mapped by the flow's own ABC pass, one module at a time, and every unit can
-be found in the netlist. ``make synth`` maps with the flow's area script
-(``ABC_AREA = 1``) and every other run with the speed script. The reasons
-for each setting are written beside it in ``config.mk.in``. The pnr sizes
-are the ones the unit testbenches call small:
+be found in the netlist. ``make synth`` and ``make gate`` map with the
+flow's area script (``ABC_AREA = 1``) and every other run with the speed
+script. The reasons for each setting are written beside it in
+``config.mk.in``. The reduced sizes are the ones the unit testbenches call
+small:
 
 .. list-table::
    :header-rows: 1
 
    * - Parameter
      - Release
-     - pnr
+     - Reduced
    * - NUM_IO_QUEUES
      - 128
      - 8
@@ -139,23 +144,44 @@ Constraints
    * - clock uncertainty
      - 50 ps setup, 20 ps hold
    * - input delay, data inputs
-     - 521.7 ps max (30 % of the period), 80 ps min
+     - 521.7 ps max (30 % of the period), 20 ps min
    * - output delay, all outputs
-     - 521.7 ps max, -70 ps min
+     - 521.7 ps max, -10 ps min
+   * - reference of the port delays
+     - clock pin of one flop of the design
    * - ``rst_n`` of ``okn_top``
      - false path
    * - ``rst_n`` of a unit
      - as a data input
 
-The minimum delays stand for the flops of the neighbouring units, which sit
-on the same clock tree. At the fast corner that tree's insertion delay is
-about 60 ps for a unit of a few thousand cells (measured on
-``okn_ctrl_fsm`` after clock tree synthesis). An input launched by such a
-flop arrives no earlier than that plus 20 ps of clock to output, and an
-output must stay stable for that plus 10 ps of hold time. With a 20 ps
-minimum input delay and 50 ps of hold uncertainty, as we first had, hold
-repair on ``okn_ctrl_fsm`` wanted a buffer on every input and stopped at
-the flow's buffer limit (RSZ-0060).
+A unit's ports face flops of the neighbouring units, which hang on the same
+clock tree and see about the same insertion delay as the unit's own flops.
+The port delays are therefore given with ``-reference_pin`` on the clock
+pin of one of the design's own flops, the first one that OpenSTA lists.
+Before clock tree synthesis that pin is ideal and the delays are plain.
+Afterwards its propagated arrival is added to every input and output delay,
+so hold repair compares each input with the clock that the flops behind it
+really see, at whatever insertion delay the unit ends up with. A macro clock
+pin is never taken, because a macro's insertion delay differs from the
+flops'. The flow keeps the reference when it writes the SDC of each stage.
+
+From that reference, an input changes no earlier than the fastest clock to
+output of a neighbouring flop (20 ps at the fast corner), and an output must
+hold for the neighbour's hold time (10 ps). The skew between the reference
+and the unit's other flops is timed, because each capturing flop has its
+own propagated clock. The skew between the reference and a neighbour's
+flops is not, beyond the 20 ps of hold uncertainty. Inside
+``okn_axi_wr_mux`` the skew is about 45 ps, so a neighbour of that size can
+be off by more than the margin, and only a layout of the units together
+would check it.
+
+The earlier SDC put a fixed 60 ps of insertion delay into the minimum
+delays, measured on ``okn_ctrl_fsm``. After clock tree synthesis under the
+current SDC, ``okn_axi_wr_mux`` has an insertion delay of 132 to 175 ps at
+the fast corner and 212 to 261 ps at the slow corner (OpenSTA on
+``4_1_cts.odb`` with placement parasitics), which is why hold repair under
+the earlier SDC found 1,249 failing endpoints and stopped at the flow's
+buffer limit (RSZ-0060).
 
 In ``okn_top``, ``rst_n`` only reaches the reset synchronizer, whose flops
 take it asynchronously, so no path from the port is timed. This is the only
@@ -646,17 +672,61 @@ was not part of the unit runs and may still be there.
 Unit layouts
 ------------
 
-Past 40,000 cells we lay out unit by unit, each from the same config
-template and SDC at release sizes, with ``make unitpnr UNIT=NAME``. Each
-run goes to ``finish``, and ``syn/asap7/signoff_report.tcl`` then reads
-``6_final.odb`` with the extracted ``6_final.spef``. Slack is in ps, the
-core area in um2, and the flow time is the wall time of the whole run with
-``NUM_CORES=2`` on a machine whose load average stood between 17 and 36.
+The block is laid out unit by unit at release sizes. At the reduced sizes
+it still synthesizes to about 423,000 cells, and even at the gate sizes
+``okn_top`` has 308,206, both far past the 40,000 cells that the flow
+routes in reasonable time on these machines. ``make pnr`` runs
+``make unitpnr`` for each unit instanced in ``okn_top``, one after
+another, from the same config template and SDC, and then prints the
+figures of every finished run with ``syn/flow_figures.py``. Each run goes
+to ``finish``, and ``syn/asap7/signoff_report.tcl`` then reads
+``6_final.odb`` with the extracted ``6_final.spef``. ``make pnr`` has not
+been run as a whole.
+
+The die is sized after synthesis. ``syn/run_flow.sh`` reads the unit's cell
+area from the synthesis report and counts its port bits in the netlist.
+The core holds the cells at the config's 30 % utilization, unless the pins
+need a longer edge. A pin takes every second track of M4 or M5 (96 nm),
+80 % of the edge is counted as usable, and the core margin is 1 um. When
+the pins need more room, the script lowers ``CORE_UTILIZATION`` for that
+run and writes the result to ``die_size.txt`` in the build folder.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Port bits
+     - Cell area after synthesis (um2)
+     - Utilization
+   * - ``okn_axi_rd_mux``
+     - 1,411
+     - 565
+     - 30 %
+   * - ``okn_axi_wr_mux``
+     - 1,580
+     - 3,269
+     - 30 %
+
+Once its R input buffer was added, ``okn_axi_rd_mux`` has 565 um2 of cells
+rather than 202, so at 30 % its die edge of about 181 um already holds the
+1,411 pins, which need 169 um. No unit laid out so far has needed a lower
+utilization, so that branch of the script has not been exercised by a run.
+
+The table gives what ``syn/flow_figures.py`` reads from each run. The
+script fails a unit whose summary, die size, step logs or any of their
+lines are missing, or whose timing was read on placement parasitics. Slack is
+in ps, the core area in um2, and the flow time is the sum of the wall
+times of the flow steps with ``NUM_CORES=2``, on a machine whose load
+average stood between 17 and 36. Cells are the placed standard cells after
+timing repair, without fill and tap cells. A run passes when every signal
+net has a wire, the detailed router ended with no violation, and no setup
+or hold check fails at either corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - SDC
      - Cells
      - Core area
      - Unrouted nets
@@ -666,7 +736,19 @@ core area in um2, and the flow time is the wall time of the whole run with
      - BC setup
      - BC hold
      - Flow time
+   * - ``okn_axi_rd_mux``
+     - current
+     - 4,740
+     - 1,873
+     - 0
+     - 0
+     - 399.0
+     - 32.5
+     - 526.1
+     - 11.6
+     - 72 min
    * - ``okn_ctrl_fsm``
+     - earlier
      - 1,473
      - 456
      - 0
@@ -677,6 +759,7 @@ core area in um2, and the flow time is the wall time of the whole run with
      - 14.6
      - 26 min
    * - ``okn_bar_regs``
+     - earlier
      - 2,377
      - 841
      - 0
@@ -687,6 +770,7 @@ core area in um2, and the flow time is the wall time of the whole run with
      - 16.5
      - 36 min
    * - ``okn_gcra``
+     - earlier
      - 4,451
      - 2,014
      - 0
@@ -697,54 +781,143 @@ core area in um2, and the flow time is the wall time of the whole run with
      - 21.6
      - 41 min
 
-Cells are the placed standard cells after timing repair, without fill and
-tap cells. Every signal net has a wire, the detailed router ended with no
-violation, and no setup or hold check fails at either corner.
+Rows marked earlier were laid out under the SDC with fixed minimum port
+delays (80 ps in, -70 ps out, no reference pin) and have not been run
+again under the current one.
 
-``okn_axi_rd_mux`` stops at pin placement (PPL-0024). Its 1,411 port bits
-need a die perimeter of 135 um, and the common utilization of 30 % gives
-its 202 um2 of cells only 114 um. A utilization of 21 % or less, or pins on
-every track instead of every second one, would let it through. We kept the
-common config, so the unit has no layout yet.
+On ``okn_axi_rd_mux`` hold repair after clock tree synthesis found 26
+endpoints failing by at most 4.7 ps and fixed them with 7 buffers. The
+reference flop's clock arrives about 61 ps after the clock port at the fast
+corner and 110 ps at the slow corner. The worst hold path at the fast
+corner runs from ``rst_n`` to the reference flop. Detailed routing took 56
+of the 72 minutes. The first pass left 598 violations, mostly end-of-line
+keep-out on M2 beside the cells, and the later passes cleared them.
 
-``okn_axi_wr_mux`` stops at clock tree synthesis. Hold repair found 1,249
-endpoints failing by up to 180 ps at the fast corner, mostly the W FIFO
-flops behind the input ports and the reset pins of the record pointers,
-and gave up at the flow's buffer limit (RSZ-0060) after 2,313 buffers.
-With eight macros its core is about 11,000 um2, so its clock insertion
-delay is likely well above the 60 ps that the minimum input delay assumes.
-We could not measure it, because the run stopped before it wrote the clock
-tree. The SDC should
-take each unit's own insertion delay for the neighbouring flops, for
-example through a virtual clock with that source latency, and we have not
-made that change.
+Under the earlier SDC, ``okn_axi_wr_mux`` stopped at clock tree synthesis,
+where hold repair found 1,249 endpoints failing by up to 180 ps and gave up
+at the flow's buffer limit (RSZ-0060) after 2,313 buffers. Under the
+current SDC the same step found 58 endpoints failing by at most 16.5 ps,
+the worst of them on data and address pins of the record RAM macros, and
+fixed them with 23 buffers. After global routing, repair fixed 16 setup
+endpoints on the record RAM write addresses with 4 buffers. The run was
+stopped in detailed routing, so the unit has no routed result yet.
 
-``okn_fw_mailbox`` passed clock tree synthesis (1,044 hold endpoints fixed
-with 705 buffers, 215.7 ps of setup slack at the slow corner on placement
-parasitics) and was stopped in global routing for lack of time, so it has
-no routed result. ``okn_stage_buf`` (18,101 cells and 16 macros) and
-``okn_intr`` (43,187 cells) were not started. The layouts of the other
-units (``okn_queue_arb``, ``okn_regulator``,
-``okn_data_mover``, ``okn_cpl``, ``okn_sqe_fetch``, ``okn_parse``,
-``okn_prp``) would each take well over an hour at 45,000 to 185,000 cells.
+``okn_fw_mailbox``, ``okn_stage_buf`` and ``okn_intr`` have not been run
+under the current SDC, and the other units (``okn_queue_arb``,
+``okn_regulator``, ``okn_data_mover``, ``okn_cpl``, ``okn_sqe_fetch``,
+``okn_parse``, ``okn_prp``) would each take well over an hour at 45,000 to
+185,000 cells.
 
-Gate-level reset check
-----------------------
+Gate-level tests
+----------------
 
-``make gate UNIT=NAME`` (``dv/gate/run_gate.sh``) simulates a netlist from
-the flow builds in Icarus Verilog with the ASAP7 cell models (``*RVT*.v``
-and ``empty.v`` of ``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and the
-macro models in ``syn/models``. It takes the routed netlist of a unit that
-was laid out, otherwise the synthesized one. ``dv/gate/reset_check.py``
-writes a testbench from the netlist's port list. Every input is held at
-zero and ``rst_n`` low for eight cycles, then ``rst_n`` is released and
-the outputs are sampled on 16 falling edges. Every flop of the cell models
-starts unknown. The test fails if a control output is unknown in the last
-reset cycle or any cycle after it. Control outputs are handshakes,
-enables, requests, interrupts, counts and state by name, and every other
-one-bit output unless a valid of the same prefix travels with it
-(``out_conform`` beside ``out_valid``). Data outputs are only counted. The
-cell models' timing checks are not run, so the simulation has no delays.
+``make gate`` synthesizes ``okn_top`` at the small sizes of
+``dv/gate/gate_params.txt`` (``syn/run_flow.sh gate``, area script) and
+runs two tests on that netlist in Icarus Verilog, with the ASAP7 cell
+models (``*RVT*.v`` and ``empty.v`` of
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and the macro models in
+``syn/models``. The cell models' timing checks are not run, so the
+simulation has no delays. ``make gate UNIT=NAME`` runs only the reset check,
+on the routed netlist of a unit that was laid out, otherwise on the
+synthesized netlist of a unit or of the release block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Gate size
+   * - NUM_IO_QUEUES
+     - 1
+   * - NUM_CMD_TAGS
+     - 16
+   * - NUM_FETCH_TAGS
+     - 4
+   * - NUM_DATA_READ_TAGS
+     - 4
+   * - NUM_GROUPS
+     - 2
+   * - NUM_SLOTS
+     - 8
+   * - NUM_NAMESPACES
+     - 1
+
+These are the two queues of the formal proofs. Command tags are 16 rather
+than eight because the enabled admin SQ holds eight of its own, and the
+I/O queue needs the rest. At these sizes the netlist still has 308,206
+cells (58,734 um2), because the FIFOs and arrays of 4,096 bits or fewer
+that carry 256-bit data stay in flops at any queue count.
+On the shared machine the synthesis took 26 min, and the two simulations
+with their compilation 11 min.
+
+Directed Read
+~~~~~~~~~~~~~
+
+``dv/gate/tb_gate_read.sv`` is a module testbench of its own, written from
+the interface specification, because Icarus cannot run the Verilator
+testbench. It drives every input on the falling edge and samples one
+timestep later. The sequence is:
+
+- ``rst_n`` low for eight cycles from an unknown state, with every valid
+  and ready output checked low.
+- AQA, ASQ and ACQ, then CC with EN, IOSQES 6 and IOCQES 4, and CSTS read
+  until RDY.
+- Through the mailbox, namespace 1 (4,096 blocks of 512 bytes), CQ 1 with
+  interrupts on vector 1, then SQ 1 on CQ 1 and group 0, 16 entries each.
+- MSI-X entry 1 written and unmasked.
+- One Read in SQ entry 0 (CID 5A17h, SLBA 20h, four blocks, PRP1 at offset
+  100h of its page) and the SQ 1 tail doorbell.
+- An FTL model that checks the command, fills a granted slot through the
+  media port, posts chunk 0 (2,048 bytes) and completes the tag.
+- A host memory model (64-bit base 8_0000_0000h, in-order reads after six
+  cycles, writes after their AW, B in order) that records every write.
+
+The test passes when the data page holds the 2,048 bytes at offset 100h
+with the rest of the page untouched, exactly one SQE read and one FTL
+command were seen, the one CQE carries CID, SQ 1, SQHD 1, phase 1, success
+and DW0 zero, the one MSI-X write carries the vector's data, the CQE AW
+follows every data AW and the MSI-X AW follows the CQE's, all three share
+one AWID, and CSTS still reads RDY without CFS. The CQ head doorbell is
+then written.
+
+The same testbench runs on the RTL with Verilator at the same sizes (the
+``OKN_GATE_RTL`` define sets them with ``defparam``). We checked that it
+can fail on a copy of the RTL whose CQE phase tag was inverted, where it
+reported phase 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Data AWs
+     - CQE AW
+     - MSI-X AW
+     - Cycles from FTL completion to last B
+     - Result
+   * - RTL, Verilator
+     - 5
+     - 6th
+     - 7th
+     - 81
+     - pass
+   * - netlist, Icarus (``make gate``)
+     - 5
+     - 6th
+     - 7th
+     - 81
+     - pass
+
+Reset check
+~~~~~~~~~~~
+
+``dv/gate/reset_check.py`` writes a testbench from the netlist's port
+list. Every input is held at zero and ``rst_n`` low for eight cycles, then
+``rst_n`` is released and the outputs are sampled on 16 falling edges.
+Every flop of the cell models starts unknown. The test fails if a control
+output is unknown in the last reset cycle or any cycle after it. Control
+outputs are handshakes, enables, requests, interrupts, counts and state by
+name, and every other one-bit output unless a valid of the same prefix
+travels with it (``out_conform`` beside ``out_valid``). Data outputs are
+only counted.
 
 We checked the harness by keeping ``rst_n`` high on ``okn_ctrl_fsm``, and
 then every control output stayed unknown and the test failed.
@@ -772,8 +945,14 @@ then every control output stayed unknown and the test failed.
      - 25
      - 5 of 11
      - pass
+   * - ``okn_top``, ``make gate`` at gate sizes
+     - 25
+     - 5 of 11
+     - pass
 
-The unknown data outputs carry payloads from registers without reset
-(AXI address and data, the FTL command, staging buffer read data and the
-event payload), each qualified by a valid that is known. The ``okn_top``
-run takes 11 min for 885,400 cells.
+The unknown data outputs carry payloads from registers without reset, each
+qualified by a valid that is known. In the gate-size run they are
+``dma_host_aw``, ``dma_host_w``, ``dma_host_ar``, ``nvme_ftl_cmd`` and
+``buf_ftl_rdata``. The release
+``okn_top`` run takes 11 min for 885,400 cells. The three unit rows come
+from the layouts made under the earlier SDC.

@@ -77,9 +77,11 @@ Verilog.
 | `make formal` | the SymbiYosys proofs of `dv/formal` |
 | `make coverage` | line and branch coverage of the tests, and the test plan's cover points |
 | `make model` | the Murphi models of `dv/model` (outside CI) |
-| `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI) |
+| `make synth` | the whole block synthesized on ASAP7 and timed before placement (outside CI) |
+| `make pnr` | every unit of `okn_top` laid out on ASAP7, one after another, and the figures of the finished layouts (outside CI) |
 | `make unitpnr UNIT=NAME` | one unit laid out on ASAP7 with routed timing at both corners (outside CI) |
-| `make gate UNIT=NAME` | the reset check of a unit's or the block's netlist in Icarus Verilog (outside CI) |
+| `make gate` | `okn_top` synthesized at small sizes, its reset check and a directed PRP1-only Read in Icarus Verilog (outside CI) |
+| `make gate UNIT=NAME` | the reset check of a unit's or the release block's netlist in Icarus Verilog (outside CI) |
 
 The test command is:
 
@@ -117,11 +119,15 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 
 Timing at the slow corner is in `doc/implementation.rst`. Before placement
 every unit meets 1739 ps when synthesized alone (`syn/run_flow.sh unit
-NAME`), `okn_intr` by 18 ps and the others by 111 ps or more. Three units
-are laid out and routed with no DRC and positive setup and hold slack at
-both corners (`make unitpnr UNIT=okn_ctrl_fsm`, `okn_bar_regs`,
-`okn_gcra`), and their netlists leave reset with every control output known
-(`make gate`).
+NAME`), `okn_intr` by 18 ps and the others by 111 ps or more. The block is
+laid out unit by unit at release sizes (`make pnr`), because even at
+reduced sizes it is far past 40,000 cells. Four units are laid out and
+routed with no DRC and positive setup and hold slack at both corners
+(`make unitpnr UNIT=NAME`): `okn_axi_rd_mux` under the current SDC, and
+`okn_ctrl_fsm`, `okn_bar_regs` and `okn_gcra` under the earlier one. The
+synthesized netlist of `okn_top` at small sizes completes a PRP1-only Read
+with its data, CQE and MSI-X message in Icarus, and leaves reset with every
+control output known (`make gate`).
 
 ## Known issues
 
@@ -135,14 +141,16 @@ target and missing feature is listed here with its reason.
   two worst paths are an unbuffered macro address net that placement will
   buffer, and a path from `okn_parse` into `okn_prp` (-668 ps) that the unit
   runs do not cover. `okn_intr` has 18 ps of margin before wires.
-- No unit past about 5,000 cells is laid out yet. `okn_axi_rd_mux` does not
-  fit its pins at the common utilization, `okn_axi_wr_mux` fails hold repair
-  because the SDC's minimum input delay does not follow each unit's clock
-  insertion delay, and `okn_fw_mailbox` was stopped in global routing.
-  `make pnr` of the whole block at reduced sizes is still about 423,000
-  cells, mostly arrays of 4,096 bits or fewer held in flops, so it is not
-  run. The synthesized netlist has passed the reset check but no top-level
-  test at gate level.
+- Only four units are laid out. `okn_axi_wr_mux` now passes clock tree
+  synthesis with 23 hold buffers but was stopped in detailed routing.
+  `okn_fw_mailbox`, `okn_stage_buf` and `okn_intr` have not been run under
+  the current SDC, and the seven units of 45,000 to 185,000 cells would
+  each take well over an hour, so `make pnr` has not been run as a whole.
+  `okn_ctrl_fsm`, `okn_bar_regs` and `okn_gcra` were laid out under the
+  earlier SDC and have not been run again. The SDC takes the port delays
+  from one flop of the unit, so the skew to a neighbouring unit's flops is
+  covered only by the hold uncertainty. The gate-level Read runs at one I/O
+  queue and 16 command tags only.
 - The fakeregfile macros are the only two-port memories in the PDK, so
   narrow two-port RAMs take several 64-bit macros each (273 at release).
 - Firmware data tasks and the slot window are not built. The event kind for
