@@ -941,6 +941,10 @@ then every control output stayed unknown and the test failed.
      - 1
      - 2 of 2
      - pass
+   * - ``okn_axi_rd_mux``, routed
+     - 9
+     - 4 of 4
+     - pass
    * - ``okn_top``, ``make synth`` at release sizes
      - 25
      - 5 of 11
@@ -954,5 +958,6 @@ The unknown data outputs carry payloads from registers without reset, each
 qualified by a valid that is known. In the gate-size run they are
 ``dma_host_aw``, ``dma_host_w``, ``dma_host_ar``, ``nvme_ftl_cmd`` and
 ``buf_ftl_rdata``. The release
-``okn_top`` run takes 11 min for 885,400 cells. The three unit rows come
-from the layouts made under the earlier SDC.
+``okn_top`` run takes 11 min for 885,400 cells. The ``okn_ctrl_fsm``,
+``okn_bar_regs`` and ``okn_gcra`` rows come from the layouts made under the
+earlier SDC.
