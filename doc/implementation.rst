@@ -799,8 +799,11 @@ at the flow's buffer limit (RSZ-0060) after 2,313 buffers. Under the
 current SDC the same step found 58 endpoints failing by at most 16.5 ps,
 the worst of them on data and address pins of the record RAM macros, and
 fixed them with 23 buffers. After global routing, repair fixed 16 setup
-endpoints on the record RAM write addresses with 4 buffers. The run was
-stopped in detailed routing, so the unit has no routed result yet.
+endpoints on the record RAM write addresses with 4 buffers. The first pass
+of detailed routing took 25 min and left 2,337 violations, a third of them
+end-of-line keep-out on M2 and the rest spread over M2 to M6, with the
+router at 4.6 GB. The run was stopped when the second pass, 60 % done, was
+down to 1,139 violations, so the unit has no routed result yet.
 
 ``okn_fw_mailbox``, ``okn_stage_buf`` and ``okn_intr`` have not been run
 under the current SDC, and the other units (``okn_queue_arb``,
