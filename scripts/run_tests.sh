@@ -47,6 +47,18 @@ run_suite() {
   local slog="$build/test/$name.log"
   if [ "$mk" = dv/top/run.mk ]; then
     make --no-print-directory -f "$mk" "${top_args[@]}" JOBS="$jobs" run >"$slog" 2>&1
+    local rc=$?
+    # The other CI seeds run on the same binary. Their coverage data is kept apart from seed 1's.
+    local extra
+    extra=$(make_var "$mk" CI_SEEDS | tr ' ' '\n' | grep -vx 1 | tr '\n' ' ')
+    if [ -n "${extra// /}" ]; then
+      mkdir -p "$top_build/seed_dat"
+      make --no-print-directory -f "$mk" "${top_args[@]}" JOBS="$jobs" SEEDS="$extra" \
+        SEED_RUN_EXTRA="+verilator+coverage+file+$top_build/seed_dat/\$\${seed}_\$\${test}.dat" \
+        seeds >>"$slog" 2>&1 || rc=1
+    fi
+    echo $rc >"$build/test/$name.rc"
+    return
   else
     make --no-print-directory -f "$mk" BUILD="$build" run >"$slog" 2>&1
   fi

@@ -41,6 +41,7 @@ RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+li
 # minutes of an otherwise idle 8-core machine once the binary is built.
 SEEDS ?= 1 2 3 4 5 6 7 8 9 10
 CI_SEEDS := 1 2 3
+SEED_RUN_EXTRA ?=
 SEED_RUNS = $(foreach seed,$(SEEDS),$(TOP_TESTS:%=seed_$(seed)_%))
 
 .PHONY: run build force seeds ci_seeds
@@ -94,5 +95,5 @@ seed_%: $(TOP_BIN) force
 	@seed=$(firstword $(subst _, ,$*)); test=$(patsubst $(firstword $(subst _, ,$*))_%,%,$*); \
 	mkdir -p $(TOP_OUT)/seed$$seed; log=$(TOP_OUT)/seed$$seed/$$test.log; name="top_$$test seed $$seed"; \
 	timeout $(TEST_TIMEOUT) $(TOP_BIN) +TEST=$$test +SEED=$$seed +verilator+rand+reset+2 \
-		+verilator+seed+$$seed +verilator+error+limit+1000000 >$$log 2>&1; \
+		+verilator+seed+$$seed +verilator+error+limit+1000000 $(SEED_RUN_EXTRA) >$$log 2>&1; \
 	$(verdict)
