@@ -337,6 +337,17 @@ faults below were fixed in the specification first.
      - low
      - The specification now leaves the order between tasks free.
      - no test needed (the order is free)
+   * - FT-06
+     - FW_SLOT_LIMIT reset to 0. Right after ``rst_n`` the FTL took all 16
+       grants before firmware could write the limit, and an idle FTL never
+       returns one, so SLOT_ALLOC read zero and an Identify sent before any
+       I/O queue existed never completed.
+     - high
+     - FW_SLOT_LIMIT resets to 4, so the FTL is capped at 12 grants from
+       reset and firmware always has its reserve. Firmware that raises the
+       limit gets the extra slots as the FTL returns grants.
+     - unit_slot_boot (the FTL takes every grant and holds it, firmware
+       writes FW_SLOT_LIMIT 4 and allocates four slots)
 
 Queue state RAMs and page-crossing fetch
 ----------------------------------------

@@ -300,8 +300,8 @@ Slots
   (16 at reset, never less than 2). One write slot is held in reserve for
   reads that cross a chunk boundary. Firmware's slots come out of the FTL's
   share: the FTL holds at most the FTL grant limit minus the larger of
-  FW_SLOT_LIMIT and the number of slots firmware holds (16 at reset,
-  because FW_SLOT_LIMIT resets to 0). A slot that
+  FW_SLOT_LIMIT and the number of slots firmware holds (12 at reset,
+  because FW_SLOT_LIMIT resets to 4). A slot that
   firmware holds is never granted to the FTL or posted to it, and the FTL
   must not access it.
 
@@ -542,7 +542,7 @@ Mailbox registers
    * - 0x0C4
      - FW_SLOT_LIMIT
      - RW
-     - [5:0] most slots firmware may hold, 0 at reset
+     - [5:0] most slots firmware may hold, 4 at reset
    * - 0x100
      - WIN_TAG
      - RW
@@ -668,10 +668,13 @@ posts the command's completion only after the done events of all its
 tasks, and the CQE then follows the data.
 
 Slots
-  Firmware sets FW_SLOT_LIMIT before it uses slots. The FW_SLOT_LIMIT slots
-  are reserved out of the FTL grant limit, so the limit must be below the
-  FTL grant limit, and the FTL grant limit plus the write slot limit must
-  not exceed 32.
+  The FW_SLOT_LIMIT slots are reserved out of the FTL grant limit, so the
+  limit must be below the FTL grant limit, and the FTL grant limit plus the
+  write slot limit must not exceed 32. FW_SLOT_LIMIT resets to 4, so
+  firmware has slots for admin data commands (such as Identify) from reset,
+  even when the FTL takes every grant it is offered before firmware runs and
+  returns none. Firmware that needs more raises the limit, and the extra
+  slots come free as the FTL returns grants.
 
   A read of SLOT_ALLOC takes a slot from the staging pool and returns it
   with bit 31 set. It returns zero, and takes nothing, when firmware

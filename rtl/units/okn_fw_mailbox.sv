@@ -167,6 +167,9 @@ module okn_fw_mailbox
   localparam logic [31:0] TICK_RESET = 32'd57500;
   localparam logic [5:0] SLOT_LIMIT_RESET = 6'd16;
   localparam logic [5:0] WR_LIMIT_MIN = 6'd2;
+  // Firmware keeps a reserve from reset, because the FTL takes every grant it can before firmware
+  // runs and an idle FTL never returns one.
+  localparam logic [5:0] FW_LIMIT_RESET = 6'd4;
   localparam int unsigned FWD_FIFO_DEPTH = 8;
   localparam int unsigned EVT_FIFO_DEPTH = 32;
   localparam int unsigned FWD_CNT_W = $clog2(FWD_FIFO_DEPTH + 1);
@@ -412,7 +415,7 @@ module okn_fw_mailbox
       tick_q        <= TICK_RESET;
       wr_limit_q    <= SLOT_LIMIT_RESET;
       ftl_limit_q   <= SLOT_LIMIT_RESET;
-      fw_limit_q    <= '0;
+      fw_limit_q    <= FW_LIMIT_RESET;
       win_tag_q     <= '0;
       row_slot_q    <= '0;
       row_row_q     <= '0;

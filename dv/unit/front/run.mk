@@ -13,10 +13,12 @@ CTRL_FSM_SRCS := $(FRONT_COMMON) rtl/units/okn_ctrl_fsm.sv rtl/chk/okn_ctrl_fsm_
 	dv/unit/front/tb_ctrl_fsm.sv
 FW_MAILBOX_SRCS := $(FRONT_COMMON) rtl/units/okn_event_fifo.sv rtl/units/okn_fw_task.sv rtl/units/okn_fw_mailbox.sv \
 	rtl/chk/okn_fw_mailbox_chk.sv dv/unit/front/tb_fw_mailbox.sv
+SLOT_BOOT_SRCS := $(FRONT_COMMON) rtl/units/okn_event_fifo.sv rtl/units/okn_fw_task.sv rtl/units/okn_fw_mailbox.sv \
+	rtl/units/okn_stage_pool.sv rtl/chk/okn_fw_mailbox_chk.sv dv/unit/front/tb_slot_boot.sv
 
-.PHONY: run bar_regs_run ctrl_fsm_run fw_mailbox_run
+.PHONY: run bar_regs_run ctrl_fsm_run fw_mailbox_run slot_boot_run
 
-run: bar_regs_run ctrl_fsm_run fw_mailbox_run
+run: bar_regs_run ctrl_fsm_run fw_mailbox_run slot_boot_run
 
 # build and run one testbench: $(1) name, $(2) sources, $(3) seed
 define front_test
@@ -35,3 +37,6 @@ ctrl_fsm_run:
 
 fw_mailbox_run:
 	$(call front_test,fw_mailbox,$(FW_MAILBOX_SRCS),23)
+
+slot_boot_run:
+	$(call front_test,slot_boot,$(SLOT_BOOT_SRCS),24)

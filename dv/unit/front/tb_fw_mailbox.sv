@@ -57,6 +57,7 @@ module tb_fw_mailbox;
   localparam logic [31:0] EXP_VERSION = 32'h0001_0000;
   localparam logic [31:0] EXP_TICK_RESET = 32'd57500;
   localparam logic [31:0] EXP_SLOT_LIMITS_RESET = 32'h0000_1010;
+  localparam logic [31:0] EXP_FW_SLOT_LIMIT_RESET = 32'd4;
 
   logic   clk;
   logic   rst_n;
@@ -764,7 +765,7 @@ module tb_fw_mailbox;
     read_expect(16'h01BC, 32'd0, what);
     read_expect(A_SLOT_HELD, 32'd0, what);
     read_expect(A_TASK_BUSY, 32'd0, what);
-    read_expect(A_FW_SLOT_LIMIT, 32'd0, what);
+    read_expect(A_FW_SLOT_LIMIT, EXP_FW_SLOT_LIMIT_RESET, what);
     read_expect(16'h0200, 32'd0, what);
     if (mbx_fw_irq || mbx_ctrl_qcfg_valid || mbx_cpl_fw_valid || mbx_reg_cfg_valid
         || mbx_intr_vec_cfg_valid || mbx_ctrl_reset_ack || mbx_ctrl_shutdown_ack) begin
