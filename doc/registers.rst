@@ -139,6 +139,29 @@ Firmware mailbox
 The mailbox serves one write and one read at a time. Firmware accesses are
 rare next to the host's, and this keeps the slow answers simple.
 
+``okn_fw_mailbox`` holds the forwarded-tag FIFO, FW_HELD, the status
+read-back and the interrupt, and places these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``okn_mbx_write``
+     - AW, W and B, the write states, completion posts and queue commands
+   * - ``okn_mbx_read``
+     - AR and R, the read states and the SQE window port
+   * - ``okn_mbx_config``
+     - settings, namespace table, configuration pulses and their read-back
+   * - ``okn_mbx_slot_window``
+     - the staging buffer request of SLOT_DATA accesses
+   * - ``okn_fw_task``
+     - firmware slot bits and the data task engine
+   * - ``okn_event_fifo``
+     - the event FIFO
+
+The register indices are in the package ``okn_mbx_pkg``.
+
 .. list-table:: Accesses that wait
    :header-rows: 1
 
@@ -183,9 +206,8 @@ limit below 2 is stored as 2.
 Slots, window and tasks
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The slot window and the data tasks sit in ``okn_fw_task``, inside the
-mailbox. The mailbox decodes the registers and keeps the AXI4-Lite states.
-New waits are:
+The data tasks sit in ``okn_fw_task`` and the slot window in
+``okn_mbx_slot_window``. Their waits are:
 
 .. list-table::
    :header-rows: 1
@@ -212,6 +234,14 @@ cycle. The task engine shares the SQE window port to
 after its AR, and the engine sends a dword request only in a cycle the read
 channel leaves free. A two-stage shift of owner bits routes each answer,
 which comes back two cycles after its request.
+
+``mbx_parse_win_tag`` drives the read address of all 64 command-table
+macros, so it comes straight from a flop (``table_tag_q``) with no mux or
+hold loop behind it. The flop is loaded every cycle with the tag of the next
+cycle's request, which is the next value of WIN_TAG when a WIN_DATA read is
+accepted and the next tag of the posting task otherwise. Its value differs
+from the WIN_TAG register, so synthesis keeps both flops. The buffer tree on
+the net to the macros is left to placement.
 
 ``okn_fw_task`` keeps the firmware slot bits and the task table in flops:
 

@@ -5,6 +5,7 @@ rtl/common/okn_ram_1p.sv
 rtl/common/okn_ram_1r1w.sv
 rtl/common/okn_fifo.sv
 rtl/common/okn_fifo_ram.sv
+rtl/units/okn_mbx_pkg.sv
 rtl/units/okn_arb_pick.sv
 rtl/units/okn_axi_rd_mux.sv
 rtl/units/okn_axi_wr_mux.sv
@@ -23,6 +24,10 @@ rtl/units/okn_event_fifo.sv
 rtl/units/okn_fetch_queue_list.sv
 rtl/units/okn_fw_mailbox.sv
 rtl/units/okn_fw_task.sv
+rtl/units/okn_mbx_config.sv
+rtl/units/okn_mbx_read.sv
+rtl/units/okn_mbx_slot_window.sv
+rtl/units/okn_mbx_write.sv
 rtl/units/okn_gcra.sv
 rtl/units/okn_intr.sv
 rtl/units/okn_parse.sv

@@ -45,7 +45,7 @@ module okn_fw_task
     input  logic            sqe_port_free,
     output logic            sqe_req_valid,
     output logic     [ 3:0] sqe_req_dword,
-    output cmd_tag_t        sqe_req_tag,
+    output cmd_tag_t        sqe_req_tag_next,
     input  logic            sqe_rsp_valid,
     input  logic     [31:0] sqe_rsp_data,
 
@@ -415,7 +415,7 @@ module okn_fw_task
   // cycles later in order.
   assign sqe_req_valid = (post_q == POST_SQE) && sqe_port_free;
   assign sqe_req_dword = SQE_PRP1_LO + 4'(p_sent_q);
-  assign sqe_req_tag = p_tag_q;
+  assign sqe_req_tag_next = ((post_q == POST_IDLE) && post_valid) ? post_tag : p_tag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -11,10 +11,13 @@ BAR_REGS_SRCS := $(FRONT_COMMON) rtl/units/okn_bar_regs.sv rtl/chk/okn_bar_regs_
 	dv/unit/front/tb_bar_regs.sv
 CTRL_FSM_SRCS := $(FRONT_COMMON) rtl/units/okn_ctrl_fsm.sv rtl/chk/okn_ctrl_fsm_chk.sv \
 	dv/unit/front/tb_ctrl_fsm.sv
-FW_MAILBOX_SRCS := $(FRONT_COMMON) rtl/units/okn_event_fifo.sv rtl/units/okn_fw_task.sv rtl/units/okn_fw_mailbox.sv \
-	rtl/chk/okn_fw_mailbox_chk.sv dv/unit/front/tb_fw_mailbox.sv
-SLOT_BOOT_SRCS := $(FRONT_COMMON) rtl/units/okn_event_fifo.sv rtl/units/okn_fw_task.sv rtl/units/okn_fw_mailbox.sv \
-	rtl/units/okn_stage_pool.sv rtl/chk/okn_fw_mailbox_chk.sv dv/unit/front/tb_slot_boot.sv
+FW_MAILBOX_RTL := rtl/units/okn_mbx_pkg.sv rtl/units/okn_event_fifo.sv rtl/units/okn_fw_task.sv \
+	rtl/units/okn_mbx_write.sv rtl/units/okn_mbx_config.sv rtl/units/okn_mbx_read.sv \
+	rtl/units/okn_mbx_slot_window.sv rtl/units/okn_fw_mailbox.sv
+FW_MAILBOX_SRCS := $(FRONT_COMMON) $(FW_MAILBOX_RTL) rtl/chk/okn_fw_mailbox_chk.sv \
+	dv/unit/front/tb_fw_mailbox.sv
+SLOT_BOOT_SRCS := $(FRONT_COMMON) $(FW_MAILBOX_RTL) rtl/units/okn_stage_pool.sv \
+	rtl/chk/okn_fw_mailbox_chk.sv dv/unit/front/tb_slot_boot.sv
 
 .PHONY: run bar_regs_run ctrl_fsm_run fw_mailbox_run slot_boot_run
 
