@@ -54,8 +54,34 @@ module okn_tb_fw
   localparam logic [15:0] MBX_SLOT_LIMITS = 16'h0C0;
   localparam logic [15:0] MBX_WIN_TAG = 16'h100;
   localparam logic [15:0] MBX_WIN_DATA = 16'h140;
+  localparam logic [15:0] MBX_FW_SLOT_LIMIT = 16'h0C4;
+  localparam logic [15:0] MBX_SLOT_ALLOC = 16'h180;
+  localparam logic [15:0] MBX_SLOT_FREE = 16'h184;
+  localparam logic [15:0] MBX_SLOT_HELD = 16'h188;
+  localparam logic [15:0] MBX_SLOT_ROW = 16'h18C;
+  localparam logic [15:0] MBX_TASK_XFER = 16'h190;
+  localparam logic [15:0] MBX_TASK_OFFSET = 16'h194;
+  localparam logic [15:0] MBX_TASK_LEN = 16'h198;
+  localparam logic [15:0] MBX_TASK_POST = 16'h19C;
+  localparam logic [15:0] MBX_TASK_BUSY = 16'h1A0;
+  localparam logic [15:0] MBX_SLOT_DATA = 16'h1C0;
 
   localparam logic [14:0] STATUS_INVALID_OPCODE = {1'b1, 6'b0, SC_INVALID_OPCODE};
+  localparam logic [14:0] STATUS_DATA_XFER_ERROR = {1'b1, 6'b0, SC_DATA_XFER_ERROR};
+  localparam logic [14:0] STATUS_INVALID_PRP_OFFSET = {1'b1, 6'b0, SC_INVALID_PRP_OFFSET};
+
+  // Admin opcodes with data that firmware serves once data_on is set
+  localparam logic [7:0] OPC_GET_LOG_PAGE = 8'h02;
+  localparam logic [7:0] OPC_IDENTIFY = 8'h06;
+  localparam logic [7:0] OPC_IMAGE_DOWNLOAD = 8'h11;
+  localparam logic [7:0] OPC_VENDOR_TO_DEVICE = 8'hC5;
+  localparam logic [7:0] OPC_VENDOR_TO_HOST = 8'hC6;
+
+  localparam int TASK_RESULT_DONE = 0;
+  localparam int TASK_RESULT_XFER_ERROR = 1;
+  localparam int TASK_RESULT_PRP_OFFSET = 2;
+  localparam int TASK_RESULT_DISCARDED = 3;
+  localparam int NUM_DATA_WORKERS = 8;
 
   // TIMING KNOBS
   int gap_max = 2;
@@ -92,6 +118,55 @@ module okn_tb_fw
   int refused;
   int acks_sent;
 
+  // DATA KNOBS
+  bit data_on = 1'b0;
+  int data_workers = 4;  // workers that take jobs, at most NUM_DATA_WORKERS
+  int event_lat_min = 0;  // cycles from popping a task done event to acting on it
+  int event_lat_max = 40;
+  int alloc_retry = 30;
+  int task_timeout = 400000;
+  int slot_limit;  // FW_SLOT_LIMIT as last written
+
+  // DATA STATE
+  typedef struct {
+    int serial;
+    int tag;
+    int cid;
+    logic [7:0] opcode;
+    bit to_host;
+    int xfer;
+    logic [63:0] prp1;
+    logic [63:0] prp2;
+    int epoch;
+  } data_job_t;
+
+  typedef struct {
+    int slot;
+    bit to_host;
+    int result;
+    longint unsigned due;
+  } task_done_t;
+
+  data_job_t data_jobs[$];
+  task_done_t done_by_tag[int][$];
+  bit [31:0] worker_data[NUM_DATA_WORKERS][$];  // dwords a worker wrote into its slot
+  bit data_busy;
+  int reset_epoch;  // controller reset events seen
+  int job_serial;
+  int slots_held;
+  int last_slot;
+  int tasks_posted;
+  int tasks_done;
+  int tasks_discarded;
+  int tasks_failed;
+  int data_cmds_done;
+  int alloc_zero;
+  int alloc_zero_at_limit;
+  int window_dwords_written;
+  int window_dwords_checked;
+  int window_mismatches;
+  int workers_busy;
+
   always @(posedge clk) cycle <= cycle + 1;
 
   function automatic int rand_range(int lo, int hi);
@@ -100,11 +175,18 @@ module okn_tb_fw
   endfunction
 
   // Admin commands that complete with no data; every other opcode is refused.
+  // With data_on, the data opcodes succeed and the two vendor opcodes are known.
   function automatic logic [14:0] status_for(logic [7:0] opcode);
+    if (data_on && is_data_opcode(opcode)) return '0;
     case (opcode)
       8'h02, 8'h06, 8'h09, 8'h0A: return '0;
       default: return STATUS_INVALID_OPCODE;
     endcase
+  endfunction
+
+  function automatic bit is_data_opcode(logic [7:0] opcode);
+    return opcode == OPC_GET_LOG_PAGE || opcode == OPC_IDENTIFY || opcode == OPC_IMAGE_DOWNLOAD ||
+        opcode == OPC_VENDOR_TO_DEVICE || opcode == OPC_VENDOR_TO_HOST;
   endfunction
 
   function automatic logic [31:0] dw0_for(int cid);
@@ -126,15 +208,14 @@ module okn_tb_fw
     mbx_busy = 1'b1;
   endtask
 
-  task automatic mbx_write(input logic [15:0] addr, input logic [31:0] data,
-                           output logic [1:0] resp);
+  task automatic mbx_write_unlocked(input logic [15:0] addr, input logic [31:0] data,
+                                    input int gap, output logic [1:0] resp);
     int aw_wait;
     int w_wait;
     bit aw_done;
     bit w_done;
-    mbx_lock();
-    aw_wait = rand_range(0, gap_max);
-    w_wait  = rand_range(0, gap_max);
+    aw_wait = rand_range(0, gap);
+    w_wait  = rand_range(0, gap);
     aw_done = 1'b0;
     w_done  = 1'b0;
     while (!aw_done || !w_done) begin
@@ -168,12 +249,11 @@ module okn_tb_fw
     end
     fw_mbx_bready <= 1'b0;
     resp = mbx_fw_bresp;
-    mbx_busy = 1'b0;
   endtask
 
-  task automatic mbx_read(input logic [15:0] addr, output logic [31:0] data);
-    mbx_lock();
-    repeat (rand_range(0, gap_max)) @(posedge clk);
+  task automatic mbx_read_unlocked(input logic [15:0] addr, input int gap,
+                                   output logic [31:0] data, output logic [1:0] resp);
+    repeat (rand_range(0, gap)) @(posedge clk);
     fw_mbx_arvalid <= 1'b1;
     fw_mbx_ar.addr <= addr;
     fw_mbx_ar.prot <= 3'b000;
@@ -190,9 +270,28 @@ module okn_tb_fw
     end
     fw_mbx_rready <= 1'b0;
     data = mbx_fw_r.data;
-    if (mbx_fw_r.resp != AXI_RESP_OKAY)
-      okn_tb_top.tb_error($sformatf("mailbox read 0x%0h answered %0d", addr, mbx_fw_r.resp));
+    resp = mbx_fw_r.resp;
+  endtask
+
+  task automatic mbx_write(input logic [15:0] addr, input logic [31:0] data,
+                           output logic [1:0] resp);
+    mbx_lock();
+    mbx_write_unlocked(addr, data, gap_max, resp);
     mbx_busy = 1'b0;
+  endtask
+
+  task automatic mbx_read_resp(input logic [15:0] addr, output logic [31:0] data,
+                               output logic [1:0] resp);
+    mbx_lock();
+    mbx_read_unlocked(addr, gap_max, data, resp);
+    mbx_busy = 1'b0;
+  endtask
+
+  task automatic mbx_read(input logic [15:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    mbx_read_resp(addr, data, resp);
+    if (resp != AXI_RESP_OKAY)
+      okn_tb_top.tb_error($sformatf("mailbox read 0x%0h answered %0d", addr, resp));
   endtask
 
   task automatic mbx_set(input logic [15:0] addr, input logic [31:0] data);
@@ -335,21 +434,20 @@ module okn_tb_fw
 
   // FORWARDED COMMANDS
   task automatic take_tag(input int tag);
-    logic [31:0] dword0;
-    logic [31:0] value;
+    logic [31:0] sqe_dwords[16];
     pending_t entry;
     mbx_set(MBX_WIN_TAG, 32'(tag));
-    mbx_read(MBX_WIN_DATA, dword0);
-    for (int k = 1; k < 16; k++) mbx_read(MBX_WIN_DATA + 16'(4 * k), value);
+    for (int k = 0; k < 16; k++) mbx_read(MBX_WIN_DATA + 16'(4 * k), sqe_dwords[k]);
     entry.tag = tag;
-    entry.opcode = dword0[7:0];
-    entry.cid = int'(dword0[31:16]);
-    entry.status = status_for(dword0[7:0]);
-    entry.dw0 = dw0_for(int'(dword0[31:16]));
+    entry.opcode = sqe_dwords[0][7:0];
+    entry.cid = int'(sqe_dwords[0][31:16]);
+    entry.status = status_for(sqe_dwords[0][7:0]);
+    entry.dw0 = dw0_for(int'(sqe_dwords[0][31:16]));
     entry.due = cycle + longint'(rand_range(lat_min, lat_max));
-    if (hold_opcode[entry.opcode]) held.push_back(entry);
-    else pending.push_back(entry);
     forwarded++;
+    if (data_on && is_data_opcode(entry.opcode)) queue_data_job(tag, sqe_dwords);
+    else if (hold_opcode[entry.opcode]) held.push_back(entry);
+    else pending.push_back(entry);
   endtask
 
   task automatic post_due();
@@ -370,10 +468,29 @@ module okn_tb_fw
     end
   endtask
 
+  task automatic take_event(input logic [31:0] value);
+    fw_event_t event_entry;
+    event_entry.kind = event_kind_e'(value[27:24]);
+    event_entry.data = value[23:0];
+    events.push_back(event_entry);
+    if (event_entry.kind == EVT_TASK_DONE) take_task_done(event_entry.data);
+    if (event_entry.kind == EVT_CTRL_RESET) begin
+      // Firmware drops what it holds, as the block clears the tags behind it.
+      pending.delete();
+      held.delete();
+      drop_data_jobs();
+      reset_ack_owed = 1'b1;
+      reset_ack_due  = cycle + longint'(ack_delay);
+    end
+    if (event_entry.kind == EVT_SHUTDOWN) begin
+      shutdown_ack_owed = 1'b1;
+      shutdown_ack_due  = cycle + longint'(ack_delay);
+    end
+  endtask
+
   task automatic service();
     logic [31:0] status;
     logic [31:0] value;
-    fw_event_t event_entry;
     mbx_read(MBX_IRQ_STATUS, status);
     if (status[0]) begin
       forever begin
@@ -386,22 +503,379 @@ module okn_tb_fw
       forever begin
         mbx_read(MBX_EVT_POP, value);
         if (!value[31]) break;
-        event_entry.kind = event_kind_e'(value[27:24]);
-        event_entry.data = value[23:0];
-        events.push_back(event_entry);
-        if (event_entry.kind == EVT_CTRL_RESET) begin
-          // Firmware drops what it holds, as the block clears the tags behind it.
-          pending.delete();
-          held.delete();
-          reset_ack_owed = 1'b1;
-          reset_ack_due  = cycle + longint'(ack_delay);
-        end
-        if (event_entry.kind == EVT_SHUTDOWN) begin
-          shutdown_ack_owed = 1'b1;
-          shutdown_ack_due  = cycle + longint'(ack_delay);
-        end
+        take_event(value);
       end
     end
+  endtask
+
+  // FIRMWARE DATA
+  function automatic bit [31:0] data_dword(int serial, int offset);
+    bit [31:0] value;
+    value = 32'(serial) * 32'h2545_F491;
+    value ^= 32'(offset) * 32'h9E37_79B9;
+    return value ^ 32'hF00D_0000;
+  endfunction
+
+  // Transfer length as firmware decodes it: NUMD is 0-based, the vendor NDT is a plain count.
+  function automatic int data_bytes(logic [31:0] sqe_dwords[16]);
+    case (sqe_dwords[0][7:0])
+      OPC_IDENTIFY: return PAGE_BYTES;
+      OPC_GET_LOG_PAGE: return 4 * (int'({sqe_dwords[11][15:0], sqe_dwords[10][31:16]}) + 1);
+      OPC_IMAGE_DOWNLOAD: return 4 * (int'(sqe_dwords[10]) + 1);
+      default: return 4 * int'(sqe_dwords[10]);
+    endcase
+  endfunction
+
+  function automatic void queue_data_job(int tag, logic [31:0] sqe_dwords[16]);
+    data_job_t job;
+    logic [7:0] opcode;
+    opcode = sqe_dwords[0][7:0];
+    job_serial++;
+    job.serial = job_serial;
+    job.tag = tag;
+    job.cid = int'(sqe_dwords[0][31:16]);
+    job.opcode = opcode;
+    job.to_host = opcode == OPC_IDENTIFY || opcode == OPC_GET_LOG_PAGE ||
+        opcode == OPC_VENDOR_TO_HOST;
+    job.xfer = data_bytes(sqe_dwords);
+    job.prp1 = {sqe_dwords[7], sqe_dwords[6]};
+    job.prp2 = {sqe_dwords[9], sqe_dwords[8]};
+    job.epoch = reset_epoch;
+    data_jobs.push_back(job);
+  endfunction
+
+  task automatic take_task_done(input logic [23:0] data);
+    task_done_t done;
+    int tag;
+    tag = int'(data[9:0]);
+    done.slot = int'(data[14:10]);
+    done.to_host = data[15];
+    done.result = int'(data[17:16]);
+    done.due = cycle + longint'(rand_range(event_lat_min, event_lat_max));
+    done_by_tag[tag].push_back(done);
+    tasks_done++;
+    if (done.result == TASK_RESULT_DISCARDED) tasks_discarded++;
+    okn_tb_top.u_ref.ref_task_done(tag, done.slot, done.to_host, done.result);
+  endtask
+
+  // The block returns every firmware slot at the clear, so the count starts again at zero.
+  task automatic drop_data_jobs();
+    data_jobs.delete();
+    reset_epoch++;
+    slots_held = 0;
+    okn_tb_top.u_ref.ref_task_ctrl_reset();
+  endtask
+
+  task automatic set_slot_limit(input int limit);
+    config_write(MBX_FW_SLOT_LIMIT, 32'(limit));
+    slot_limit = limit;
+  endtask
+
+  // SLOT_ROW and the TASK_* fields are shared, so their sequences hold this lock.
+  task automatic data_lock();
+    while (data_busy) @(posedge clk);
+    data_busy = 1'b1;
+  endtask
+
+  // The held count is read and changed under the mailbox lock, so it is exact at the access.
+  task automatic slot_take(input data_job_t job, output int slot, output bit ok);
+    logic [31:0] value;
+    logic [1:0] resp;
+    bit at_limit;
+    longint unsigned start;
+    ok = 1'b0;
+    slot = -1;
+    start = cycle;
+    forever begin
+      if (job.epoch != reset_epoch) return;
+      mbx_lock();
+      at_limit = slots_held >= slot_limit;
+      mbx_read_unlocked(MBX_SLOT_ALLOC, gap_max, value, resp);
+      if (resp == AXI_RESP_OKAY && value[31]) slots_held++;
+      mbx_busy = 1'b0;
+
+      if (resp != AXI_RESP_OKAY)
+        okn_tb_top.tb_error($sformatf("SLOT_ALLOC answered %0d", resp));
+      if (resp == AXI_RESP_OKAY && value[31]) begin
+        slot = int'(value[4:0]);
+        last_slot = slot;
+        if (at_limit)
+          okn_tb_top.tb_error($sformatf(
+                              "SLOT_ALLOC gave slot %0d with %0d held at FW_SLOT_LIMIT %0d",
+                              slot,
+                              slots_held - 1,
+                              slot_limit
+                              ));
+        if (job.epoch != reset_epoch) begin
+          slot_free(slot, reset_epoch);
+          return;
+        end
+        ok = 1'b1;
+        return;
+      end
+
+      // Limits are set before the FTL holds grants, so a zero below the limit is a fault.
+      alloc_zero++;
+      if (at_limit) begin
+        alloc_zero_at_limit++;
+      end else if (job.epoch == reset_epoch) begin
+        okn_tb_top.tb_error($sformatf(
+                            "SLOT_ALLOC read zero with %0d held, below FW_SLOT_LIMIT %0d",
+                            slots_held,
+                            slot_limit
+                            ));
+        return;
+      end
+      if (cycle - start > longint'(task_timeout)) begin
+        okn_tb_top.tb_error($sformatf("no slot for tag %0d within %0d cycles", job.tag,
+                                      task_timeout));
+        return;
+      end
+      repeat (rand_range(1, alloc_retry)) @(posedge clk);
+    end
+  endtask
+
+  task automatic slot_free(input int slot, input int epoch);
+    logic [1:0] resp;
+    mbx_lock();
+    mbx_write_unlocked(MBX_SLOT_FREE, 32'(slot), gap_max, resp);
+    if (resp == AXI_RESP_OKAY && epoch == reset_epoch) slots_held--;
+    mbx_busy = 1'b0;
+    if (resp != AXI_RESP_OKAY && epoch == reset_epoch)
+      okn_tb_top.tb_error($sformatf("SLOT_FREE of slot %0d answered %0d", slot, resp));
+  endtask
+
+  task automatic fill_slot(input int index, input data_job_t job, input int slot,
+                           input int offset, input int length, output bit ok);
+    logic [1:0] resp;
+    bit [31:0] value;
+    ok = 1'b1;
+    worker_data[index].delete();
+    for (int row = 0; 64 * row < length; row++) begin
+      data_lock();
+      mbx_write(MBX_SLOT_ROW, (32'(row) << 8) | 32'(slot), resp);
+      for (int k = 0; k < 16 && 64 * row + 4 * k < length; k++) begin
+        value = data_dword(job.serial, offset + 64 * row + 4 * k);
+        mbx_write(MBX_SLOT_DATA + 16'(4 * k), value, resp);
+        if (resp != AXI_RESP_OKAY) begin
+          data_busy = 1'b0;
+          ok = 1'b0;
+          if (job.epoch == reset_epoch)
+            okn_tb_top.tb_error($sformatf(
+                                "SLOT_DATA write to held slot %0d row %0d answered %0d",
+                                slot,
+                                row,
+                                resp
+                                ));
+          return;
+        end
+        worker_data[index].push_back(value);
+        window_dwords_written++;
+      end
+      data_busy = 1'b0;
+    end
+  endtask
+
+  // The reference model hears of the task before the mailbox lock drops, so before any done event.
+  task automatic task_post(input int index, input data_job_t job, input int slot, input int offset,
+                           input int length, output bit ok);
+    logic [1:0] resp;
+    data_lock();
+    mbx_set(MBX_TASK_XFER, 32'(job.xfer));
+    mbx_set(MBX_TASK_OFFSET, 32'(offset));
+    mbx_set(MBX_TASK_LEN, 32'(length));
+    mbx_lock();
+    mbx_write_unlocked(MBX_TASK_POST, (32'(job.to_host) << 24) | (32'(slot) << 16) | 32'(job.tag),
+                       gap_max, resp);
+    if (resp == AXI_RESP_OKAY) begin
+      tasks_posted++;
+      okn_tb_top.u_ref.ref_task_posted(job.tag, job.cid, slot, job.to_host, job.xfer, offset,
+                                       length, job.prp1, job.prp2, worker_data[index]);
+    end
+    mbx_busy  = 1'b0;
+    data_busy = 1'b0;
+    ok = resp == AXI_RESP_OKAY;
+    if (!ok && job.epoch == reset_epoch)
+      okn_tb_top.tb_error($sformatf(
+                          "TASK_POST of tag %0d slot %0d offset %0d refused", job.tag, slot, offset
+                          ));
+  endtask
+
+  task automatic task_wait(input data_job_t job, input int slot, output int result,
+                           output bit ok);
+    task_done_t done;
+    longint unsigned start;
+    ok = 1'b0;
+    result = -1;
+    start = cycle;
+    forever begin
+      if (done_by_tag.exists(job.tag) && done_by_tag[job.tag].size() != 0 &&
+          done_by_tag[job.tag][0].due <= cycle)
+        break;
+      if (cycle - start > longint'(task_timeout)) begin
+        okn_tb_top.tb_error($sformatf(
+                            "no task done event for tag %0d slot %0d within %0d cycles",
+                            job.tag,
+                            slot,
+                            task_timeout
+                            ));
+        return;
+      end
+      @(posedge clk);
+    end
+    done   = done_by_tag[job.tag].pop_front();
+    result = done.result;
+    if (done.slot != slot || done.to_host != job.to_host)
+      okn_tb_top.tb_error($sformatf(
+                          "task done for tag %0d names slot %0d direction %0d, posted %0d %0d",
+                          job.tag,
+                          done.slot,
+                          done.to_host,
+                          slot,
+                          job.to_host
+                          ));
+    if (result == TASK_RESULT_DISCARDED && job.epoch == reset_epoch)
+      okn_tb_top.tb_error($sformatf("task of tag %0d discarded with no controller reset",
+                                    job.tag));
+    ok = job.epoch == reset_epoch && result != TASK_RESULT_DISCARDED;
+  endtask
+
+  // Host-to-device data is read back through the window and compared with the model's bytes.
+  task automatic check_slot(input data_job_t job, input int slot, input int length,
+                            output bit ok);
+    logic [1:0] resp;
+    logic [31:0] value;
+    bit [31:0] expected;
+    ok = 1'b1;
+    for (int row = 0; 64 * row < length; row++) begin
+      data_lock();
+      mbx_write(MBX_SLOT_ROW, (32'(row) << 8) | 32'(slot), resp);
+      for (int k = 0; k < 16 && 64 * row + 4 * k < length; k++) begin
+        mbx_read_resp(MBX_SLOT_DATA + 16'(4 * k), value, resp);
+        if (resp != AXI_RESP_OKAY) begin
+          data_busy = 1'b0;
+          ok = 1'b0;
+          if (job.epoch == reset_epoch)
+            okn_tb_top.tb_error($sformatf(
+                                "SLOT_DATA read of held slot %0d row %0d answered %0d",
+                                slot,
+                                row,
+                                resp
+                                ));
+          return;
+        end
+        expected = okn_tb_top.u_ref.ref_task_slot_dword(job.tag, 16 * row + k);
+        window_dwords_checked++;
+        if (value != expected) begin
+          window_mismatches++;
+          if (window_mismatches <= 4)
+            okn_tb_top.tb_error($sformatf(
+                                "tag %0d slot %0d row %0d dword %0d reads %h through the window, host gave %h",
+                                job.tag,
+                                slot,
+                                row,
+                                k,
+                                value,
+                                expected
+                                ));
+        end
+      end
+      data_busy = 1'b0;
+    end
+  endtask
+
+  task automatic run_job(input int index, input data_job_t job);
+    int slot;
+    int result;
+    int length;
+    bit ok;
+    logic [14:0] status;
+    pending_t entry;
+    status = '0;
+    for (int offset = 0; offset < job.xfer; offset += PAGE_BYTES) begin
+      length = job.xfer - offset < PAGE_BYTES ? job.xfer - offset : PAGE_BYTES;
+      slot_take(job, slot, ok);
+      if (!ok) return;
+      worker_data[index].delete();
+      if (job.to_host) begin
+        fill_slot(index, job, slot, offset, length, ok);
+        if (!ok) return;
+      end
+      task_post(index, job, slot, offset, length, ok);
+      if (!ok) return;
+      task_wait(job, slot, result, ok);
+      if (!ok) return;
+      if (!job.to_host && result == TASK_RESULT_DONE) begin
+        check_slot(job, slot, length, ok);
+        if (!ok) return;
+      end
+      slot_free(slot, job.epoch);
+      if (result != TASK_RESULT_DONE) begin
+        tasks_failed++;
+        status = result == TASK_RESULT_XFER_ERROR ? STATUS_DATA_XFER_ERROR :
+            STATUS_INVALID_PRP_OFFSET;
+        break;
+      end
+    end
+    if (job.epoch != reset_epoch) return;
+
+    entry.tag = job.tag;
+    entry.opcode = job.opcode;
+    entry.cid = job.cid;
+    entry.status = status;
+    entry.dw0 = dw0_for(job.cid);
+    entry.due = cycle + longint'(rand_range(lat_min, lat_max));
+    pending.push_back(entry);
+    data_cmds_done++;
+  endtask
+
+  task automatic data_worker(input int index);
+    data_job_t job;
+    forever begin
+      @(posedge clk);
+      if (!rst_n || index >= data_workers || data_jobs.size() == 0) continue;
+      job = data_jobs.pop_front();
+      workers_busy++;
+      run_job(index, job);
+      workers_busy--;
+    end
+  endtask
+
+  for (genvar index = 0; index < NUM_DATA_WORKERS; index++) begin : g_data_worker
+    initial data_worker(index);
+  end
+
+  // Firmware acknowledges the controller reset itself, holding the mailbox and the window
+  // from before the clear, so the SLOT_DATA read is the first access after it. The probed
+  // slot is the lowest one firmware holds after the reset event. The test clears auto_ack
+  // and waits for the reset event first.
+  task automatic ack_reset_and_probe(output logic [31:0] held_before, output int slot,
+                                     output logic [1:0] resp, output logic [31:0] data,
+                                     output bit armed);
+    logic [1:0] access_resp;
+    logic [31:0] value;
+    data_lock();
+    mbx_lock();
+    mbx_read_unlocked(MBX_SLOT_HELD, 0, held_before, access_resp);
+    slot = 0;
+    for (int s = MAX_SLOTS - 1; s >= 0; s--) if (held_before[s]) slot = s;
+    mbx_write_unlocked(MBX_SLOT_ROW, 32'(slot), 0, access_resp);
+
+    // events first, or the clear would empty the FIFO under firmware
+    forever begin
+      mbx_read_unlocked(MBX_EVT_POP, 0, value, access_resp);
+      if (!value[31]) break;
+      take_event(value);
+    end
+    mbx_write_unlocked(MBX_CTRL_ACK, 32'h1, 0, access_resp);
+    reset_ack_owed = 1'b0;
+    acks_sent++;
+
+    armed = okn_tb_top.nvme_ftl_abort_req;
+    while (okn_tb_top.nvme_ftl_abort_req) @(posedge clk);
+    mbx_read_unlocked(MBX_SLOT_DATA, 0, data, resp);
+    mbx_busy  = 1'b0;
+    data_busy = 1'b0;
   endtask
 
   initial begin
