@@ -566,6 +566,230 @@ module okn_ref_model
     completed++;
   endtask
 
+  // FIRMWARE DATA TASKS
+  // Firmware reports each TASK_POST that answered OKAY and each task done event. The model
+  // maps the task's transfer bytes to host addresses from the command's PRPs, predicts the
+  // result, checks device-to-host bytes in host memory at the done event and gives firmware
+  // the host-to-device bytes to compare with the slot.
+  localparam int TASK_DONE = 0;
+  localparam int TASK_XFER_ERROR = 1;
+  localparam int TASK_PRP_OFFSET = 2;
+  localparam int TASK_DISCARDED = 3;
+
+  typedef struct {
+    int tag;
+    int cid;
+    int slot;
+    bit to_host;
+    int xfer;
+    int offset;
+    int length;
+    logic [63:0] prp1;
+    logic [63:0] prp2;
+    int predicted;
+    bit after_reset;  // a controller reset began while the task was in flight
+    bit [31:0] data[$];  // slot dwords for device to host, host dwords for host to device
+    longint unsigned addr[$];
+  } fw_task_t;
+
+  fw_task_t task_live[int];  // by command tag
+  fw_task_t task_ended[int];
+  int task_declared[longint];  // result set by the test, by CID and transfer offset
+  int tasks_posted;
+  int tasks_reported;
+  int tasks_discarded;
+  int task_bytes_checked;
+
+  function automatic longint task_declared_key(int cid, int offset);
+    return (longint'(cid & 32'hFFFF) << 32) | longint'(offset);
+  endfunction
+
+  // An error the model cannot see in the PRPs, such as an injected response.
+  task automatic ref_task_expect(input int cid, input int offset, input int result);
+    task_declared[task_declared_key(cid, offset)] = result;
+  endtask
+
+  function automatic int task_pages(fw_task_t t);
+    return int'(((t.prp1 & 64'hFFF) + longint'(t.xfer) + longint'(PAGE_BYTES) - 1) /
+                longint'(PAGE_BYTES));
+  endfunction
+
+  // Page index of the transfer to its host page, walking the list and its chain pointers.
+  // Returns 0 when the list entry has a nonzero offset.
+  function automatic bit task_page(fw_task_t t, int index, output longint unsigned base);
+    longint unsigned list;
+    longint unsigned entry;
+    int first;
+    int remaining;
+    int slots;
+    base = 0;
+    if (index == 0) begin
+      base = t.prp1 & ~64'hFFF;
+      return 1'b1;
+    end
+    if (task_pages(t) == 2) begin
+      base = t.prp2;
+      return 1'b1;
+    end
+    list = t.prp2;
+    first = 1;
+    remaining = task_pages(t) - 1;
+    forever begin
+      slots = int'((PAGE_BYTES - (list & 64'hFFF)) / 8);
+      if (remaining > slots && index >= first + slots - 1) begin
+        list = okn_tb_top.u_mem.read_qword(list + 8 * longint'(slots - 1));
+        first += slots - 1;
+        remaining -= slots - 1;
+      end else begin
+        entry = okn_tb_top.u_mem.read_qword(list + 8 * longint'(index - first));
+        base  = entry & ~64'hFFF;
+        return entry[11:0] == 12'h000;
+      end
+    end
+  endfunction
+
+  function automatic int task_predict(inout fw_task_t t);
+    longint unsigned position;
+    longint unsigned base;
+    int pages;
+    int page;
+    pages = task_pages(t);
+    if (task_declared.exists(task_declared_key(t.cid, t.offset)))
+      return task_declared[task_declared_key(t.cid, t.offset)];
+    if (t.prp1[1:0] != 2'b00) return TASK_PRP_OFFSET;
+    if (pages == 2 && t.prp2[11:0] != 12'h000) return TASK_PRP_OFFSET;
+    if (pages > 2 && t.prp2[2:0] != 3'b000) return TASK_PRP_OFFSET;
+    page = -1;
+    for (int k = 0; 4 * k < t.length; k++) begin
+      position = (t.prp1 & 64'hFFF) + longint'(t.offset + 4 * k);
+      if (int'(position >> 12) != page) begin
+        page = int'(position >> 12);
+        if (!task_page(t, page, base)) return TASK_PRP_OFFSET;
+      end
+      t.addr.push_back(base + (position & 64'hFFF));
+    end
+    return TASK_DONE;
+  endfunction
+
+  task automatic ref_task_posted(input int tag, input int cid, input int slot, input bit to_host,
+                                 input int xfer, input int offset, input int length,
+                                 input logic [63:0] prp1, input logic [63:0] prp2,
+                                 input bit [31:0] slot_data[$]);
+    fw_task_t t;
+    if (task_live.exists(tag))
+      mismatch($sformatf("TASK_POST of tag %0d taken while a task of that tag is in flight", tag));
+    t.tag = tag;
+    t.cid = cid;
+    t.slot = slot;
+    t.to_host = to_host;
+    t.xfer = xfer;
+    t.offset = offset;
+    t.length = length;
+    t.prp1 = prp1;
+    t.prp2 = prp2;
+    t.after_reset = 1'b0;
+    t.predicted = task_predict(t);
+    if (to_host) begin
+      t.data = slot_data;
+      if (t.data.size() != length / 4)
+        mismatch($sformatf("tag %0d task of %0d bytes posted with %0d slot dwords", tag, length,
+                           t.data.size()));
+    end else if (t.predicted == TASK_DONE) begin
+      foreach (t.addr[k]) t.data.push_back(okn_tb_top.u_mem.read_dword(t.addr[k]));
+    end
+    task_live[tag] = t;
+    tasks_posted++;
+  endtask
+
+  task automatic ref_task_ctrl_reset();
+    foreach (task_live[tag]) task_live[tag].after_reset = 1'b1;
+  endtask
+
+  task automatic ref_task_done(input int tag, input int slot, input bit to_host, input int result);
+    fw_task_t t;
+    string where;
+    int wrong;
+    bit [31:0] seen;
+    if (!task_live.exists(tag)) begin
+      mismatch($sformatf("task done event for tag %0d slot %0d with no task in flight", tag, slot));
+      return;
+    end
+    t = task_live[tag];
+    task_live.delete(tag);
+    tasks_reported++;
+    where = $sformatf(
+        "tag %0d cid %0d slot %0d %s xfer %0d offset %0d length %0d prp1 0x%0h prp2 0x%0h",
+        tag,
+        t.cid,
+        t.slot,
+        t.to_host ? "to host" : "to device",
+        t.xfer,
+        t.offset,
+        t.length,
+        t.prp1,
+        t.prp2
+    );
+    if (slot != t.slot || to_host != t.to_host)
+      mismatch($sformatf("task done names slot %0d direction %0d: %s", slot, to_host, where));
+    if (result == TASK_DISCARDED) begin
+      tasks_discarded++;
+      if (!t.after_reset) mismatch($sformatf("task discarded with no controller reset: %s", where));
+      return;
+    end
+    if (result != t.predicted) begin
+      mismatch($sformatf("task result %0d, expected %0d: %s", result, t.predicted, where));
+      return;
+    end
+    task_ended[tag] = t;
+    if (!t.to_host || result != TASK_DONE) return;
+
+    // every byte the task moved is in host memory by its done event
+    wrong = 0;
+    foreach (t.addr[k]) begin
+      seen = okn_tb_top.u_mem.read_dword(t.addr[k]);
+      task_bytes_checked += 4;
+      if (seen != t.data[k]) begin
+        if (wrong == 0)
+          mismatch($sformatf(
+                   "host dword at 0x%0h (transfer byte %0d) is %h, slot held %h: %s",
+                   t.addr[k],
+                   t.offset + 4 * k,
+                   seen,
+                   t.data[k],
+                   where
+                   ));
+        wrong++;
+      end
+    end
+    if (wrong > 1) mismatch($sformatf("%0d host dwords wrong in all: %s", wrong, where));
+  endtask
+
+  function automatic bit [31:0] ref_task_slot_dword(int tag, int index);
+    if (!task_ended.exists(tag) || index >= task_ended[tag].data.size()) begin
+      mismatch($sformatf("firmware checks dword %0d of tag %0d, which has no ended task", index,
+                         tag));
+      return 32'h0;
+    end
+    return task_ended[tag].data[index];
+  endfunction
+
+  // Every task the block took has reported done, once.
+  task automatic ref_task_final_check();
+    foreach (task_live[tag]) begin
+      mismatch($sformatf("no task done event for tag %0d slot %0d offset %0d", tag,
+                         task_live[tag].slot, task_live[tag].offset));
+    end
+    $display("REF TASKS posted %0d reported %0d discarded %0d, host bytes checked %0d",
+             tasks_posted, tasks_reported, tasks_discarded, task_bytes_checked);
+  endtask
+
+  // Tasks do not survive rst_n.
+  always @(negedge okn_tb_top.rst_n) begin
+    task_live.delete();
+    task_ended.delete();
+    task_declared.delete();
+  end
+
   // END OF TEST
   function automatic int ref_error_count();
     return errors;
