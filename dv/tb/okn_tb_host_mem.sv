@@ -84,6 +84,7 @@ module okn_tb_host_mem
   int writes_outstanding;
   int cqe_count;
   int msix_count;
+  int ord_passed;  // CQEs that found every listed data byte written ahead of them
 
   // MEMORY ACCESS
   function automatic void write_byte(longint unsigned addr, byte unsigned value);
@@ -268,6 +269,7 @@ module okn_tb_host_mem
         end
       end
     end
+    ord_passed++;
     ord_drop(key);
   endfunction
 
