@@ -325,6 +325,7 @@ module okn_tb_top;
   `include "okn_tb_tests.sv"
   `include "okn_tb_tests_model.sv"
   `include "okn_tb_tests_review.sv"
+  `include "okn_tb_tests_fw.sv"
 
   // TEST SELECTION
   initial begin

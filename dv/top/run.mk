@@ -22,7 +22,13 @@ TOP_TESTS_MODEL := admit_single_entry cq_room_consecutive_doorbells cq_room_shar
 TOP_TESTS_REVIEW := shutdown_aer cq_stall_isolation single_queue_contract write_fairness stop_delete_race
 TOP_TESTS += $(TOP_TESTS_MODEL) $(TOP_TESTS_REVIEW)
 
-TB_INCS := dv/tb/okn_tb_tests.sv dv/tb/okn_tb_tests_model.sv dv/tb/okn_tb_tests_review.sv
+# Firmware data tasks and the slot window
+TOP_TESTS_FW := fw_identify fw_log_page_list fw_to_device fw_task_errors fw_cc_en_tasks \
+	fw_slot_limit_ftl fw_dr07
+TOP_TESTS += $(TOP_TESTS_FW)
+
+TB_INCS := dv/tb/okn_tb_tests.sv dv/tb/okn_tb_tests_model.sv dv/tb/okn_tb_tests_review.sv \
+	dv/tb/okn_tb_tests_fw.sv
 
 TB_SRCS := dv/tb/okn_ref_model.sv dv/tb/okn_tb_host_mem.sv dv/tb/okn_tb_host_drv.sv \
 	dv/tb/okn_tb_ftl.sv dv/tb/okn_tb_fw.sv dv/tb/okn_tb_top.sv
