@@ -10,7 +10,6 @@ localparam int FW_KEY_BASE = 32'h00FA_0000;  // driver page keys of an SQ id no 
 localparam bit [31:0] FW_CANARY = 32'hC0FF_EE00;
 
 int fw_key_next;
-int fw_registered;  // data commands whose CQE the host memory model checks for order
 
 // PORT MONITORS
 bit fw_media_watch;
@@ -34,11 +33,21 @@ function automatic bit fw_to_host(logic [7:0] opcode);
       opcode == FW_OPC_VENDOR_TO_HOST;
 endfunction
 
-task automatic fw_bring_up(input int slots = FW_SLOTS, input int workers = FW_SLOTS);
+// The FTL takes its 16 grants right after reset, before firmware can set FW_SLOT_LIMIT, and
+// SLOT_ALLOC reads zero until the FTL is back within its share. An idle FTL never returns a
+// grant, so 64 KB of Reads on I/O queue 1 use up the old grants first.
+task automatic fw_bring_up(input int slots = FW_SLOTS, input int workers = FW_SLOTS,
+                           input int vector = 1);
+  bit ok;
   bring_up();
   u_fw.set_slot_limit(slots);
   u_fw.data_workers = workers;
   u_fw.data_on = 1'b1;
+  u_drv.create_io_queue(1, 64, .vector(vector));
+  for (int i = 0; i < 4; i++) io(1, OPC_READ, 16384, 0, NS_SMALL, 64'(900000 + i * 32));
+  u_drv.wait_idle(100000, ok);
+  check(ok, "Reads before the firmware tests did not finish");
+  u_fw.alloc_strict = 1'b1;
 endtask
 
 // An admin data command with its buffer in host memory. Device-to-host buffers start as a
@@ -73,8 +82,9 @@ task automatic fw_data_cmd(input logic [7:0] opcode, input int bytes, input int 
     FW_OPC_IMAGE_DOWNLOAD: cdw10 = 32'(bytes / 4 - 1);
     default: cdw10 = 32'(bytes / 4);
   endcase
-  u_drv.submit(.sqid(0), .opcode(opcode), .nsid(0), .raw_prp(1'b1), .raw_prp1(prp1),
-               .raw_prp2(prp2), .ring(1'b0), .cdw10(cdw10), .cid(cid));
+  // Get Log Page shares opcode 02h with Read, and the driver then writes CDW10 from the SLBA.
+  u_drv.submit(.sqid(0), .opcode(opcode), .nsid(0), .slba(64'(cdw10)), .raw_prp(1'b1),
+               .raw_prp1(prp1), .raw_prp2(prp2), .ring(1'b0), .cdw10(cdw10), .cid(cid));
   if (exp_status != 0) u_drv.cmds[u_drv.cmd_key(0, cid)].exp_status = exp_status;
 
   if (to_host && exp_status == 0) begin
@@ -86,7 +96,6 @@ task automatic fw_data_cmd(input logic [7:0] opcode, input int bytes, input int 
       u_mem.ord_register(0, cid, addr, int'(piece));
       offset += piece;
     end
-    fw_registered++;
   end
   if (ring) u_drv.ring_sq(0);
 endtask
@@ -139,12 +148,14 @@ task automatic test_fw_identify();
   int cid;
   int key;
   int offsets[5] = '{0, 4, 256, 2048, 4092};
+  int checks_before;
   fw_bring_up();
+  checks_before = u_mem.ord_passed;
   foreach (offsets[i]) fw_data_cmd(FW_OPC_IDENTIFY, PAGE_BYTES, offsets[i], .cid(cid), .key(key));
   fw_end(400000);
   check(u_fw.tasks_posted == 5, $sformatf("%0d tasks posted for 5 Identify", u_fw.tasks_posted));
-  check(u_mem.ord_passed >= fw_registered, $sformatf(
-        "%0d CQE order checks passed for %0d Identify", u_mem.ord_passed, fw_registered));
+  check(u_mem.ord_passed - checks_before == 5, $sformatf(
+        "%0d CQE order checks passed for 5 Identify", u_mem.ord_passed - checks_before));
 endtask
 
 // Lists that start two or one entries before their page end chain at once.
@@ -154,15 +165,17 @@ task automatic test_fw_log_page_list();
   int sizes[5] = '{8192, 12288, 20480, 65536, 16384};
   int offsets[5] = '{'h200, 0, 'hFFC, 'h8, 'h100};
   int pads[5] = '{0, 2, 2, 0, 1};
+  int checks_before;
   fw_bring_up();
+  checks_before = u_mem.ord_passed;
   foreach (sizes[i]) begin
     fw_data_cmd(FW_OPC_GET_LOG_PAGE, sizes[i], offsets[i], pads[i], .cid(cid), .key(key));
   end
   fw_data_cmd(FW_OPC_VENDOR_TO_HOST, 10000, 'h40, 2, .cid(cid), .key(key));
   fw_end(800000);
   check(u_fw.tasks_posted == 33, $sformatf("%0d tasks posted, expected 33", u_fw.tasks_posted));
-  check(u_mem.ord_passed >= fw_registered, $sformatf(
-        "%0d CQE order checks passed for %0d commands", u_mem.ord_passed, fw_registered));
+  check(u_mem.ord_passed - checks_before == 6, $sformatf(
+        "%0d CQE order checks passed for 6 commands", u_mem.ord_passed - checks_before));
 endtask
 
 // HOST TO DEVICE
@@ -247,7 +260,6 @@ task automatic test_fw_cc_en_tasks();
   logic [31:0] value;
   longint unsigned start;
   fw_bring_up(6, 6);
-  u_drv.create_io_queue(1, 64);
 
   // slow host reads and write responses keep tasks in flight
   u_mem.rd_lat_min = 2000;
@@ -353,7 +365,7 @@ task automatic test_fw_slot_limit_ftl();
   bit ok;
   // five workers against four slots, so one of them always meets the limit
   fw_bring_up(FW_SLOTS, FW_SLOTS + 1);
-  for (int q = 1; q <= 4; q++) u_drv.create_io_queue(q, 64);
+  for (int q = 2; q <= 4; q++) u_drv.create_io_queue(q, 64);
 
   fw_read_phase(0, alone_rate, alone_media);
   u_drv.wait_idle(100000, ok);
@@ -388,7 +400,7 @@ task automatic test_fw_dr07();
   int key;
   int reads;
   int checks_before;
-  fw_bring_up();
+  fw_bring_up(.vector(16));
   u_fw.event_lat_min = 0;
   u_fw.event_lat_max = 0;
   u_fw.lat_min = 0;
@@ -397,7 +409,6 @@ task automatic test_fw_dr07();
   u_mem.w_ready_pct = 60;
   u_mem.b_lat_min = 2;
   u_mem.b_lat_max = 200;
-  u_drv.create_io_queue(1, 64, .vector(16));
   checks_before = u_mem.ord_passed;
   reads = 0;
   for (int i = 0; i < 16; i++) begin
@@ -407,7 +418,7 @@ task automatic test_fw_dr07();
     reads++;
   end
   fw_end(600000);
-  check(u_mem.ord_passed - checks_before >= 16 + reads, $sformatf(
+  check(u_mem.ord_passed - checks_before == 16 + reads, $sformatf(
         "%0d CQE order checks passed, expected %0d", u_mem.ord_passed - checks_before, 16 + reads));
 endtask
 
