@@ -652,6 +652,10 @@ module okn_tb_fw
     ok = 1'b1;
     worker_data[index].delete();
     for (int row = 0; 64 * row < length; row++) begin
+      if (job.epoch != reset_epoch) begin
+        ok = 1'b0;
+        return;
+      end
       data_lock();
       mbx_write(MBX_SLOT_ROW, (32'(row) << 8) | 32'(slot), resp);
       for (int k = 0; k < 16 && 64 * row + 4 * k < length; k++) begin
@@ -748,6 +752,10 @@ module okn_tb_fw
     bit [31:0] expected;
     ok = 1'b1;
     for (int row = 0; 64 * row < length; row++) begin
+      if (job.epoch != reset_epoch) begin
+        ok = 1'b0;
+        return;
+      end
       data_lock();
       mbx_write(MBX_SLOT_ROW, (32'(row) << 8) | 32'(slot), resp);
       for (int k = 0; k < 16 && 64 * row + 4 * k < length; k++) begin
