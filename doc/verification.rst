@@ -341,6 +341,189 @@ Cases where the design and the specification disagree are kept in
 ``dv/tests/cases/failures.txt`` with their stimulus, expected and seen
 behaviour, and the failing tests stay in the suite.
 
+Firmware data tasks
+-------------------
+
+These tests drive the slot window, data tasks and task done events of the
+mailbox at the top level. Firmware decodes the forwarded SQE itself and moves
+the command's data in tasks of at most 4 KB, one slot each, so the block's
+PRP walk for a task is checked against the model's own walk of the same list.
+
+Firmware model
+~~~~~~~~~~~~~~
+
+With ``data_on`` set, the firmware model serves five admin opcodes with data.
+Every other opcode keeps the behaviour described above, and the existing tests
+leave ``data_on`` clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Command
+     - Direction
+     - Transfer length
+   * - 02h
+     - Get Log Page
+     - device to host
+     - (NUMD + 1) x 4 bytes
+   * - 06h
+     - Identify
+     - device to host
+     - 4096 bytes
+   * - 11h
+     - Firmware Image Download
+     - host to device
+     - (NUMD + 1) x 4 bytes
+   * - C5h
+     - vendor command
+     - host to device
+     - CDW10 dwords
+   * - C6h
+     - vendor command
+     - device to host
+     - CDW10 dwords
+
+Each command is a job for one of up to eight workers (``data_workers``). For
+every 4 KB of the transfer a worker reads SLOT_ALLOC until it gets a slot,
+fills the slot through SLOT_ROW and SLOT_DATA for device-to-host data, writes
+TASK_XFER, TASK_OFFSET and TASK_LEN, posts TASK_POST and waits for the task's
+done event. Host-to-device data is then read back through the window and
+compared with the bytes the reference model took from host memory. The slot
+is freed after each task. The first task with a nonzero result ends the
+command, with Data Transfer Error (04h) for result 1 and Invalid PRP Offset
+(13h) for result 2. Firmware posts the completion with its usual random
+latency once every task has reported done.
+
+Timing is random and seeded. Every mailbox access waits 0 to ``gap_max``
+cycles, BREADY and RREADY follow ``bready_pct``, a done event is acted on
+``event_lat_min`` to ``event_lat_max`` cycles after it is popped (0 to 40 by
+default), and SLOT_ALLOC is read again 1 to ``alloc_retry`` cycles after it
+returns zero. Workers share one mailbox master, so SLOT_ROW and the TASK_*
+registers are written under a lock held for a whole row or post.
+
+The model counts the slots it holds under the mailbox lock, so each SLOT_ALLOC
+read knows whether it was made at FW_SLOT_LIMIT. A slot taken at the limit is
+always an error. A zero below the limit is an error once ``alloc_strict`` is
+set. The FTL model takes all 16 grants right after reset, before firmware can
+write FW_SLOT_LIMIT, and an idle FTL never returns a grant, so SLOT_ALLOC
+reads zero until Reads have used up the excess. Every firmware data test
+therefore starts with 64 KB of Reads on I/O queue 1 and sets
+``alloc_strict`` after them.
+
+After a controller reset event the workers give up their commands. A task
+still in flight must then end with result 3, and the slots are not freed by
+firmware, because the clear returns them.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The task block of ``okn_ref_model`` is separate from the command block and
+keeps its own table, keyed by command tag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Called by
+     - When
+   * - ``ref_task_posted(tag, cid, slot, to_host, xfer, offset, length, prp1, prp2, data)``
+     - firmware model
+     - TASK_POST answered OKAY, with the slot dwords of a device-to-host task
+   * - ``ref_task_done(tag, slot, to_host, result)``
+     - firmware model
+     - task done event popped
+   * - ``ref_task_ctrl_reset()``
+     - firmware model
+     - controller reset event popped
+   * - ``ref_task_slot_dword(tag, index)``
+     - firmware model
+     - host-to-device dword expected in the slot
+   * - ``ref_task_expect(cid, offset, result)``
+     - test
+     - result set by an injected error response
+   * - ``ref_task_final_check()``
+     - test
+     - end of a firmware data test
+
+At the post the model maps every dword of the task to its host address. Page
+0 is PRP1's page, page 1 is PRP2 when the transfer (TASK_XFER from PRP1's
+offset) needs two pages, and later pages come from the list in host memory,
+following a chain pointer in the last entry of a list page while more than one
+entry remains. The result is predicted as 2 when PRP1 is not dword aligned,
+PRP2 breaks its alignment rule, or a list entry the task uses has a nonzero
+offset, and as 0 otherwise, unless the test declared the result.
+
+At the done event the model checks the tag, slot and direction, and the
+result against the prediction. Result 3 is accepted only for a task that was
+in flight when firmware saw the controller reset event. For a device-to-host
+task with result 0 every dword at its host address must equal the dword
+firmware wrote into the slot, because the event comes after the B responses
+of all the task's writes. ``ref_task_final_check`` reports every task with no
+done event.
+
+Ordering is checked by the host memory model as for Reads. Before ringing a
+device-to-host command that should succeed, the test lists its host ranges
+with ``ord_register``, so its CQE must find every byte already written on its
+own AWID. ``ord_passed`` counts the CQEs that passed this check, and each
+test compares it with the number of commands it listed.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks beyond the common ones
+   * - ``top_fw_identify``
+     - Identify with PRP1 offsets 0, 0x4, 0x100, 0x800 and 0xFFC, so four
+       of them use PRP2
+     - five tasks, five CQEs behind their data
+   * - ``top_fw_log_page_list``
+     - Get Log Page of 8, 12, 16, 20 and 64 KB and a C6h command of 10,000
+       bytes, lists starting one or two entries before their page end
+       and PRP1 offsets up to 0xFFC
+     - 33 tasks, each CQE behind its data
+   * - ``top_fw_to_device``
+     - Firmware Image Download of 4, 8 and 16 KB and C5h commands of 12,000
+       and 3,000 bytes, one of them from PRP1 offset 0xFFC
+     - 10,918 dwords read back through the window match host memory
+   * - ``top_fw_task_errors``
+     - SLVERR on a PRP2 page write, on the list read the first task needs
+       and on a data read, DECERR on a data write, a list entry with an
+       offset and a PRP1 that is not dword aligned, then two clean commands
+     - results 1 and 2 where predicted, six failed tasks, statuses 04h and
+       13h
+   * - ``top_fw_cc_en_tasks``
+     - CC.EN cleared with at least three tasks in flight (host read latency
+       2,000 to 4,000 cycles, B latency 500 to 1,500), firmware reads a slot
+       it held in the first cycle after the clear, then enable and new tasks
+     - SLVERR and zero data on that read, SLOT_HELD zero, TASK_BUSY back to
+       zero, one done event per task, result 3 for the discarded ones
+   * - ``top_fw_slot_limit_ftl``
+     - twelve 128 KB Reads on four SQs alone, then again while five workers
+       keep 16 KB Get Log Page and Firmware Image Download commands running
+       against FW_SLOT_LIMIT 4
+     - SLOT_ALLOC reads zero at the limit, and the FTL keeps at least 8/9 of
+       its Read rate and of its media acceptance rate
+   * - ``top_fw_dr07``
+     - eight Identify and eight 8 KB Get Log Page commands, each completed
+       as soon as its last done event is popped, beside 16 Reads on an I/O
+       CQ with vector 16 (AWID 0, as the admin CQ), with AW and W
+       backpressure and B latency up to 200 cycles
+     - 32 CQEs, each behind every byte of its data on its AWID
+
+The FTL share comes from the mailbox specification, where a waiting window
+access takes an unused media cycle and goes ahead of the FTL only after 8 FTL
+accesses. ``top_fw_slot_limit_ftl`` measures the share twice. The Read rate is
+the bytes of the twelve Reads over the cycles from the first doorbell to the
+twelfth CQE. The media rate is the fraction of cycles with
+``ftl_buf_req_valid`` high in which ``buf_ftl_req_ready`` was also high. Both
+phases run with FW_SLOT_LIMIT 4, so the reserved slots do not enter the
+comparison.
+
 Regulator behind the arbiter
 ----------------------------
 

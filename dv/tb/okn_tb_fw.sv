@@ -156,6 +156,7 @@ module okn_tb_fw
   int job_serial;
   int slots_held;
   int last_slot;
+  bit [MAX_SLOTS-1:0] task_slots;  // slots with a task posted and no done event popped yet
   int tasks_posted;
   int tasks_done;
   int tasks_discarded;
@@ -554,6 +555,7 @@ module okn_tb_fw
     done.result = int'(data[17:16]);
     done.due = cycle + longint'(rand_range(event_lat_min, event_lat_max));
     done_by_tag[tag].push_back(done);
+    task_slots[done.slot] = 1'b0;
     tasks_done++;
     if (done.result == TASK_RESULT_DISCARDED) tasks_discarded++;
     okn_tb_top.u_ref.ref_task_done(tag, done.slot, done.to_host, done.result);
@@ -693,6 +695,7 @@ module okn_tb_fw
                        gap_max, resp);
     if (resp == AXI_RESP_OKAY) begin
       tasks_posted++;
+      task_slots[slot] = 1'b1;
       okn_tb_top.u_ref.ref_task_posted(job.tag, job.cid, slot, job.to_host, job.xfer, offset,
                                        length, job.prp1, job.prp2, worker_data[index]);
     end
@@ -853,21 +856,24 @@ module okn_tb_fw
     initial data_worker(index);
   end
 
-  // Firmware acknowledges the controller reset itself, holding the mailbox and the window
-  // from before the clear, so the SLOT_DATA read is the first access after it. The probed
-  // slot is the lowest one firmware holds after the reset event. The test clears auto_ack
-  // and waits for the reset event first.
+  // Firmware acknowledges the controller reset itself and reads a slot it holds with no task
+  // on it, once before the acknowledge and once on the first edge after the FTL abort request
+  // falls at the end of the reset. The mailbox and the window stay held from before the clear,
+  // so nothing else goes ahead of the second read. The test clears auto_ack and waits for the
+  // reset event first.
   task automatic ack_reset_and_probe(output logic [31:0] held_before, output int slot,
-                                     output logic [1:0] resp, output logic [31:0] data,
-                                     output bit armed);
+                                     output logic [1:0] resp_before, output logic [1:0] resp,
+                                     output logic [31:0] data, output bit armed);
     logic [1:0] access_resp;
     logic [31:0] value;
+    longint unsigned start;
     data_lock();
     mbx_lock();
     mbx_read_unlocked(MBX_SLOT_HELD, 0, held_before, access_resp);
-    slot = 0;
-    for (int s = MAX_SLOTS - 1; s >= 0; s--) if (held_before[s]) slot = s;
-    mbx_write_unlocked(MBX_SLOT_ROW, 32'(slot), 0, access_resp);
+    slot = -1;
+    for (int s = MAX_SLOTS - 1; s >= 0; s--) if (held_before[s] && !task_slots[s]) slot = s;
+    mbx_write_unlocked(MBX_SLOT_ROW, 32'(slot < 0 ? 0 : slot), 0, access_resp);
+    mbx_read_unlocked(MBX_SLOT_DATA, 0, value, resp_before);
 
     // events first, or the clear would empty the FIFO under firmware
     forever begin
@@ -879,6 +885,9 @@ module okn_tb_fw
     reset_ack_owed = 1'b0;
     acks_sent++;
 
+    start = cycle;
+    while (!okn_tb_top.nvme_ftl_abort_req && cycle - start < longint'(task_timeout))
+      @(posedge clk);
     armed = okn_tb_top.nvme_ftl_abort_req;
     while (okn_tb_top.nvme_ftl_abort_req) @(posedge clk);
     mbx_read_unlocked(MBX_SLOT_DATA, 0, data, resp);

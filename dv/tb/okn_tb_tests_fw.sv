@@ -255,6 +255,7 @@ task automatic test_fw_cc_en_tasks();
   int slot;
   int in_flight;
   logic [1:0] resp;
+  logic [1:0] resp_before;
   logic [31:0] data;
   logic [31:0] held_before;
   logic [31:0] value;
@@ -282,13 +283,15 @@ task automatic test_fw_cc_en_tasks();
     u_drv.disable_ctrl(1'b0, 400000, ok);
     begin
       wait_for_event(EVT_CTRL_RESET, 24'h0, 24'h0, 100000, found);
-      if (found) u_fw.ack_reset_and_probe(held_before, slot, resp, data, armed);
+      if (found) u_fw.ack_reset_and_probe(held_before, slot, resp_before, resp, data, armed);
     end
   join
   u_fw.auto_ack = 1'b1;
   check(found, "no controller reset event");
-  check(held_before != 0, "firmware held no slot when the reset started");
-  check(armed, "the FTL abort request was already low when firmware acknowledged");
+  check(slot >= 0, $sformatf("every slot firmware held (%h) had a task in flight", held_before));
+  check(resp_before == AXI_RESP_OKAY, $sformatf(
+        "SLOT_DATA of held slot %0d during the reset answered %0d", slot, resp_before));
+  check(armed, "the FTL abort request never rose after firmware acknowledged");
   check(resp == AXI_RESP_SLVERR && data == 0, $sformatf(
         "SLOT_DATA of slot %0d right after the clear answered %0d with %h", slot, resp, data));
   u_fw.config_read(FW_MBX_SLOT_HELD, value);
@@ -362,6 +365,8 @@ task automatic test_fw_slot_limit_ftl();
   real alone_media;
   real busy_media;
   int tasks_before;
+  int zeros_before;
+  int zeros_during;
   bit ok;
   // five workers against four slots, so one of them always meets the limit
   fw_bring_up(FW_SLOTS, FW_SLOTS + 1);
@@ -376,17 +381,20 @@ task automatic test_fw_slot_limit_ftl();
   join_none
   repeat (5000) @(posedge clk);
   tasks_before = u_fw.tasks_posted;
+  zeros_before = u_fw.alloc_zero_at_limit;
   fw_read_phase(1, busy_rate, busy_media);
+  zeros_during = u_fw.alloc_zero_at_limit - zeros_before;
   fw_load_on = 1'b0;
   while (fw_load_running) @(posedge clk);
 
-  $display("fw_slot_limit_ftl: Reads %0.2f bytes/cycle alone, %0.2f with firmware, %0d tasks meanwhile",
-           alone_rate, busy_rate, u_fw.tasks_posted - tasks_before);
+  $display(
+      "fw_slot_limit_ftl: Reads %0.2f bytes/cycle alone, %0.2f with firmware, %0d tasks and %0d SLOT_ALLOC zeros at the limit meanwhile",
+      alone_rate, busy_rate, u_fw.tasks_posted - tasks_before, zeros_during);
   $display("fw_slot_limit_ftl: FTL media requests taken %0.3f alone, %0.3f with firmware",
            alone_media, busy_media);
   measure("fw_ftl_read_rate_share", busy_rate / alone_rate, "of alone", 8.0 / 9.0, 1'b0);
   measure("fw_ftl_media_share", busy_media / alone_media, "of alone", 8.0 / 9.0, 1'b0);
-  check(u_fw.alloc_zero_at_limit != 0, "firmware never met FW_SLOT_LIMIT");
+  check(zeros_during != 0, "firmware never met FW_SLOT_LIMIT while the Reads ran");
   check(u_fw.tasks_posted - tasks_before >= 4, $sformatf(
         "only %0d tasks while the Reads ran", u_fw.tasks_posted - tasks_before));
   fw_end(600000);
