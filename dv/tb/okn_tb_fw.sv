@@ -856,6 +856,24 @@ module okn_tb_fw
     initial data_worker(index);
   end
 
+  // A slot firmware holds with no task, for window accesses around a reset.
+  task automatic take_spare_slot(output int slot);
+    data_job_t job;
+    logic [1:0] resp;
+    bit ok;
+    job = '{default: 0};
+    job.epoch = reset_epoch;
+    slot_take(job, slot, ok);
+    if (!ok) begin
+      slot = -1;
+      return;
+    end
+    data_lock();
+    mbx_write(MBX_SLOT_ROW, 32'(slot), resp);
+    mbx_write(MBX_SLOT_DATA, 32'h5EED_0000 | 32'(slot), resp);
+    data_busy = 1'b0;
+  endtask
+
   // Firmware acknowledges the controller reset itself and reads a slot it holds with no task
   // on it, once before the acknowledge and once on the first edge after the FTL abort request
   // falls at the end of the reset. The mailbox and the window stay held from before the clear,

@@ -260,7 +260,10 @@ task automatic test_fw_cc_en_tasks();
   logic [31:0] held_before;
   logic [31:0] value;
   longint unsigned start;
-  fw_bring_up(6, 6);
+  int spare;
+  fw_bring_up(6, 5);
+  u_fw.take_spare_slot(spare);
+  check(spare >= 0, "no spare slot for the reset probe");
 
   // slow host reads and write responses keep tasks in flight
   u_mem.rd_lat_min = 2000;
@@ -288,7 +291,8 @@ task automatic test_fw_cc_en_tasks();
   join
   u_fw.auto_ack = 1'b1;
   check(found, "no controller reset event");
-  check(slot >= 0, $sformatf("every slot firmware held (%h) had a task in flight", held_before));
+  check(slot == spare, $sformatf(
+        "probe chose slot %0d, spare slot %0d, held %h", slot, spare, held_before));
   check(resp_before == AXI_RESP_OKAY, $sformatf(
         "SLOT_DATA of held slot %0d during the reset answered %0d", slot, resp_before));
   check(armed, "the FTL abort request never rose after firmware acknowledged");
