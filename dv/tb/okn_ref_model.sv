@@ -567,10 +567,7 @@ module okn_ref_model
   endtask
 
   // FIRMWARE DATA TASKS
-  // Firmware reports each TASK_POST that answered OKAY and each task done event. The model
-  // maps the task's transfer bytes to host addresses from the command's PRPs, predicts the
-  // result, checks device-to-host bytes in host memory at the done event and gives firmware
-  // the host-to-device bytes to compare with the slot.
+  // Host addresses come from the model's own walk of the command's PRPs, read at the post.
   localparam int TASK_DONE = 0;
   localparam int TASK_XFER_ERROR = 1;
   localparam int TASK_PRP_OFFSET = 2;
