@@ -497,11 +497,15 @@ Tests
      - results 1 and 2 where predicted, six failed tasks, statuses 04h and
        13h
    * - ``top_fw_cc_en_tasks``
-     - CC.EN cleared with at least three tasks in flight (host read latency
-       2,000 to 4,000 cycles, B latency 500 to 1,500), firmware reads a slot
-       it held in the first cycle after the clear, then enable and new tasks
-     - SLVERR and zero data on that read, SLOT_HELD zero, TASK_BUSY back to
-       zero, one done event per task, result 3 for the discarded ones
+     - five workers and a spare slot at FW_SLOT_LIMIT 6, CC.EN cleared with
+       at least three tasks in flight (host read latency 2,000 to 4,000
+       cycles, B latency 500 to 1,500). Firmware acknowledges the reset
+       itself and reads a held slot with no task before its acknowledge and
+       again on the first edge after ``nvme_ftl_abort_req`` falls. Then the
+       controller is enabled again and new tasks run
+     - OKAY before the acknowledge, SLVERR with zero data after the clear,
+       SLOT_HELD zero, TASK_BUSY back to zero, one done event per task and
+       at least one result 3
    * - ``top_fw_slot_limit_ftl``
      - twelve 128 KB Reads on four SQs alone, then again while five workers
        keep 16 KB Get Log Page and Firmware Image Download commands running
@@ -523,6 +527,82 @@ twelfth CQE. The media rate is the fraction of cycles with
 ``ftl_buf_req_valid`` high in which ``buf_ftl_req_ready`` was also high. Both
 phases run with FW_SLOT_LIMIT 4, so the reserved slots do not enter the
 comparison.
+
+Results
+~~~~~~~
+
+Seed 1 was run with ``make -f dv/top/run.mk top_fw_<name>`` and seeds 2 and 3
+by running the same binary with ``+SEED`` and ``+verilator+seed``. No
+assertion fired in any run. The last changes to the firmware model and to
+``top_fw_cc_en_tasks`` only touched the reset probe, so seeds 2 and 3 of
+``top_fw_identify``, ``top_fw_log_page_list``, ``top_fw_to_device``,
+``top_fw_task_errors`` and ``top_fw_dr07`` come from a binary built before
+them. The other top-level tests were not run again, except
+``top_smoke_read``, ``top_admin_forward``, ``top_cc_en_toggle`` and
+``top_reset_first_cycle`` on seed 1, which pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seeds 1, 2, 3
+     - Tasks (seed 1)
+     - Host bytes checked by the model (seed 1)
+   * - ``top_fw_identify``
+     - pass, pass, pass
+     - 5
+     - 20,480
+   * - ``top_fw_log_page_list``
+     - pass, pass, pass
+     - 33
+     - 132,880
+   * - ``top_fw_to_device``
+     - pass, pass, pass
+     - 11
+     - 43,672 read back through the window by firmware
+   * - ``top_fw_task_errors``
+     - pass, pass, pass
+     - 13, of which 6 failed as predicted
+     - 16,384
+   * - ``top_fw_cc_en_tasks``
+     - pass, pass, pass
+     - 8, of which 4 discarded with result 3 (5 on seeds 2 and 3)
+     - 4,096, and 8,192 read back
+   * - ``top_fw_slot_limit_ftl``
+     - pass, pass, pass
+     - 32
+     - 65,536, and 65,536 read back
+   * - ``top_fw_dr07``
+     - pass, pass, pass
+     - 24
+     - 98,304, and 32 CQEs behind their data
+
+.. list-table:: FTL share with firmware at FW_SLOT_LIMIT 4 (``top_fw_slot_limit_ftl``, seed 1)
+   :header-rows: 1
+
+   * - Figure
+     - Limit
+     - Alone
+     - With firmware
+     - Ratio
+   * - 128 KB Read rate
+     - 8/9 of alone
+     - 31.89 bytes/cycle
+     - 30.33 bytes/cycle
+     - 0.95
+   * - FTL media requests accepted per cycle waiting
+     - 8/9 of alone
+     - 0.501
+     - 0.476
+     - 0.95
+
+The firmware model moves little data in this test. Every window access is
+one AXI4-Lite transfer of the shared mailbox master, so firmware finished
+only 4 or 5 tasks during the 52,000 cycles of the Reads, and its fifth
+worker met the limit once or twice. Seeds 2 and 3 gave the same ratios to two
+digits. The share is therefore measured with the window as busy as one
+mailbox master can keep it, not with a window access waiting in every media
+cycle.
 
 Regulator behind the arbiter
 ----------------------------
