@@ -83,8 +83,8 @@ First review
      - Data tasks report done by event after their last AW. Firmware posts
        the completion after that, and firmware completions start with
        data-done set.
-     - unit_data_mover (tasks), unit_fw_mailbox; the top-level DR-07 case
-       is not written yet
+     - top_fw_dr07, top_fw_identify, unit_data_mover (tasks),
+       unit_fw_mailbox
    * - DR-08
      - One tenant stops consuming its CQ. Its SQs keep being fetched and the
        parked completions hold every unreserved tag, starving other tenants.

@@ -24,8 +24,13 @@ TOP_TESTS_REVIEW := shutdown_aer cq_stall_isolation single_queue_contract single
 TOP_TESTS_REUSE := sq_reuse_size2 sq_reuse_held sq_reuse_cq_backpressure
 TOP_TESTS += $(TOP_TESTS_MODEL) $(TOP_TESTS_REVIEW) $(TOP_TESTS_REUSE)
 
+# Firmware data tasks and the slot window
+TOP_TESTS_FW := fw_identify fw_log_page_list fw_to_device fw_task_errors fw_cc_en_tasks \
+	fw_slot_limit_ftl fw_dr07
+TOP_TESTS += $(TOP_TESTS_FW)
+
 TB_INCS := dv/tb/okn_tb_tests.sv dv/tb/okn_tb_tests_model.sv dv/tb/okn_tb_tests_review.sv \
-	dv/tb/okn_tb_tests_reuse.sv
+	dv/tb/okn_tb_tests_reuse.sv dv/tb/okn_tb_tests_fw.sv
 
 TB_SRCS := dv/tb/okn_ref_model.sv dv/tb/okn_tb_host_mem.sv dv/tb/okn_tb_host_drv.sv \
 	dv/tb/okn_tb_ftl.sv dv/tb/okn_tb_fw.sv dv/tb/okn_tb_top.sv
