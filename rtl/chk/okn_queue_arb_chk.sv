@@ -33,15 +33,17 @@ module okn_queue_arb_chk
   localparam int unsigned GIDX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
 
   // VERDICT HISTORY
-  logic       [NUM_GROUPS-1:0] open_d1;
-  logic       [NUM_GROUPS-1:0] open_d2;
-  admit_cnt_t [NUM_GROUPS-1:0] allow_d1;
-  admit_cnt_t [NUM_GROUPS-1:0] allow_d2;
-  logic       [NUM_GROUPS-1:0] unclosed_q;  // admitted, regulator not yet seen closed
-  logic       [NUM_GROUPS-1:0] unclosed_d1;
-  logic       [NUM_GROUPS-1:0] unclosed_d2;
-  logic       [NUM_GROUPS-1:0] admitted_now;
-  logic       [NUM_QUEUES-1:0] enable_d1;
+  // Entry k holds the port of k + 1 cycles ago. The depth follows REG_VERDICT_LEAD, so the
+  // check stays on the verdict the pick stage sampled.
+  logic [NUM_GROUPS-1:0] open_history[REG_VERDICT_LEAD];
+  admit_cnt_t [NUM_GROUPS-1:0] allow_history[REG_VERDICT_LEAD];
+  logic [NUM_GROUPS-1:0] open_lead;
+  admit_cnt_t [NUM_GROUPS-1:0] allow_lead;
+  logic [NUM_GROUPS-1:0] unclosed_q;  // admitted, regulator not yet seen closed
+  logic [NUM_GROUPS-1:0] unclosed_d1;
+  logic [NUM_GROUPS-1:0] unclosed_d2;
+  logic [NUM_GROUPS-1:0] admitted_now;
+  logic [NUM_QUEUES-1:0] enable_d1;
 
   always_comb begin
     admitted_now = '0;
@@ -52,20 +54,22 @@ module okn_queue_arb_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_d1     <= '0;
+      for (int k = 0; k < REG_VERDICT_LEAD; k++) begin
+        open_history[k]  <= '0;
+        allow_history[k] <= '0;
+      end
       enable_d1   <= '0;
-      open_d2     <= '0;
-      allow_d1    <= '0;
-      allow_d2    <= '0;
       unclosed_q  <= '0;
       unclosed_d1 <= '0;
       unclosed_d2 <= '0;
     end else begin
-      open_d1     <= reg_arb_open;
+      open_history[0]  <= reg_arb_open;
+      allow_history[0] <= reg_arb_allow;
+      for (int k = 1; k < REG_VERDICT_LEAD; k++) begin
+        open_history[k]  <= open_history[k-1];
+        allow_history[k] <= allow_history[k-1];
+      end
       enable_d1   <= sq_enable;
-      open_d2     <= open_d1;
-      allow_d1    <= reg_arb_allow;
-      allow_d2    <= allow_d1;
       unclosed_d1 <= unclosed_q;
       unclosed_d2 <= unclosed_d1;
       for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -79,6 +83,9 @@ module okn_queue_arb_chk
       end
     end
   end
+
+  assign open_lead  = open_history[REG_VERDICT_LEAD-1];
+  assign allow_lead = allow_history[REG_VERDICT_LEAD-1];
 
   // EVENT HANDSHAKE
   a_event_stable :
@@ -120,8 +127,8 @@ module okn_queue_arb_chk
   // VERDICT LEAD AND ONE ADMISSION PER VERDICT
   a_verdict_lead :
   assert property (@(posedge clk) disable iff (!rst_n)
-    arb_reg_admit_valid |-> open_d2[GIDX_W'(arb_reg_admit.group)] &&
-        (allow_d2[GIDX_W'(arb_reg_admit.group)] >= arb_reg_admit.count))
+    arb_reg_admit_valid |-> open_lead[GIDX_W'(arb_reg_admit.group)] &&
+        (allow_lead[GIDX_W'(arb_reg_admit.group)] >= arb_reg_admit.count))
   else $error("admission exceeds the verdict sampled REG_VERDICT_LEAD cycles earlier");
 
   a_no_double_admission :
