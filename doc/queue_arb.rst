@@ -485,6 +485,22 @@ built from flops. The return of a deleted queue's own tags to the shared
 pool is registered, because the path from ``ctrl_all_qcfg`` through those
 tags to ``shared_free_q`` had fallen to -27.7 ps.
 
+Assertions
+----------
+
+``okn_queue_arb_chk`` is bound into ``okn_queue_arb``. It checks that an
+admission counts 1 to 8 entries of an enabled queue with consistent admin
+and urgent flags, and that every I/O admission, and no admin admission, is
+reported to the regulator with the same count. Against the regulator it
+checks that the admission fits the open bit and allowance the port showed
+``REG_VERDICT_LEAD`` cycles earlier, which is the verdict the pick stage
+sampled, and that a group is not admitted again before its verdict has read
+closed. The port one cycle later can legitimately be narrower, because a
+background verdict write shows an allowance of 1 until the full allowance
+follows. It also checks the event handshake and drops, fetched counts
+against the unfetched count, commands in flight against the tags, releases
+against commands in flight, and the ninth urgent CREATE.
+
 Verification
 ------------
 
