@@ -291,6 +291,10 @@ module okn_tb_host_drv
     sq_entries[0] = entries;
     sq_tail[0] = 0;
     sq_head[0] = 0;
+    sq_written[0] = 0;
+    sq_passed[0] = 0;
+    sq_landed[0] = 0;
+    sq_flight_peak[0] = 0;
     sq_cq[0] = 0;
     cq_on[0] = 1'b1;
     cq_base[0] = ACQ_BASE;

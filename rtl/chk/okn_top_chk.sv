@@ -31,6 +31,11 @@ module okn_top_chk
     input wr_req_t                        dm_wr_req,
     input logic                           dm_cpl_done_valid,
     input tag_status_t                    dm_cpl_done,
+    input logic                           mbx_all_task_valid,
+    input logic                           all_mbx_task_ready,
+    input fw_task_t                       mbx_all_task,
+    input logic                           dm_mbx_task_done_valid,
+    input tag_status_t                    dm_mbx_task_done,
     input logic                           cpl_wr_req_valid,
     input logic                           wr_cpl_req_ready,
     input wr_req_t                        cpl_wr_req,
@@ -56,6 +61,8 @@ module okn_top_chk
   logic     to_error;
   logic     data_write;
   logic     data_done;
+  logic     task_start;
+  logic     task_end;
   logic     cqe_write;
   logic     release_tag;
   tag_idx_t take_tag;
@@ -65,6 +72,8 @@ module okn_top_chk
   tag_idx_t error_tag;
   tag_idx_t data_tag;
   tag_idx_t done_tag;
+  tag_idx_t task_start_tag;
+  tag_idx_t task_end_tag;
   tag_idx_t cqe_tag;
   tag_idx_t released_tag;
 
@@ -75,6 +84,8 @@ module okn_top_chk
   assign to_error = parse_cpl_err_valid && cpl_parse_err_ready;
   assign data_write = dm_wr_req_valid && wr_dm_req_ready;
   assign data_done = dm_cpl_done_valid;
+  assign task_start = mbx_all_task_valid && all_mbx_task_ready;
+  assign task_end = dm_mbx_task_done_valid;
   assign cqe_write = cpl_wr_req_valid && wr_cpl_req_ready;
   assign release_tag = cpl_all_release_valid;
 
@@ -85,6 +96,8 @@ module okn_top_chk
   assign error_tag = tag_idx_t'(parse_cpl_err.tag);
   assign data_tag = tag_idx_t'(dm_wr_req.tag);
   assign done_tag = tag_idx_t'(dm_cpl_done.tag);
+  assign task_start_tag = tag_idx_t'(mbx_all_task.tag);
+  assign task_end_tag = tag_idx_t'(dm_mbx_task_done.tag);
   assign cqe_tag = tag_idx_t'(cpl_wr_req.tag);
   assign released_tag = tag_idx_t'(cpl_all_release.tag);
 
@@ -108,6 +121,8 @@ module okn_top_chk
   logic  [NUM_CMD_TAGS-1:0]       wrote_data;
   logic  [NUM_CMD_TAGS-1:0]       data_finished;
   logic  [NUM_CMD_TAGS-1:0]       cqe_sent;
+  logic  [NUM_CMD_TAGS-1:0]       task_seen;  // a firmware data task of the tag was taken
+  logic  [NUM_CMD_TAGS-1:0][ 3:0] tasks_open;  // firmware data tasks taken and not yet done
   qid_t  [NUM_CMD_TAGS-1:0]       tag_sqid;
   logic  [NUM_CMD_TAGS-1:0][15:0] tag_cid;
   awid_t [NUM_CMD_TAGS-1:0]       tag_awid;
@@ -120,6 +135,8 @@ module okn_top_chk
       wrote_data    <= '0;
       data_finished <= '0;
       cqe_sent      <= '0;
+      task_seen     <= '0;
+      tasks_open    <= '0;
     end else if (ctrl_all_clear) begin
       taken         <= '0;
       dispatched    <= '0;
@@ -127,6 +144,8 @@ module okn_top_chk
       wrote_data    <= '0;
       data_finished <= '0;
       cqe_sent      <= '0;
+      task_seen     <= '0;
+      tasks_open    <= '0;
     end else begin
       if (release_tag) begin
         taken[released_tag]         <= 1'b0;
@@ -135,6 +154,7 @@ module okn_top_chk
         wrote_data[released_tag]    <= 1'b0;
         data_finished[released_tag] <= 1'b0;
         cqe_sent[released_tag]      <= 1'b0;
+        task_seen[released_tag]     <= 1'b0;
       end
       if (take) taken[take_tag] <= 1'b1;
       if (dispatch) dispatched[dispatch_tag] <= 1'b1;
@@ -144,6 +164,13 @@ module okn_top_chk
       if (data_write) wrote_data[data_tag] <= 1'b1;
       if (data_done) data_finished[done_tag] <= 1'b1;
       if (cqe_write) cqe_sent[cqe_tag] <= 1'b1;
+      if (task_start) task_seen[task_start_tag] <= 1'b1;
+      if (task_start && !(task_end && task_end_tag == task_start_tag)) begin
+        tasks_open[task_start_tag] <= tasks_open[task_start_tag] + 4'd1;
+      end
+      if (task_end && !(task_start && task_end_tag == task_start_tag)) begin
+        tasks_open[task_end_tag] <= tasks_open[task_end_tag] - 4'd1;
+      end
     end
   end
 
@@ -204,9 +231,18 @@ module okn_top_chk
   assert property (data_write && wrote_data[data_tag] |-> dm_wr_req.awid == tag_awid[data_tag]);
   a_data_done_once :
   assert property (data_done |-> taken[done_tag] && !data_finished[done_tag]);
+  // A forwarded command moves its data in firmware data tasks, whose done events reach
+  // firmware, so its CQE waits for every task of its tag to be done instead of data-done.
   a_cqe_after_data :
-  assert property (cqe_write && wrote_data[cqe_tag] |-> data_finished[cqe_tag]
+  assert property (cqe_write && wrote_data[cqe_tag] |->
+      (data_finished[cqe_tag] || (task_seen[cqe_tag] && tasks_open[cqe_tag] == '0))
       && cpl_wr_req.awid == tag_awid[cqe_tag]);
+  a_task_done_taken :
+  assert property (task_end |-> tasks_open[task_end_tag] != '0
+      || (task_start && task_start_tag == task_end_tag));
+  a_task_data_open :
+  assert property (data_write && task_seen[data_tag] |-> tasks_open[data_tag] != '0
+      || (task_start && task_start_tag == data_tag));
   a_cqe_not_with_data :
   assert property (cqe_write && data_write |-> cqe_tag != data_tag);
 
@@ -242,34 +278,39 @@ bind okn_top okn_top_chk #(
     .NUM_QUEUES  (NUM_QUEUES),
     .NUM_CMD_TAGS(NUM_CMD_TAGS)
 ) u_okn_top_chk (
-    .clk                  (clk),
-    .rst_n                (rst_sync_n),
-    .ctrl_all_clear       (ctrl_all_clear),
-    .ctrl_all_qcfg_valid  (ctrl_all_qcfg_valid),
-    .ctrl_all_qcfg        (ctrl_all_qcfg),
-    .fetch_parse_sqe_valid(fetch_parse_sqe_valid),
-    .fetch_parse_sqe      (fetch_parse_sqe),
-    .parse_cpl_ctx_valid  (parse_cpl_ctx_valid),
-    .parse_cpl_ctx        (parse_cpl_ctx),
-    .nvme_ftl_cmd_valid   (nvme_ftl_cmd_valid_unit),
-    .ftl_nvme_cmd_ready   (ftl_nvme_cmd_ready_en),
-    .nvme_ftl_cmd         (nvme_ftl_cmd),
-    .parse_mbx_fwd_valid  (parse_mbx_fwd_valid),
-    .mbx_parse_fwd_ready  (mbx_parse_fwd_ready),
-    .parse_mbx_fwd        (parse_mbx_fwd),
-    .parse_cpl_err_valid  (parse_cpl_err_valid),
-    .cpl_parse_err_ready  (cpl_parse_err_ready),
-    .parse_cpl_err        (parse_cpl_err),
-    .dm_wr_req_valid      (dm_wr_req_valid),
-    .wr_dm_req_ready      (wr_dm_req_ready),
-    .dm_wr_req            (dm_wr_req),
-    .dm_cpl_done_valid    (dm_cpl_done_valid),
-    .dm_cpl_done          (dm_cpl_done),
-    .cpl_wr_req_valid     (cpl_wr_req_valid),
-    .wr_cpl_req_ready     (wr_cpl_req_ready),
-    .cpl_wr_req           (cpl_wr_req),
-    .cpl_all_release_valid(cpl_all_release_valid),
-    .cpl_all_release      (cpl_all_release),
-    .cpl_arb_cq_tail      (cpl_arb_cq_tail),
-    .arb_cpl_cq_head      (arb_cpl_cq_head)
+    .clk                   (clk),
+    .rst_n                 (rst_sync_n),
+    .ctrl_all_clear        (ctrl_all_clear),
+    .ctrl_all_qcfg_valid   (ctrl_all_qcfg_valid),
+    .ctrl_all_qcfg         (ctrl_all_qcfg),
+    .fetch_parse_sqe_valid (fetch_parse_sqe_valid),
+    .fetch_parse_sqe       (fetch_parse_sqe),
+    .parse_cpl_ctx_valid   (parse_cpl_ctx_valid),
+    .parse_cpl_ctx         (parse_cpl_ctx),
+    .nvme_ftl_cmd_valid    (nvme_ftl_cmd_valid_unit),
+    .ftl_nvme_cmd_ready    (ftl_nvme_cmd_ready_en),
+    .nvme_ftl_cmd          (nvme_ftl_cmd),
+    .parse_mbx_fwd_valid   (parse_mbx_fwd_valid),
+    .mbx_parse_fwd_ready   (mbx_parse_fwd_ready),
+    .parse_mbx_fwd         (parse_mbx_fwd),
+    .parse_cpl_err_valid   (parse_cpl_err_valid),
+    .cpl_parse_err_ready   (cpl_parse_err_ready),
+    .parse_cpl_err         (parse_cpl_err),
+    .dm_wr_req_valid       (dm_wr_req_valid),
+    .wr_dm_req_ready       (wr_dm_req_ready),
+    .dm_wr_req             (dm_wr_req),
+    .dm_cpl_done_valid     (dm_cpl_done_valid),
+    .dm_cpl_done           (dm_cpl_done),
+    .mbx_all_task_valid    (mbx_all_task_valid),
+    .all_mbx_task_ready    (all_mbx_task_ready),
+    .mbx_all_task          (mbx_all_task),
+    .dm_mbx_task_done_valid(dm_mbx_task_done_valid),
+    .dm_mbx_task_done      (dm_mbx_task_done),
+    .cpl_wr_req_valid      (cpl_wr_req_valid),
+    .wr_cpl_req_ready      (wr_cpl_req_ready),
+    .cpl_wr_req            (cpl_wr_req),
+    .cpl_all_release_valid (cpl_all_release_valid),
+    .cpl_all_release       (cpl_all_release),
+    .cpl_arb_cq_tail       (cpl_arb_cq_tail),
+    .arb_cpl_cq_head       (arb_cpl_cq_head)
 );
