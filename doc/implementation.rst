@@ -616,14 +616,141 @@ address from the port.
 Whole block
 -----------
 
-The last ``make synth`` at release sizes was run on the sources before the
-1,024-bit rule and the CQ state change of this note. It finishes with the
-area script, and its synthesis step took 52 min of wall time and 37 min of
-CPU time on the shared machine. The netlist has 888,108 cells, 243,810 um2
-and 289 macros (16 ``fakeram7_2048x39``, 258 ``fakeregfile_128x64`` and 15
-``fakeregfile_64x64``). Of the cells, 119,483 are flops. The cells of each
-unit are in the table of "Where the cells go". The current sources have not
-been synthesized as a whole block.
+``make synth`` maps the whole block at release sizes with the area script.
+It was run twice, on the sources before the changes of this note and on
+the sources after the queue state, regulator, completion, interrupt and
+RAM wrapper changes and the firmware data tasks, but before the split of
+the mailbox. The second run took 57 min of wall time on two cores of the
+shared machine. Cells count every instance of the unit, macros included,
+and flops count every flop cell (``synth_stat.txt`` of each run).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells before
+     - Cells after
+     - Macros before
+     - Macros after
+     - Flops before
+     - Flops after
+   * - ``okn_data_mover``
+     - 144,739
+     - 139,822
+     - 44
+     - 45
+     - 19,178
+     - 17,592
+   * - ``okn_queue_arb``
+     - 183,775
+     - 134,816
+     - 0
+     - 24
+     - 16,266
+     - 9,209
+   * - ``okn_regulator``
+     - 182,498
+     - 97,735
+     - 3
+     - 9
+     - 29,881
+     - 14,370
+   * - ``okn_cpl``
+     - 115,458
+     - 89,239
+     - 58
+     - 62
+     - 15,542
+     - 11,305
+   * - ``okn_sqe_fetch``
+     - 63,632
+     - 66,853
+     - 16
+     - 16
+     - 9,902
+     - 10,438
+   * - ``okn_parse``
+     - 53,369
+     - 53,226
+     - 112
+     - 112
+     - 7,781
+     - 7,781
+   * - ``okn_prp``
+     - 54,389
+     - 44,430
+     - 28
+     - 30
+     - 7,549
+     - 5,240
+   * - ``okn_intr``
+     - 43,069
+     - 40,992
+     - 4
+     - 6
+     - 6,945
+     - 5,906
+   * - ``okn_fw_mailbox``
+     - 13,543
+     - 25,921
+     - 0
+     - 8
+     - 2,342
+     - 3,881
+   * - ``okn_stage_buf``
+     - 18,114
+     - 20,712
+     - 16
+     - 16
+     - 1,640
+     - 1,692
+   * - ``okn_axi_wr_mux``
+     - 7,903
+     - 7,899
+     - 8
+     - 8
+     - 1,261
+     - 1,261
+   * - ``okn_axi_rd_mux``
+     - 4,449
+     - 4,449
+     - 0
+     - 0
+     - 712
+     - 712
+   * - ``okn_bar_regs``
+     - 2,074
+     - 2,079
+     - 0
+     - 0
+     - 321
+     - 321
+   * - ``okn_ctrl_fsm``
+     - 991
+     - 1,000
+     - 0
+     - 0
+     - 160
+     - 160
+   * - top level
+     - 105
+     - 644
+     - 0
+     - 0
+     - 3
+     - 3
+   * - all
+     - 888,108
+     - 729,817
+     - 289
+     - 336
+     - 119,483
+     - 89,871
+
+The firmware data tasks added about 12,000 cells to ``okn_fw_mailbox`` and
+a per-tag task vector to ``okn_data_mover``. The macros after are 16
+``fakeram7_2048x39`` in the staging buffer, and the rest are register
+files of the wrappers.
 
 ABC runs once per kept module, one after another, so its time is set by the
 few large modules. In an earlier run ``okn_cpl`` took at least 18 min,
@@ -632,53 +759,84 @@ few large modules. In an earlier run ``okn_cpl`` took at least 18 min,
 the ones in ``config.mk.in``: keeping the hierarchy, so ABC sees one unit at
 a time, and the area script for the whole block.
 
-Before placement the block misses 1739 ps at the slow corner by 902 ps,
-with 2,528 failing endpoints (OpenSTA on the ``make synth`` netlist,
-``syn/asap7/sta_report.tcl``). Three units have failing endpoints.
+Before placement (OpenSTA at the slow corner on the ``make synth``
+netlist, ``syn/asap7/sta_report.tcl``) the first run missed 1739 ps by
+902 ps with 2,528 failing endpoints, and the second misses it by 641 ps
+with 5,899 failing endpoints. Three units have failing endpoints in each.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - Run
+     - Unit
      - Start
      - End
      - Levels
      - Slack (ps)
      - Failing endpoints
-   * - ``okn_fw_mailbox``
+   * - before
+     - ``okn_fw_mailbox``
      - ``mbx_parse_win_tag``
      - ``mbx_parse_win_tag``
      - 3
      - -902
      - 7
-   * - ``okn_parse``
+   * - before
+     - ``okn_parse``
      - ``u_fw_mailbox/mbx_parse_win_tag``
      - command table macros
      - 3
      - -517
      - 448
-   * - ``okn_regulator``
+   * - before
+     - ``okn_regulator``
      - ``charge_count_q``
      - ``u_pipe/admit_count_s1``
      - 73
      - -444
      - 2,073
+   * - after
+     - ``okn_parse``
+     - ``u_fw_mailbox/win_valid_q``
+     - command table macros
+     - 5
+     - -641
+     - 448
+   * - after
+     - ``okn_data_mover``
+     - ``u_parse/tag_s4``
+     - ``tag_task_q``
+     - 15
+     - -422
+     - 5,364
+   * - after
+     - ``okn_regulator``
+     - ``u_ctrl_fsm/ctrl_all_clear``
+     - ``pick_group_q``
+     - 48
+     - -343
+     - 87
 
-The two mailbox window paths are not logic. The window tag drives the read
-address of the 64 command table macros through one unbuffered inverter,
-which placement will buffer. The ``okn_regulator`` path is the group pick
-over 64 groups into the admission pipeline. Synthesized alone with the area
-script after the 1,024-bit rule the unit still misses by 418 ps on the same
-path (80 levels), while the earlier unit run with the speed script met
-timing by 171 ps, so most of the loss comes from mapping with the area
-script.
+The command table paths are the window read address of the mailbox, which
+reaches the 64 command table macros through one unbuffered net. The
+-902 ps path of the first run, a hold loop on the window tag flop, is gone
+in the second. The mailbox split that followed the second run drives the
+address from a flop of its own, loaded with the next cycle's tag, and
+leaves the unbuffered fanout to placement. The ``okn_data_mover`` path is
+new with the firmware data tasks. The parse dispatch decodes its tag
+straight into the per-tag task vector of the data mover, and registering
+the dispatch in the data mover first would remove it. The
+``okn_regulator`` path is the background group pick with the controller
+clear, which met timing by 71 ps when the unit was mapped alone with the
+speed script. The current sources have not been synthesized as a whole
+block after these runs.
 
 The paths of an earlier whole-block run that these units no longer show
 are gone since the second timing attempts. This includes the path from
 ``okn_parse`` into ``okn_prp`` (-668 ps), which started at ``tag_s4`` of
 ``okn_parse`` and ended at ``b_where_q``. ``okn_prp`` now registers the
 dispatch before it reaches the cursor RAM or the cache, so the path ends
-in that register, and ``okn_prp`` has no failing endpoint in this run.
+in that register, and ``okn_prp`` has no failing endpoint in either run.
 
 Unit layouts
 ------------

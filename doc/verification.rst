@@ -391,7 +391,7 @@ Seeds
 
 ``+SEED`` seeds the models and ``+verilator+seed`` the random initial state
 of the design, and a seed sweep sets both to the same value. ``make test``
-runs seed 1. The sweep runs every top-level test on each seed of ``SEEDS``
+runs seed 1 and then the other seeds of ``CI_SEEDS`` on the same binary. The sweep runs every top-level test on each seed of ``SEEDS``
 (1 to 10 by default), with a log per run under ``$BUILD/top/seed<N>``, and
 ends with the counts.
 
@@ -453,6 +453,16 @@ were the same with both testbenches.
 
 Seeds 1 to 10 were run by calling the binary directly with the plusargs of
 the sweep, three at a time, and seed 11 through ``make seeds``.
+
+The sweeps above ran before the queue state, regulator, completion and
+firmware data task changes were merged. On the merged sources, with the
+firmware data tests and the top-level checker in, ``make test`` ran seeds 1
+to 3 and ``make seeds SEEDS="4 5 6 7 8 9 10"`` was started with two runs at
+a time. Seeds 4, 5 and 6 finished, 51 tests each, and every test passed but
+``top_single_queue_contract_144``, which is a listed known issue on every
+seed. Seed 7 had run 34 tests, all passing, when the sweep was stopped to
+free the machine for CI. Seeds 8 to 10 have not been run on the merged
+sources.
 
 Firmware data tasks
 -------------------
@@ -1207,8 +1217,9 @@ Top-level checker
 It watches only the unit ports, so it follows the rules of the
 specification across units rather than inside one. Per command tag it keeps
 the SQ and CID of the entry that took the tag, whether the tag was
-dispatched, routed, wrote data, finished its data and sent its CQE, and the
-AWID of its data writes. A release forgets the tag, and ``ctrl_all_clear``
+dispatched, routed, wrote data, finished its data and sent its CQE, how many
+firmware data tasks of the tag are in flight, and the AWID of its data
+writes. A release forgets the tag, and ``ctrl_all_clear``
 forgets every tag, because a controller reset drops the commands in flight
 without a CQE.
 
@@ -1237,8 +1248,12 @@ without a CQE.
      - a tag's data writes are requested before its data-done and its CQE,
        all on one AWID
    * - ``a_cqe_after_data``, ``a_cqe_not_with_data``
-     - the CQE of a tag that wrote data follows its data-done and uses the
+     - the CQE of a tag that wrote data follows its data-done, or for a
+       forwarded command every firmware data task of the tag, and uses the
        AWID of its data
+   * - ``a_task_done_taken``, ``a_task_data_open``
+     - a task done event names a tag with a task in flight, and a tag that
+       ran a firmware data task writes data only while one is in flight
    * - ``a_tail_not_on_head``
      - a CQ tail that moves never lands on the CQ head, outside the cycles of
        a create or a controller reset
