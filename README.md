@@ -40,19 +40,23 @@ tenant from adding latency to another.
   full drain of the AXI master.
 - 128 I/O queue pairs plus the admin pair, up to 4096 entries each, and
   1,024 commands in flight. Round robin, or weighted round robin with the
-  urgent class and arbitration burst.
+  urgent class and arbitration burst. Queue pointers and counts are kept in
+  RAM, and only the bits the arbiter scans every cycle are in flops.
 - Admission separate from fetch, with CQ room reserved at admission, so a
   stalled CQ only stops its own SQs.
 - 64 rate regulator groups. Each has a peak and a sustained GCRA on commands
   and a debt-charged GCRA on bytes, on a 40-bit time base.
 - SQE fetch of up to eight entries per read, with a 64-tag tracker for
-  out-of-order and interleaved returns.
+  out-of-order and interleaved returns. A batch that crosses the SQ's page
+  end goes out as two reads on one ID, back to back.
 - Hardware fast path for Read, Write and Flush with the NVMe generic status
   checks. Every other command goes to firmware through the mailbox.
-- Firmware data tasks for forwarded commands. Firmware holds staging slots
-  of its own, reads and writes them through a slot window on the buffer's
-  media side, and moves up to 4 KB per task at the command's PRPs through
-  the same data path as the fast path.
+- Firmware data tasks for forwarded commands (Identify, Get Log Page and
+  vendor commands with data). Firmware holds staging slots of its own
+  (four from reset), reads and writes them through a slot window on the
+  buffer's media side, and moves up to 4 KB per task at the command's PRPs
+  through the same data path as the fast path. A done event reports each
+  task, and the CQE follows the task's data by AXI write ID.
 - PRP1, PRP2 and chained PRP lists up to the 1 MB transfer limit, with a
   list window cache and prefetch.
 - A 128 KB staging buffer in 4 KB slots shared with the FTL, and 64
@@ -106,88 +110,93 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | doorbell W accepted to first SQE AR, idle | at most 8 cycles | 8 | `make test` (top_lat_doorbell_idle) |
-| same, urgent SQ with 127 other SQs backlogged | at most 64 cycles | 29 | `make test` (top_lat_doorbell_urgent) |
+| same, urgent SQ with 127 other SQs backlogged | at most 64 cycles | 14 | `make test` (top_lat_doorbell_urgent) |
 | last SQE beat to FTL issue, PRP1-only Read | at most 12 cycles | 8 | `make test` (top_lat_parse) |
 | FTL completion to CQE AW | at most 10 cycles | 7 | `make test` (top_lat_cpl) |
 | CQE AW to MSI-X AW, coalescing off | at most 4 cycles | 2 | `make test` (top_lat_msix) |
 | 128 KB Reads, PRP1 offsets 0 and 0x100 | at least 27.4 bytes/cycle | 31.4 | `make test` (top_bw_read) |
 | 128 KB Writes, PRP1 offsets 0 and 0x100 | at least 27.4 bytes/cycle | 27.6 | `make test` (top_bw_write) |
+| FTL Read rate while firmware runs data tasks at its slot limit | at least 8/9 of the rate alone | 0.95 of it (30.33 against 31.89 bytes/cycle) | `make test` (top_fw_slot_limit_ftl) |
 | admitted rate, three backlogged dual contracts, behind the real arbiter | within 0.5% of sustained | 1.00000, 1.00000, 1.00000 of contract over 20,000 commands each | `make test` (reg_arb_rate) |
 | admitted rate, one backlogged group with tau_s = 0 at a time, T_s 14, 16, 20 and 24 | within 0.5% of sustained | 0.99996, 1.00000, 0.99710, 0.99972 over 20,000 commands each | `make test` (reg_arb_rate_tau0_short) |
 | same, three groups at once, T_s 33.3, 40.5 and 47 | within 0.5% of sustained | 0.99688, 0.99750, 0.99688 of the whole-cycle rate over 20,000 commands each | `make test` (reg_arb_rate_tau0) |
-| same, eight groups at once at T_s 20 | within 0.5% of sustained | 0.99189 to 0.99326, all of it arbiter delay | `make test` (reg_arb_rate_many, known issue) |
+| same, eight groups at once at T_s 20 | within 0.5% of sustained | 0.99189 to 0.99326 | `make test` (reg_arb_rate_many, known issue) |
 | zero-limit rates over 101,000 commands per group: T_s 14, 16, 20, 24 one at a time, then 33.3, 40.5, 47 at once | within 0.5% of sustained | 0.99984, 1.00000, 0.99634, 0.99958, then 0.99688, 0.99750, 0.99688 | `make rate` (rate_tau0_short, rate_tau0) |
 | longest run at the peak spacing | at most MBS | at most MBS in every case | `make test` (reg_arb_burst) |
 | commands in any window w | at most 1 + (w + tau)/T | never exceeded | `make test` (reg_arb_window, every reg_arb test) |
-| one queue, 2 us host latency, one command per 575 or 150 cycles, tau_s = 0 | within 0.5% of contract | 1.00000 and 1.00000 (reg_arb, 1,063 and 3,950 commands), 0.01% and 0.03% off over 400 commands (top level) | `make test` (reg_arb_dr13, top_single_queue_contract) |
+| one queue, 2 us host latency, one command per 575, 200 or 150 cycles, tau_s = 0 | within 0.5% of contract | 1.00000 at each (reg_arb, 1,063 to 3,950 commands); 0.01% and 0.03% off at 575 and 150 over 400 commands (top level) | `make test` (reg_arb_dr13, top_single_queue_contract) |
 | same, one command per 144 cycles | within 0.5% of contract | 2.14% off over 400 commands | `make test` (top_single_queue_contract_144, known issue) |
 | byte contracts, mixed lengths | byte bound plus one 1 MB transfer per queue | within it | `make test` (reg_arb_bytes) |
 | group idle past 2^39 cycles | conforms | first admission 4 cycles after the doorbell, then at contract | `make test` (reg_arb_idle) |
-| line and branch coverage of rtl/units and rtl/common | 90% each | 99.6% lines, 98.7% branches | `make coverage` |
-| formal proofs at two queues and eight tags | pass | 10 of 10 tasks pass (bounded, depth 11 to 16, except the free list) | `make formal` |
+| top-level tests over seeds, final RTL | pass | seeds 1 to 6 pass every test but the listed 144-cycle case; seed 7 passed the 34 tests run; seeds 8 to 10 not run on the final RTL | `make test` (seeds 1 to 3), `make seeds` (4 to 7) |
+| line and branch coverage of rtl/units and rtl/common | 90% each | 99.3% lines, 98.8% branches, 12 of 12 cover points | `make coverage` |
+| formal proofs at two queues and eight tags | pass | 10 of 10 tasks pass (bounded, depth 11 to 16, the CQ room proof with controller reset included; the tag free list proved unbounded) | `make formal` |
 | one-line RTL mutants | 30, at most two waived | 26 killed, 4 proved equivalent by eqy, none waived | `make mutants` |
 
-Timing at the slow corner is in `doc/implementation.rst`. Before placement
-every unit meets 1739 ps when synthesized alone (`syn/run_flow.sh unit
-NAME`), `okn_intr` by 18 ps and the others by 111 ps or more. The block is
-laid out unit by unit at release sizes (`make pnr`), because even at
-reduced sizes it is far past 40,000 cells. Four units are laid out and
-routed with no DRC and positive setup and hold slack at both corners
-(`make unitpnr UNIT=NAME`): `okn_axi_rd_mux` under the current SDC, and
-`okn_ctrl_fsm`, `okn_bar_regs` and `okn_gcra` under the earlier one. The
-synthesized netlist of `okn_top` at small sizes completes a PRP1-only Read
-with its data, CQE and MSI-X message in Icarus, and leaves reset with every
-control output known (`make gate`).
+Timing at the slow corner is in `doc/implementation.rst`. Synthesized alone
+before placement (`syn/run_flow.sh unit NAME`), `okn_queue_arb` meets
+1739 ps by 98 ps, `okn_regulator` by 71 ps, `okn_cpl` by 147 ps,
+`okn_intr` by 527 ps and `okn_fw_mailbox` by 277 ps. `okn_prp` (278 ps)
+and `okn_data_mover` (67 ps) were last synthesized alone before the
+firmware data tasks were added to them. The whole block at release sizes (`make synth`) has
+729,817 cells and 336 macros, against 888,108 cells before its queue state
+and per-unit arrays moved to RAM. The block is laid out unit by unit at
+release sizes (`make pnr`), because even at reduced sizes it is far past
+40,000 cells. Four units are laid out and routed with no DRC and positive
+setup and hold slack at both corners (`make unitpnr UNIT=NAME`):
+`okn_axi_rd_mux` under the current SDC, and `okn_ctrl_fsm`,
+`okn_bar_regs` and `okn_gcra` under the earlier one. The synthesized
+netlist of `okn_top` at small sizes completes a PRP1-only Read with its
+data, CQE and MSI-X message in Icarus, and leaves reset with every control
+output known (`make gate`).
 
 ## Known issues
 
-Failing tests, if any, are named in `dv/known_issues.txt`. Every missed
-target and missing feature is listed here with its reason.
+Failing tests are named in `dv/known_issues.txt`. Every missed target and
+missing feature is listed here with its reason.
 
-- The whole block at release sizes (`make synth`, 885,400 cells) misses
-  1739 ps before placement by 902 ps. It was synthesized before the second
-  timing attempts of `okn_queue_arb`, `okn_prp`, `okn_data_mover` and
-  `okn_cpl`, which now meet timing alone, and has not been run again. Its
-  two worst paths are an unbuffered macro address net that placement will
-  buffer, and a path from `okn_parse` into `okn_prp` (-668 ps) that the unit
-  runs do not cover. `okn_intr` has 18 ps of margin before wires.
-- Only four units are laid out. `okn_axi_wr_mux` now passes clock tree
-  synthesis with 23 hold buffers but was stopped in detailed routing.
-  `okn_fw_mailbox`, `okn_stage_buf` and `okn_intr` have not been run under
-  the current SDC, and the seven units of 45,000 to 185,000 cells would
-  each take well over an hour, so `make pnr` has not been run as a whole.
-  `okn_ctrl_fsm`, `okn_bar_regs` and `okn_gcra` were laid out under the
-  earlier SDC and have not been run again. The SDC takes the port delays
-  from one flop of the unit, so the skew to a neighbouring unit's flops is
-  covered only by the hold uncertainty. The gate-level Read runs at one I/O
-  queue and 16 command tags only.
+- The whole block at release sizes (`make synth`, 729,817 cells) misses
+  1739 ps before placement by 641 ps, with 5,899 failing endpoints in three
+  units. The command table's read address reaches its 64 macros through
+  one unbuffered net (-641 ps), the parse dispatch decodes its tag straight
+  into the data mover's per-tag task vector (-422 ps), and the regulator's
+  background group pick with the controller clear misses by 343 ps under
+  the area script. That run predates the split of the mailbox, and the
+  current sources have not been synthesized as a whole. Two whole-block
+  runs have been made, and the paths are listed in `doc/implementation.rst`.
+- Only four units are laid out. `okn_axi_wr_mux` passes clock tree
+  synthesis with 23 hold buffers under the current SDC but was stopped in
+  detailed routing. The other units have not been run under the current
+  SDC, the seven units of 40,000 to 135,000 cells would each take well over
+  an hour, and `make pnr` has not been run as a whole. `okn_ctrl_fsm`,
+  `okn_bar_regs` and `okn_gcra` were laid out under the earlier SDC. The SDC
+  takes the port delays from one flop of the unit, so the skew to a
+  neighbouring unit's flops is covered only by the hold uncertainty.
+- The gate-level Read runs at one I/O queue and 16 command tags only.
 - The fakeregfile macros are the only two-port memories in the PDK, so
-  narrow two-port RAMs take several 64-bit macros each (273 at release).
-- Firmware data tasks have unit tests (`dv/unit/front`, `dv/unit/data_mover`,
-  `dv/unit/prp`, `dv/unit/stage_buf`) but no top-level test yet, and the
-  DR-07 case is not run at the top level. The first task of a command with a
-  PRP list can hold the PRP engine, and the fast-path lookups behind it, for
-  one host round trip (FT-01 in `doc/design_review.rst`). Host-to-device
-  tasks take their turns in the Write scheduler as group 0, so they wait
-  behind the Writes of that group. `okn_fw_mailbox` has grown to about 930
-  lines with the slot window, past the 600-line guide, and is not split yet.
-  None of the new logic has been through synthesis or timing.
+  narrow two-port RAMs take several 64-bit macros each.
+- The per-tag join flags of `okn_cpl` (6,144 flops) and the tag vectors of
+  `okn_data_mover` stay in flops. Each is set by up to three events in one
+  cycle, two of them without a ready, and a wrapped RAM has one write port.
+- The first firmware task of a command with a PRP list, or a task that goes
+  back in the list, can hold the PRP engine, and the fast-path lookups of
+  every tenant behind it, for one host round trip (FT-01 in
+  `doc/design_review.rst`). Host-to-device tasks take their turns in the
+  Write scheduler as group 0, so they wait behind the Writes of that group.
+  The FTL share test reaches only four or five firmware tasks during the
+  Reads, so it does not saturate the window.
 - One queue with a 2 us host latency gets at most eight commands per fetch
-  round trip, which is longer than 8 x 144 cycles, so a contract of one
-  command per 144 cycles is 2.14% slow (top_single_queue_contract_144). A
-  batch that crosses the SQ page end no longer costs a round trip, and one
-  command per 150 cycles is met.
-- `okn_queue_arb` alone at release sizes (area script, before placement) is
-  264,187 cells with +115.8 ps of slack, against 179,780 cells with the
-  queue state in flops. Its thirteen state RAM copies hold at most 129 x 23 bits,
-  below the 4,096 bits at which `okn_ram_1r1w` takes a macro, so the flow
-  builds them from flops.
+  round trip, and the round trip is longer than 8 x 144 cycles, so a
+  contract of one command per 144 cycles is 2.14% slow
+  (top_single_queue_contract_144). A second fetch in flight per queue would
+  be needed. One command per 150 cycles is met. The single-queue runs are
+  400 commands at the top level and up to 3,950 in `dv/unit/reg_arb`, not
+  100,000.
 - A zero-limit contract cannot make up an admission that lands after its
   release, so several zero-limit groups that share the arbiter lose rate
   whenever another queue takes the cycle they could have used. Eight such
   groups at T_s 20 reach 0.992 to 0.993 of their contract
-  (reg_arb_rate_many, known issue). The regulator reopened every one of
-  them on time. A limit of a few cycles absorbs this.
+  (reg_arb_rate_many). The regulator reopened every one of them on time.
 - The Write bandwidth margin is small. 64 read tags held for the 1,150-cycle
   latency cap Write data near 27.7 bytes/cycle.
 - The formal proofs of `okn_cpl`, the write port and the CQ room of
@@ -196,26 +205,30 @@ target and missing feature is listed here with its reason.
   proof. The completion proofs do not model the controller reset, and the
   CQ room proof stops one step short of an admission on room returned by a
   head doorbell. Exactly-once completion across the whole command path,
-  with CC.EN cleared midway, is checked by the top-level checker in
+  with CC.EN cleared midway, and CQE-after-data across the data mover, the
+  write port and `okn_cpl` are checked by the top-level checker in
   simulation only.
-- CI runs the top-level tests on seed 1. Seeds 2 to 5 were run by hand
-  before the last changes to the arbiter, PRP engine, data mover,
-  completion unit and write port, and since then only for top_two_tenants,
-  whose quiet tenant now sees 122 to 130 cycles shared against 112 to 116
-  alone.
+- A compliant host learns the SQ head only from CQEs of that SQ, so on an
+  SQ of two entries it can never have more than one command in flight. The
+  slot reuse tests reach 30 held commands on an SQ of three entries and 70
+  on an SQ of 16 instead.
+- QS-03 (a first count write in the cycle of a Q_INFLIGHT read) and QS-05
+  (CC.EN cleared between the two reads of a split fetch) are covered by the
+  Murphi models but not forced by any test.
+- A command tag release in the same cycle as the DELETE of a reserved SQ
+  loses one tag. Firmware deletes an SQ only after Q_INFLIGHT reads zero,
+  so this needs a firmware that breaks that rule.
 - The BAR0 WREADY depends on AWVALID in the same cycle, which is a path
   from an input to an output of the block. A register there would add a
   cycle to the doorbell path, whose idle latency is at its limit.
-- The reference model checks SQHD by ring position, so it cannot follow a
-  host that reuses a consumed SQ slot before its command completes. The
-  host driver keeps at most size minus one commands outstanding per SQ.
-- `.ci/run` took 41 minutes on an 8-core machine, against an aim of half an
-  hour: test 9.4 min, mutants 15 min, formal 6.7 min, coverage 9.2 min and
-  elab 1 min. Since then the coverage stage reuses the top-level build and
-  runs of the test stage, a mutant's suite stops at its first failure, and
-  formal tasks and mutants run as many at once as the machine has cores.
-  No whole CI run has been made since, so the new time is not measured.
-  The regulator runs in CI still take 100,000 commands per contract.
+- `.ci/run` took 47 minutes on the 8-core machine (lint 22 s, test 17.5 min,
+  elab 43 s, mutants 19 min, formal 3 min, coverage 7 min), against an aim
+  of half an hour. A whole-block synthesis on two cores and a seed sweep on
+  two cores ran beside the test and mutant stages, so the figure is high,
+  but no run on an idle machine has been made. The coverage stage reuses
+  the top-level build and runs of the test stage, and the regulator rate
+  cases run on 20,000 commands in CI and on 101,000 in `make rate`. A
+  2-core machine has not been tried.
 - Verilator counts branches inside procedural blocks only, and the top-level
   coverage build has no toggle coverage. Expression and FSM coverage are not
   measured.
