@@ -4,6 +4,12 @@ stage="${1:-synth}"
 root="$(cd "$(dirname "$0")/.." && pwd)"
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}"
 
+# A unit with a row in pnr_params.txt is laid out at that row's sizes, and
+# every other unit at its release defaults.
+pnr_params() {
+  awk -v unit="$1" '$1 == unit { $1 = ""; sub(/^ /, ""); print }' "$root/syn/asap7/pnr_params.txt"
+}
+
 top=okn_top
 target=synth
 PNR_UNITS="${PNR_UNITS:-okn_ctrl_fsm okn_bar_regs okn_axi_rd_mux okn_axi_wr_mux okn_fw_mailbox okn_stage_buf \
@@ -15,9 +21,9 @@ case "$stage" in
     abc_area="${ABC_AREA:-1}"
     ;;
   pnr)
-    # Past 40,000 cells the block is laid out unit by unit, each at release
-    # sizes from the same config and SDC. A unit whose run stops is reported
-    # as missing by the figures script, so the others still run.
+    # Past 40,000 cells the block is laid out unit by unit from the same
+    # config and SDC. A unit whose run stops is reported as missing by the
+    # figures script, so the others still run.
     for unit in $PNR_UNITS; do
       "$0" unitpnr "$unit" || echo "unitpnr $unit stopped" >&2
     done
@@ -30,13 +36,15 @@ case "$stage" in
     ;;
   unit)
     top="${2:?unit name missing}"
+    [ "${3:-release}" = pnr ] && params=$(pnr_params "$top")
     ;;
   unitpnr)
     top="${2:?unit name missing}"
     target=finish
+    params=$(pnr_params "$top")
     ;;
   arrays)
-    [ "${2:-release}" = pnr ] && params=$(grep -v '^#' "$root/syn/asap7/pnr_params.txt")
+    [ "${2:-release}" = pnr ] && params=$(pnr_params okn_top)
     ;;
   *)
     echo "unknown stage $stage" >&2
@@ -48,7 +56,14 @@ build="${BUILD:-$root/build}/flow_${stage}"
 case "$stage" in
   unit | unitpnr) build="${build}_${top}" ;;
 esac
+[ "$stage" = unit ] && [ -n "$params" ] && build="${build}_pnr"
 mkdir -p "$build"
+
+# SOURCES OF THE RUN
+commit=$(git -C "$root" rev-parse --short=7 HEAD 2>/dev/null || echo unknown)
+[ -n "$(git -C "$root" status --porcelain -- rtl syn 2>/dev/null)" ] && commit="${commit}-modified"
+echo "$commit" >"$build/commit.txt"
+echo "${params:-release}" >"$build/sizes.txt"
 
 # CONFIG
 files=$(grep -v '^\s*//' "$root/rtl/okn.f" | grep -v '^\s*$' | sed "s#^#$root/#" | tr '\n' ' ')
