@@ -9,8 +9,9 @@ import re
 import sys
 
 CORNERS = ("WC", "BC")
-COLUMNS = ("unit", "pins", "utilization", "cells", "macros", "core_um2", "unrouted", "route_drc",
-           "wc_setup_ps", "wc_hold_ps", "bc_setup_ps", "bc_hold_ps", "flow_min", "result")
+COLUMNS = ("unit", "sizes", "commit", "pins", "utilization", "cells", "macros", "die_um", "core_um2",
+           "unrouted", "route_drc", "wc_setup_ps", "wc_hold_ps", "bc_setup_ps", "bc_hold_ps", "flow_min",
+           "result")
 
 
 class MissingReport(Exception):
@@ -53,6 +54,10 @@ def unit_figures(build, unit):
     summary_path = os.path.join(reports, "signoff.summary.txt")
     summary = read_text(summary_path)
     die = read_text(os.path.join(run, "die_size.txt"))
+    commit = read_text(os.path.join(run, "commit.txt")).strip()
+    sizes = read_text(os.path.join(run, "sizes.txt")).split()
+    if not commit or not sizes:
+        raise MissingReport(f"no commit or sizes recorded in {run}")
 
     parasitics = field(summary, r"^parasitics (\S+)$", summary_path)
     if parasitics != "extracted":
@@ -61,8 +66,12 @@ def unit_figures(build, unit):
     if not route_drc.isdigit():
         raise MissingReport(f"router DRC report missing for {unit}")
 
+    die_x, die_y = field(summary, r"^die_um ([0-9.]+) ([0-9.]+)$", summary_path)
     row = {
         "unit": unit,
+        "sizes": ",".join(f"{name}={value}" for name, value in zip(sizes[::2], sizes[1::2])) or sizes[0],
+        "commit": commit,
+        "die_um": f"{die_x}x{die_y}",
         "pins": int(field(die, r"^die: (\d+) pins", "die_size.txt")),
         "utilization": float(field(die, r"utilization ([0-9.]+) %", "die_size.txt")),
         "cells": int(field(summary, r"^std_cells (\d+)$", summary_path)),

@@ -88,5 +88,7 @@ foreach inst [$block getInsts] {
 puts $summary "std_cells $std_cells"
 puts $summary "macros $macros"
 set dbu [$block getDbUnitsPerMicron]
+set die [$block getDieArea]
+puts $summary [format "die_um %.1f %.1f" [expr {double([$die dx]) / $dbu}] [expr {double([$die dy]) / $dbu}]]
 puts $summary [format "core_area_um2 %.1f" [expr {double([[$block getCoreArea] area]) / $dbu / $dbu}]]
 close $summary
