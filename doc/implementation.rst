@@ -23,19 +23,23 @@ same SDC.
      - synthesis, then OpenSTA at the slow corner
    * - ``make pnr``
      - every unit of ``okn_top``, one after another
-     - release
+     - as ``make unitpnr``
      - as ``make unitpnr``, then ``syn/flow_figures.py``
    * - ``syn/run_flow.sh unit NAME``
      - one unit
      - release (the unit's defaults)
      - synthesis, then OpenSTA at the slow corner
+   * - ``syn/run_flow.sh unit NAME pnr``
+     - one unit
+     - the unit's row of ``syn/asap7/pnr_params.txt``
+     - synthesis, then OpenSTA at the slow corner
    * - ``make unitpnr UNIT=NAME``
      - one unit
-     - release (the unit's defaults)
+     - the unit's row of ``syn/asap7/pnr_params.txt``, or release if it has none
      - ``finish``, then timing at both corners, unrouted nets and router DRC
    * - ``syn/run_flow.sh arrays [pnr]``
      - ``okn_top``
-     - release or reduced (``syn/asap7/pnr_params.txt``)
+     - release, or the ``okn_top`` row of ``syn/asap7/pnr_params.txt``
      - elaboration only, RAM arrays and flop bits per unit
    * - ``make gate``
      - ``okn_top``
@@ -841,16 +845,109 @@ in that register, and ``okn_prp`` has no failing endpoint in either run.
 Unit layouts
 ------------
 
-The block is laid out unit by unit at release sizes. At the reduced sizes
-it still synthesizes to about 423,000 cells, and even at the gate sizes
-``okn_top`` has 308,206, both far past the 40,000 cells that the flow
-routes in reasonable time on these machines. ``make pnr`` runs
-``make unitpnr`` for each unit instanced in ``okn_top``, one after
-another, from the same config template and SDC, and then prints the
-figures of every finished run with ``syn/flow_figures.py``. Each run goes
-to ``finish``, and ``syn/asap7/signoff_report.tcl`` then reads
-``6_final.odb`` with the extracted ``6_final.spef``. ``make pnr`` has not
-been run as a whole.
+The block is laid out unit by unit. At the reduced sizes ``okn_top`` still
+synthesizes to about 423,000 cells, and at the gate sizes to 308,206, both
+far past the 40,000 cells that the flow routes in reasonable time on these
+machines. ``make pnr`` runs ``make unitpnr`` for each unit instanced in
+``okn_top``, one after another, from the same config template and SDC, and
+then prints the figures of every finished run with
+``syn/flow_figures.py``. Each run goes to ``finish``, and
+``syn/asap7/signoff_report.tcl`` then reads ``6_final.odb`` with the
+extracted ``6_final.spef``. ``make pnr`` has not been run as a whole.
+
+A unit of more than 40,000 cells at release sizes is laid out at the sizes
+of its row in ``syn/asap7/pnr_params.txt``, and every other unit at its
+release defaults. A row holds only the parameters the unit has, taken from
+the reduced sizes above, or from the gate sizes where a unit is still past
+about 30,000 cells. NUM_QUEUES is NUM_IO_QUEUES + 1 and the NUM_VECTORS of
+``okn_intr`` equals NUM_QUEUES, as ``okn_top`` connects them. ``syn/run_flow.sh`` writes the sizes and the commit of the sources
+into the run's build folder (``sizes.txt``, ``commit.txt``). Every layout
+below but one was made from a clone checked out at that commit, so the
+sources did not change under the run.
+
+Cells at release sizes are those of the second ``make synth`` run above.
+Cells at the layout sizes come from ``syn/run_flow.sh unit NAME pnr``, which
+maps with the speed script like the layout runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells at release sizes
+     - Sizes laid out
+     - Cells at those sizes
+   * - ``okn_data_mover``
+     - 139,822
+     - NUM_CMD_TAGS 64, NUM_DATA_READ_TAGS 16, NUM_GROUPS 8
+     - 72,530
+   * - ``okn_queue_arb``
+     - 134,816
+     - NUM_QUEUES 9, NUM_CMD_TAGS 64, NUM_GROUPS 8
+     - 18,014
+   * - ``okn_regulator``
+     - 97,735
+     - NUM_GROUPS 8
+     - 53,799
+   * - ``okn_cpl``
+     - 89,239
+     - NUM_QUEUES 2, NUM_CMD_TAGS 16
+     - 28,609
+   * - ``okn_sqe_fetch``
+     - 66,853
+     - NUM_QUEUES 9, NUM_CMD_TAGS 64, NUM_FETCH_TAGS 16
+     - 18,939
+   * - ``okn_parse``
+     - 53,226
+     - NUM_QUEUES 9, NUM_CMD_TAGS 64, NUM_NAMESPACES 4
+     - 23,863
+   * - ``okn_prp``
+     - 44,430
+     - NUM_CMD_TAGS 64
+     - 32,079
+   * - ``okn_intr``
+     - 40,992
+     - NUM_VECTORS 9
+     - 12,292
+   * - ``okn_fw_mailbox``
+     - 25,921
+     - release
+     - as at release
+   * - ``okn_stage_buf``
+     - 20,712
+     - release
+     - as at release
+   * - ``okn_axi_wr_mux``
+     - 7,899
+     - release
+     - as at release
+   * - ``okn_axi_rd_mux``
+     - 4,449
+     - release
+     - as at release
+   * - ``okn_bar_regs``
+     - 2,079
+     - release
+     - as at release
+   * - ``okn_ctrl_fsm``
+     - 1,000
+     - release
+     - as at release
+
+The cells at the layout sizes were measured on the sources of 81a688a.
+Near 30,000 cells a layout takes one to two hours on this machine, so we
+looked for smaller sizes wherever a unit was past that:
+
+- ``okn_cpl`` has 41,921 cells at the reduced sizes and 42,780 at
+  NUM_QUEUES 5 and NUM_CMD_TAGS 32, where its context RAM falls under the
+  1,024-bit rule and goes to flops. At the gate sizes (NUM_QUEUES 2,
+  NUM_CMD_TAGS 16) it has 28,609, and we lay it out there. The CQE output
+  FIFO of ``okn_cpl_cq`` (10,577 cells) does not shrink with the sizes.
+- ``okn_data_mover`` keeps its to-host data FIFO (15,945 cells), landing
+  FIFO (11,652) and descriptor FIFO (4,853) at any size.
+- ``okn_regulator`` keeps its four ``okn_gcra`` stages (25,251 cells) and
+  its verdict stage (14,125) at any number of groups.
+- ``okn_prp`` has 32,079 cells, of which the PRP list cache takes 20,240
+  at any number of tags.
 
 The die is sized after synthesis. ``syn/run_flow.sh`` reads the unit's cell
 area from the synthesis report and counts its port bits in the netlist.
@@ -860,125 +957,119 @@ need a longer edge. A pin takes every second track of M4 or M5 (96 nm),
 the pins need more room, the script lowers ``CORE_UTILIZATION`` for that
 run and writes the result to ``die_size.txt`` in the build folder.
 
+The tables give what ``syn/flow_figures.py`` reads from each run. The
+script fails a unit whose summary, die size, commit, sizes, step logs or
+any of their lines are missing, or whose timing was read on placement
+parasitics. Slack is in ps, and the flow time is the sum of the wall times
+of the flow steps with ``NUM_CORES=2``, on a machine whose load average
+stood between 17 and 38. Cells are the placed standard cells after timing
+repair, without fill and tap cells. A run passes when every signal net has
+a wire, the detailed router ended with no violation, and no setup or hold
+check fails at either corner.
+
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Sizes
+     - Commit
      - Port bits
-     - Cell area after synthesis (um2)
+     - Cells
+     - Macros
+     - Die (um)
      - Utilization
+     - Flow time
+   * - ``okn_ctrl_fsm``
+     - release
+     - 81a688a
+     - 495
+     - 1,412
+     - 0
+     - 23.4 x 23.4
+     - 30.0 %
+     - 23 min
+   * - ``okn_bar_regs``
+     - release
+     - 81a688a
+     - 458
+     - 2,187
+     - 0
+     - 31.2 x 31.2
+     - 30.0 %
+     - 53 min
    * - ``okn_axi_rd_mux``
+     - release
+     - not recorded
      - 1,411
-     - 565
-     - 30 %
-   * - ``okn_axi_wr_mux``
-     - 1,580
-     - 3,269
-     - 30 %
-
-Once its R input buffer was added, ``okn_axi_rd_mux`` has 565 um2 of cells
-rather than 202, so at 30 % its die edge of about 181 um already holds the
-1,411 pins, which need 169 um. No unit laid out so far has needed a lower
-utilization, so that branch of the script has not been exercised by a run.
-
-The table gives what ``syn/flow_figures.py`` reads from each run. The
-script fails a unit whose summary, die size, step logs or any of their
-lines are missing, or whose timing was read on placement parasitics. Slack is
-in ps, the core area in um2, and the flow time is the sum of the wall
-times of the flow steps with ``NUM_CORES=2``, on a machine whose load
-average stood between 17 and 36. Cells are the placed standard cells after
-timing repair, without fill and tap cells. A run passes when every signal
-net has a wire, the detailed router ended with no violation, and no setup
-or hold check fails at either corner.
+     - 4,740
+     - 0
+     - 45.4 x 45.4
+     - 30.0 %
+     - 72 min
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - SDC
-     - Cells
-     - Core area
      - Unrouted nets
      - Router DRC
      - WC setup
      - WC hold
      - BC setup
      - BC hold
-     - Flow time
+     - Result
+   * - ``okn_ctrl_fsm``
+     - 0
+     - 0
+     - 663.0
+     - 25.5
+     - 941.2
+     - 13.9
+     - pass
+   * - ``okn_bar_regs``
+     - 0
+     - 0
+     - 388.4
+     - 12.2
+     - 525.0
+     - 6.2
+     - pass
    * - ``okn_axi_rd_mux``
-     - current
-     - 4,740
-     - 1,873
      - 0
      - 0
      - 399.0
      - 32.5
      - 526.1
      - 11.6
-     - 72 min
-   * - ``okn_ctrl_fsm``
-     - earlier
-     - 1,473
-     - 456
-     - 0
-     - 0
-     - 696.5
-     - 18.7
-     - 952.0
-     - 14.6
-     - 26 min
-   * - ``okn_bar_regs``
-     - earlier
-     - 2,377
-     - 841
-     - 0
-     - 0
-     - 386.5
-     - 7.0
-     - 524.0
-     - 16.5
-     - 36 min
-   * - ``okn_gcra``
-     - earlier
-     - 4,451
-     - 2,014
-     - 0
-     - 0
-     - 662.7
-     - 21.6
-     - 946.6
-     - 21.6
-     - 41 min
+     - pass
 
-Rows marked earlier were laid out under the SDC with fixed minimum port
-delays (80 ps in, -70 ps out, no reference pin) and have not been run
-again under the current one.
-
-On ``okn_axi_rd_mux`` hold repair after clock tree synthesis found 26
-endpoints failing by at most 4.7 ps and fixed them with 7 buffers. The
-reference flop's clock arrives about 61 ps after the clock port at the fast
-corner and 110 ps at the slow corner. The worst hold path at the fast
-corner runs from ``rst_n`` to the reference flop. Detailed routing took 56
-of the 72 minutes. The first pass left 598 violations, mostly end-of-line
-keep-out on M2 beside the cells, and the later passes cleared them.
+The ``okn_axi_rd_mux`` row comes from a run made before the commit and
+sizes were recorded, from sources whose ``okn_axi_rd_mux.sv`` and SDC are
+those of 81a688a. Its die size was read from its ``6_final.odb`` afterwards.
+On that unit hold repair after clock tree synthesis found 26 endpoints
+failing by at most 4.7 ps and fixed them with 7 buffers. The reference
+flop's clock arrives about 61 ps after the clock port at the fast corner
+and 110 ps at the slow corner. Detailed routing took 56 of the 72 minutes.
+The first pass left 598 violations, mostly end-of-line keep-out on M2
+beside the cells, and the later passes cleared them.
 
 Under the earlier SDC, ``okn_axi_wr_mux`` stopped at clock tree synthesis,
 where hold repair found 1,249 endpoints failing by up to 180 ps and gave up
 at the flow's buffer limit (RSZ-0060) after 2,313 buffers. Under the
 current SDC the same step found 58 endpoints failing by at most 16.5 ps,
 the worst of them on data and address pins of the record RAM macros, and
-fixed them with 23 buffers. After global routing, repair fixed 16 setup
-endpoints on the record RAM write addresses with 4 buffers. The first pass
-of detailed routing took 25 min and left 2,337 violations, a third of them
-end-of-line keep-out on M2 and the rest spread over M2 to M6, with the
-router at 4.6 GB. The run was stopped when the second pass, 60 % done, was
-down to 1,139 violations, so the unit has no routed result yet.
+fixed them with 23 buffers. A first run under the current SDC was stopped
+in the second pass of detailed routing with 1,139 violations left, so the
+unit has no routed result yet.
 
-``okn_fw_mailbox``, ``okn_stage_buf`` and ``okn_intr`` have not been run
-under the current SDC, and the other units (``okn_queue_arb``,
-``okn_regulator``, ``okn_data_mover``, ``okn_cpl``, ``okn_sqe_fetch``,
-``okn_parse``, ``okn_prp``) would each take well over an hour at 45,000 to
-185,000 cells.
+``okn_gcra``, a submodule of ``okn_regulator``, was laid out alone under
+the earlier SDC (fixed minimum port delays of 80 ps in and -70 ps out, no
+reference pin). It routed with no DRC violation and with 662.7 and 21.6 ps
+of setup and hold slack at WC and 946.6 and 21.6 ps at BC, and has not been
+run again. ``okn_ctrl_fsm`` and ``okn_bar_regs`` were also clean under the
+earlier SDC, and the rows above replace those runs.
+
+The other units have not been laid out under the current SDC.
 
 Gate-level tests
 ----------------
