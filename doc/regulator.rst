@@ -217,6 +217,33 @@ An admission is never cancelled. A background operation cannot issue until
 the admission's verdict write, and the gate keeps the arbiter from
 admitting the group again before it.
 
+Background pick
+~~~~~~~~~~~~~~~
+
+The pick made in cycle c is held for cycle c + 1 in three forms: the group
+number (``pick_group_q``, which addresses the RAMs at issue), the same group
+one-hot (``pick_onehot_q``), and the rotating start as a mask of the groups
+at or above it (``pick_start_mask_q``). A held pick issues in c + 1 when it
+is valid, the group is still ready (the AND of the one-hot and the ready
+flags, reduced) and no admission arrives.
+
+The candidates in cycle c are the ready groups less the group that issues in
+c, whether by an admission or by the held pick. The pick is the lowest
+candidate in the start mask, otherwise the lowest candidate. It is one
+search over 128 entries, the masked candidates ahead of all candidates, done
+as a tree of pairs seven levels deep. When the held pick issues, the start
+mask moves to the groups above it, so rotation is the same as with a start
+number.
+
+``ctrl_all_clear`` does not enter the candidates. In a clear cycle the held
+pick does not issue, the pick made is dropped by clearing its valid bit, so
+the group it names never issues, and the flags and charge sums take the
+clear ahead of any issue.
+The next cycle picks from the flags the clear left (every group ready with a
+parameter refresh), and the first background operation issues two cycles
+after the clear. The issue that reaches the pipeline still
+carries the clear, and the pipeline drops it.
+
 Update pipeline
 ---------------
 
@@ -287,6 +314,9 @@ data.
        bit, which win over the clear
    * - ``ctrl_all_clear`` with operations in flight
      - every operation is dropped, nothing is written
+   * - ``ctrl_all_clear`` and a held pick, or a pick being made
+     - the held pick does not issue, the pick made is dropped, and every
+       group is picked again from its refresh flag
 
 Parameter RAM
 -------------
