@@ -360,7 +360,9 @@ starts at ``NUM_CMD_TAGS`` and loses 8 at each such CREATE. An admission to
 a reserved SQ takes its own tags first and the rest from the shared pool. A
 release for a reserved SQ with own tags in use returns one of them, and any
 other release returns a shared tag. A DELETE returns the unused own tags one cycle later, which keeps the
-configuration port out of the pool adder.
+configuration port out of the pool adder. A release that reaches the own
+count of the queue in the DELETE cycle is added to the tags returned,
+because the DELETE clears that count and the decrement would be lost.
 
 The pool register takes an admission in cycle 4, one cycle after it is
 decided. The count stage and the eligibility check therefore see the pool
@@ -409,6 +411,11 @@ Requests that meet
        before the admission is counted
    * - two releases of one SQ in consecutive cycles
      - the second takes the count of the first in R2
+   * - release of a reserved SQ with own tags in use in R1 and DELETE of
+       that SQ
+     - the tag is returned to the shared pool one cycle later with the
+       unused own tags. A release in R1 after the DELETE cycle finds the SQ
+       disabled and returns a shared tag
    * - CREATE of a reserved SQ and an admission from the shared pool
      - both apply to the pool
    * - CREATE of a queue and its doorbell in D1
@@ -594,6 +601,14 @@ allows.
      - The first entry is admitted, nothing is admitted on the stopped SQ or
        before the first doorbell of the new one, Q_INFLIGHT reads zero, and
        exactly two entries are admitted on the new CQ.
+   * - ``unit_queue_arb_delete_release``
+     - An urgent SQ admits two entries on its own tags and is deleted. One
+       tag is released at the port from three cycles before the DELETE to
+       two cycles after it (at one cycle before, the release meets the
+       DELETE in R1), and the other some cycles later. After each case a
+       plain SQ is rung with 136 entries and every completion held.
+     - The plain SQ is admitted exactly 128 entries each time, so no tag
+       was lost or made up.
    * - ``unit_queue_arb_group_allowance``
      - Two SQs of one group on their own CQs of eight entries, allowance 1,
        verdict written back two cycles after each admission (also five and

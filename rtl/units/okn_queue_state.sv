@@ -569,9 +569,14 @@ module okn_queue_state
   end
 
   // The own tags of a deleted queue return to the shared pool a cycle late,
-  // which keeps the configuration port out of the pool adder.
+  // which keeps the configuration port out of the pool adder. A release to the
+  // own tags of the queue in the DELETE cycle is added to the count, because
+  // the clear of the own count wins over its decrement.
   logic       unhold_q;
   admit_cnt_t unhold_count_q;
+  logic       unhold_release;
+
+  assign unhold_release = release_to_own && (release_index_s1 == cfg_index);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -582,7 +587,7 @@ module okn_queue_state
     end else begin
       unhold_q <= cfg_sq_delete && sq_reserved[cfg_index];
       if (cfg_sq_delete) begin
-        unhold_count_q <= OWN_TAGS - sq_own_used_q[cfg_index];
+        unhold_count_q <= OWN_TAGS - sq_own_used_q[cfg_index] + admit_cnt_t'(unhold_release);
       end
     end
   end

@@ -135,6 +135,8 @@ module tb_queue_arb_cases;
   job_t fetch_jobs[$];
   job_t cqe_jobs[$];
   job_t release_jobs[$];
+  job_t timed_releases[$];  // released in exactly the cycle named by due
+  sq_prio_e create_prio;
 
   function automatic int unsigned cq_posted(int unsigned c);
     return (cq_tail[c] + cq_size[c] + 1 - cq_head[c]) % (cq_size[c] + 1);
@@ -200,7 +202,17 @@ module tb_queue_arb_cases;
         if (cqe_jobs[0].count > 1) cqe_jobs[0].count--;
         else void'(cqe_jobs.pop_front());
       end
-      for (int k = 0; k < release_jobs.size(); k++) begin
+      foreach (timed_releases[k]) begin
+        if (timed_releases[k].due == longint'(cycle)) begin
+          cpl_all_release_valid = 1'b1;
+          cpl_all_release.sqid  = qid_t'(timed_releases[k].qid);
+          cpl_all_release.tag   = '0;
+          sq_released[timed_releases[k].qid]++;
+          timed_releases.delete(k);
+          break;
+        end
+      end
+      for (int k = 0; k < release_jobs.size() && !cpl_all_release_valid; k++) begin
         if (release_jobs[k].due <= longint'(cycle) && !release_hold[release_jobs[k].qid]) begin
           cpl_all_release_valid = 1'b1;
           cpl_all_release.sqid  = qid_t'(release_jobs[k].qid);
@@ -303,7 +315,7 @@ module tb_queue_arb_cases;
     ctrl_all_qcfg.qid = qid_t'(q);
     if (op == QOP_CREATE) begin
       ctrl_all_qcfg.size  = qptr_t'(is_cq ? cq_size[q] : sq_size[q]);
-      ctrl_all_qcfg.prio  = PRIO_HIGH;
+      ctrl_all_qcfg.prio  = is_cq ? PRIO_HIGH : create_prio;
       ctrl_all_qcfg.cqid  = qid_t'(sq_cq[q]);
       ctrl_all_qcfg.group = group_t'(sq_group[q]);
       ctrl_all_qcfg.ien   = 1'b1;
@@ -640,7 +652,8 @@ module tb_queue_arb_cases;
     next_cycle();
     ring_sq(1, 1);
     admitted_within(1, 16, entries);
-    if (entries != 1) fail($sformatf("first command after reset: %0d of 1 entry admitted", entries));
+    if (entries != 1)
+      fail($sformatf("first command after reset: %0d of 1 entry admitted", entries));
     drain_cq(1);
 
     // entries rung on a stopped SQ stay unadmitted through DELETE
@@ -670,9 +683,77 @@ module tb_queue_arb_cases;
     ring_sq(1, 4);
     admitted_within(1, 16, entries);
     if (entries != 2) fail($sformatf("%0d entries admitted against a new CQ of two", entries));
-    $display("[%0d] recreate: first command admitted, new SQ admitted %0d on a CQ of three entries", cycle,
-             entries);
+    $display("[%0d] recreate: first command admitted, new SQ admitted %0d on a CQ of three entries",
+             cycle, entries);
     drain_cq(1);
+  endtask
+
+  // DELETE AND RELEASE
+  // The shared pool is measured by ringing a plain SQ with more entries than
+  // there are tags and holding every completion, so its admissions stop when
+  // the pool is empty. The queue is stopped before its tags are released, so
+  // the entries left over are never admitted, and then deleted.
+  task automatic pool_size(output int unsigned entries);
+    create_cq(3, 255);
+    create_sq(3, 255, 3, 1);
+    next_cycle();
+    ring_sq(3, NUM_CMD_TAGS + 8);
+    admitted_within(3, 800, entries);
+    next_cycle();
+    queue_cmd(3, 1'b0, QOP_STOP);
+    wait_cycles(4);
+    for (int k = 0; k < int'(entries); k++) begin
+      release_jobs.push_back('{due: longint'(cycle), qid: 3, count: 1});
+    end
+    wait_cycles(entries + 8);
+    next_cycle();
+    queue_cmd(3, 1'b0, QOP_DELETE);
+    next_cycle();
+    queue_cmd(3, 1'b1, QOP_DELETE);
+    wait_cycles(4);
+  endtask
+
+  // A reserved SQ with two commands on its own tags is deleted, and one of its
+  // tags is released from three cycles before the DELETE to two cycles after.
+  // An offset of -1 meets the DELETE inside the unit, because the release is
+  // registered once before it reaches the own count.
+  task automatic test_delete_release();
+    int unsigned entries;
+    longint      delete_cycle;
+    auto_cqe = 1'b0;
+
+    pool_size(entries);
+    if (entries != NUM_CMD_TAGS) begin
+      fail($sformatf("shared pool holds %0d of %0d tags after reset", entries, NUM_CMD_TAGS));
+    end
+    create_cq(2, 255);
+
+    for (int offset = -3; offset <= 2; offset++) begin
+      create_prio = PRIO_URGENT;
+      create_sq(2, 15, 2, 2);
+      create_prio = PRIO_HIGH;
+      next_cycle();
+      ring_sq(2, 2);
+      admitted_within(2, 16, entries);
+      if (entries != 2) fail($sformatf("offset %0d: %0d of 2 entries admitted", offset, entries));
+      wait_cycles(4);
+
+      delete_cycle = longint'(cycle) + 6;
+      timed_releases.push_back('{due: delete_cycle + offset, qid: 2, count: 1});
+      while (longint'(cycle) < delete_cycle) next_cycle();
+      queue_cmd(2, 1'b0, QOP_DELETE);
+      wait_cycles(4);
+      timed_releases.push_back('{due: longint'(cycle) + 2, qid: 2, count: 1});
+      wait_cycles(8);
+
+      pool_size(entries);
+      if (entries != NUM_CMD_TAGS) begin
+        fail($sformatf(
+             "offset %0d: shared pool holds %0d of %0d tags", offset, entries, NUM_CMD_TAGS));
+      end
+      $display("[%0d] delete release: offset %0d, pool %0d of %0d tags", cycle, offset, entries,
+               NUM_CMD_TAGS);
+    end
   endtask
 
   // MAIN
@@ -699,6 +780,7 @@ module tb_queue_arb_cases;
     parse_arb_charge = '0;
     mbx_arb_stat_qid = '0;
     auto_cqe = 1'b0;
+    create_prio = PRIO_HIGH;
     close_cycles = 1;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       sq_cq[q] = q;
@@ -730,6 +812,7 @@ module tb_queue_arb_cases;
       "unit_queue_arb_stop_race": test_stop_race();
       "unit_queue_arb_group_allowance": test_group_allowance();
       "unit_queue_arb_recreate": test_recreate();
+      "unit_queue_arb_delete_release": test_delete_release();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(10);

@@ -215,9 +215,6 @@ missing feature is listed here with its reason.
 - QS-03 (a first count write in the cycle of a Q_INFLIGHT read) and QS-05
   (CC.EN cleared between the two reads of a split fetch) are covered by the
   Murphi models but not forced by any test.
-- A command tag release in the same cycle as the DELETE of a reserved SQ
-  loses one tag. Firmware deletes an SQ only after Q_INFLIGHT reads zero,
-  so this needs a firmware that breaks that rule.
 - The BAR0 WREADY depends on AWVALID in the same cycle, which is a path
   from an input to an output of the block. A register there would add a
   cycle to the doorbell path, whose idle latency is at its limit.
