@@ -452,3 +452,63 @@ fetch cross the SQ page end was reviewed before its RTL was written.
        final clear, and the queue fetches normally after re-enable.
      - model_queue_msg_split. In unit_fetch_parse reset_drain the case can
        occur but is not forced.
+
+Regulator background pick
+-------------------------
+
+The background pick of the regulator was restructured to meet timing under
+the area script, and the new pick was reviewed before its RTL was written.
+The reviewer found the pick equivalent to the one before in every cycle
+without a controller clear, with the same outcome in a clear cycle, and
+reported the points below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - BP-01
+     - A held pick in a clear cycle. The note said both that the held pick
+       does not issue and that the pipeline drops the issue, which are
+       different designs. The row for a clear with operations in flight
+       said nothing is written, but a state word can be written in the
+       clear cycle.
+     - low
+     - The note says that ``issue_valid`` is gated by the clear, and that a
+       state word written in the clear cycle is never used because the
+       clear marks every group's state as cleared.
+     - unit_regulator (controller reset), top_cc_en_toggle,
+       top_reset_mid_traffic
+   * - BP-02
+     - The exclusion of the held pick from the candidates waited for the
+       reduce of its ready flag and the admission valid, ahead of the
+       seven-level search.
+     - low
+     - The candidates leave out the held pick bit by bit (ready, one-hot,
+       valid and no admission), and the reduce is used only for the
+       issue.
+     - ``ABC_AREA=1 syn/run_flow.sh unit okn_regulator`` and the speed
+       script run (see the implementation note)
+   * - BP-03
+     - An admission of another group in the cycle the held pick would
+       issue. Leaving the held pick out of the candidates in that cycle
+       would cost its operation a cycle.
+     - low
+     - The held pick stays a candidate in that cycle, as stated in the
+       note.
+     - unit_regulator (held pick case: an admission forced in each cycle
+       from a parameter write to six cycles after it delays the refresh
+       by exactly one cycle once)
+   * - BP-04
+     - Reset values of the new flops and the rotation after group 63 were
+       not given.
+     - low
+     - The start mask resets to all ones and is kept through the clear,
+       the held pick resets to invalid, and an empty mask after group 63
+       starts the search at group 0.
+     - unit_regulator (64 groups, background operations wrap past group
+       63), make gate (reset check)

@@ -227,22 +227,29 @@ at or above it (``pick_start_mask_q``). A held pick issues in c + 1 when it
 is valid, the group is still ready (the AND of the one-hot and the ready
 flags, reduced) and no admission arrives.
 
-The candidates in cycle c are the ready groups less the group that issues in
-c, whether by an admission or by the held pick. The pick is the lowest
-candidate in the start mask, otherwise the lowest candidate. It is one
-search over 128 entries, the masked candidates ahead of all candidates, done
-as a tree of pairs seven levels deep. When the held pick issues, the start
-mask moves to the groups above it, so rotation is the same as with a start
-number.
+The candidates in cycle c are the ready groups less the group of an
+admission in c, and less the held pick when it is valid and no admission
+arrives. A held pick that is no longer ready is not a candidate in any case,
+so the candidates are formed bit by bit and the reduce is used only for the
+issue. When an admission of another group takes the cycle, the held pick
+stays a candidate and is picked again unless another candidate now comes
+ahead of it.
+
+The pick is the lowest candidate in the start mask, otherwise the lowest
+candidate. It is one search over 128 entries, the masked candidates ahead of
+all candidates, done as a tree of pairs seven levels deep. When the held
+pick issues, the start mask moves to the groups above it. After group 63 the
+mask is empty and the search starts at group 0. ``rst_n`` sets the start
+mask to all ones (start at group 0) and clears the valid bit of the held
+pick, and ``ctrl_all_clear`` leaves the start mask as it is.
 
 ``ctrl_all_clear`` does not enter the candidates. In a clear cycle the held
-pick does not issue, the pick made is dropped by clearing its valid bit, so
-the group it names never issues, and the flags and charge sums take the
-clear ahead of any issue.
-The next cycle picks from the flags the clear left (every group ready with a
-parameter refresh), and the first background operation issues two cycles
-after the clear. The issue that reaches the pipeline still
-carries the clear, and the pipeline drops it.
+pick does not issue, because the issue to the pipeline (``issue_valid``) is
+gated by the clear, and the pick made is dropped by clearing its valid bit.
+The flags and charge sums take the clear ahead of any issue. The next cycle
+picks from the flags the clear left (every group ready with a parameter
+refresh), and the first background operation issues two cycles after the
+clear.
 
 Update pipeline
 ---------------
@@ -313,7 +320,9 @@ data.
      - the write happens, the admission sets the gate and the in-flight
        bit, which win over the clear
    * - ``ctrl_all_clear`` with operations in flight
-     - every operation is dropped, nothing is written
+     - every operation is dropped and no verdict or allowance is written.
+       A state word written in the clear cycle is never used, because the
+       clear marks the state of every group as cleared
    * - ``ctrl_all_clear`` and a held pick, or a pick being made
      - the held pick does not issue, the pick made is dropped, and every
        group is picked again from its refresh flag

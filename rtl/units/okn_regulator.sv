@@ -136,13 +136,11 @@ module okn_regulator
   // An admission issues in its own cycle. Otherwise the background group picked in the cycle
   // before issues if it is still ready.
   logic [NUM_GROUPS-1:0] ready;
-  logic [NUM_GROUPS-1:0] pick_ready;
-  logic [NUM_GROUPS-1:0] pick_upper;
-  logic                  pick_found;
-  logic [  GROUP_AW-1:0] pick_next;
   logic                  pick_valid_q;
   logic [  GROUP_AW-1:0] pick_group_q;
-  logic [  GROUP_AW-1:0] pick_start_q;
+  logic [NUM_GROUPS-1:0] pick_onehot_q;
+  logic [NUM_GROUPS-1:0] pick_start_mask_q;  // groups at or above the rotating start
+  logic                  background_fire;  // the held pick issues unless the clear is on
   logic                  admit_issue;
   logic                  background_issue;
   logic                  issue_valid;
@@ -155,46 +153,83 @@ module okn_regulator
       ready[g] = !in_flight_q[g] &&
           ((charge_count_q[g] != '0) || cfg_pending_q[g] || refresh_pending_q[g]);
     end
+    background_fire = pick_valid_q && ((ready & pick_onehot_q) != '0) && !arb_reg_admit_valid;
     admit_issue = arb_reg_admit_valid && !ctrl_all_clear;
-    background_issue = pick_valid_q && ready[pick_group_q] && !arb_reg_admit_valid &&
-        !ctrl_all_clear;
+    background_issue = background_fire && !ctrl_all_clear;
     issue_valid = admit_issue || background_issue;
     issue_group = arb_reg_admit_valid ? GROUP_AW'(arb_reg_admit.group) : pick_group_q;
-    // decoded from the port and the pick flop separately, to keep the group mux off the path
-    issue_onehot = '0;
-    if (background_issue) issue_onehot[pick_group_q] = 1'b1;
-    if (admit_issue) issue_onehot = issue_onehot | admit_arrive;
     for (int p = 0; p < NUM_PARAMS; p++) begin
       issue_param_valid[p] = param_valid_q[p][issue_group];
     end
   end
 
-  // The pick is registered, so its priority search never reaches the RAM address.
+  // The one-hot leaves out the clear, which every user of it puts first, and the reduce of the
+  // held pick's ready flag, which the AND with ready replaces bit by bit. This keeps both off the
+  // pick path.
+  assign issue_onehot = admit_arrive |
+      (ready & pick_onehot_q & {NUM_GROUPS{pick_valid_q && !arb_reg_admit_valid}});
+
+  // BACKGROUND PICK
+  // Candidates at or above the start come ahead of all candidates, in one search over twice the
+  // groups, built as a tree of pairs.
+  localparam int unsigned PICK_W = GROUP_AW + 1;
+  localparam int unsigned PICK_N = 2 ** PICK_W;
+
+  logic [NUM_GROUPS-1:0] pick_ready;
+  logic [    PICK_N-1:0] tree_found       [PICK_W+1];
+  logic [    PICK_W-1:0] tree_index       [PICK_W+1] [PICK_N];
+  logic                  pick_found;
+  logic [  GROUP_AW-1:0] pick_next;
+  logic [NUM_GROUPS-1:0] pick_next_onehot;
+  logic [NUM_GROUPS-1:0] start_mask_next;
+
+  assign pick_ready = ready & ~issue_onehot;
+
   always_comb begin
-    pick_ready = ready & ~issue_onehot;
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      pick_upper[g] = pick_ready[g] && (g >= int'(pick_start_q));
+    for (int level = 0; level <= PICK_W; level++) begin
+      tree_found[level] = '0;
+      for (int node = 0; node < PICK_N; node++) begin
+        tree_index[level][node] = '0;
+      end
     end
+    tree_found[0] = PICK_N'({pick_ready, pick_ready & pick_start_mask_q});
+
+    for (int level = 1; level <= PICK_W; level++) begin
+      for (int node = 0; node < (PICK_N >> level); node++) begin
+        tree_found[level][node] = tree_found[level-1][2*node] || tree_found[level-1][2*node+1];
+        if (tree_found[level-1][2*node]) begin
+          tree_index[level][node] = tree_index[level-1][2*node];
+        end else begin
+          tree_index[level][node] = tree_index[level-1][2*node+1] | (PICK_W'(1) << (level - 1));
+        end
+      end
+    end
+
     pick_found = (pick_ready != '0);
-    pick_next  = '0;
-    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-      if (pick_ready[g]) pick_next = GROUP_AW'(g);
-    end
-    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-      if (pick_upper[g]) pick_next = GROUP_AW'(g);
+    pick_next = GROUP_AW'(tree_index[PICK_W][0]);
+    pick_next_onehot = '0;
+    pick_next_onehot[pick_next] = 1'b1;
+  end
+
+  // After group NUM_GROUPS - 1 the mask is empty, and the search takes the lowest candidate.
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      start_mask_next[g] = (GROUP_AW'(g) > pick_group_q);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pick_valid_q <= 1'b0;
-      pick_group_q <= '0;
-      pick_start_q <= '0;
+      pick_valid_q      <= 1'b0;
+      pick_group_q      <= '0;
+      pick_onehot_q     <= NUM_GROUPS'(1);
+      pick_start_mask_q <= '1;
     end else begin
-      pick_valid_q <= pick_found && !ctrl_all_clear;
-      pick_group_q <= pick_next;
+      pick_valid_q  <= pick_found && !ctrl_all_clear;
+      pick_group_q  <= pick_next;
+      pick_onehot_q <= pick_next_onehot;
       if (background_issue) begin
-        pick_start_q <= (32'(pick_group_q) == NUM_GROUPS - 1) ? '0 : pick_group_q + 1'b1;
+        pick_start_mask_q <= start_mask_next;
       end
     end
   end

@@ -538,6 +538,7 @@ module tb_regulator;
     idle_restart(5);
     idle_restart(6);
     tightened_limit(5);
+    held_pick_admission(20, 21);
 
     // controller reset: parameters stay, state starts again
     wait_cycles(200);
@@ -635,6 +636,64 @@ module tb_regulator;
             new_release - admitted_at
             ));
     end
+  endtask
+
+  // A parameter write to group h is refreshed by a background operation, and the group reopens
+  // when that has been through the pipeline. An admission of group g is forced in one cycle from
+  // the write to six cycles after it. The admission that meets the held pick must delay the
+  // reopening by exactly one cycle, and the others must not delay it.
+  task automatic refresh_delay(input int unsigned h, input int unsigned g, input int offset,
+                               output longint delay);
+    longint written;
+    bit     closed;
+
+    // keep the sweep out of the measurement
+    wait_cycles(100);
+    while (int'(u_dut.scrub_timer_q) > (1 << $bits(u_dut.scrub_timer_q)) - 400) @(negedge clk);
+
+    @(negedge clk);
+    mbx_reg_cfg_valid = 1'b1;
+    mbx_reg_cfg.group = group_t'(h);
+    mbx_reg_cfg.param = GP_TAU_SUST;
+    mbx_reg_cfg.value = '0;
+    written = longint'(reg_all_time);
+    closed = 1'b0;
+    delay = -1;
+    while (delay < 0 && longint'(reg_all_time) < written + 200) begin
+      if (longint'(reg_all_time) == written + offset) begin
+        force arb_reg_admit_valid = 1'b1;
+        force arb_reg_admit = '{group: group_t'(g), count: admit_cnt_t'(1)};
+      end
+      @(negedge clk);
+      mbx_reg_cfg_valid = 1'b0;
+      release arb_reg_admit_valid;
+      release arb_reg_admit;
+      if (!reg_arb_open[h]) closed = 1'b1;
+      if (closed && reg_arb_open[h]) delay = longint'(reg_all_time) - written;
+    end
+    check(delay > 0, $sformatf("group %0d did not reopen after its parameter write", h));
+  endtask
+
+  task automatic held_pick_admission(input int unsigned h, input int unsigned g);
+    longint      alone;
+    longint      delay;
+    int unsigned delayed;
+
+    refresh_delay(h, g, -1, alone);
+    delayed = 0;
+    for (int offset = 0; offset <= 6; offset++) begin
+      refresh_delay(h, g, offset, delay);
+      $display("MEASURE regulator_held_pick offset=%0d reopened=%0d alone=%0d", offset, delay,
+               alone);
+      check(delay == alone || delay == alone + 1, $sformatf(
+            "admission %0d cycles after the write moved the reopening from %0d to %0d",
+            offset,
+            alone,
+            delay
+            ));
+      if (delay == alone + 1) delayed++;
+    end
+    check(delayed == 1, $sformatf("%0d admissions delayed the background refresh", delayed));
   endtask
 
   // every configured group closes, then reopens from its kept parameters
