@@ -131,6 +131,19 @@ closest is the MSI-X send FIFO (129 x 8), which takes two 128 x 64 macros of
      - deeper
      - ``fakeregfile_128x64``
 
+Every address, enable and write data pin of the macros is driven through
+a buffer tree in ``syn/asap7/okn_fanout_asap7.sv``. A net with more than
+two macro loads gets a ``BUFx4_ASAP7_75t_R`` for every eight loads, and a
+root buffer of the same kind ahead of them when there are more than eight.
+The read address of the 64 command-table macros thus passes two buffers,
+and a write data bit of that table one buffer to its eight rows. The
+buffers are platform cells instantiated with ``keep``, because the flow
+runs ABC once per kept module and never buffers a net that leaves the
+module that drives it, and Yosys would otherwise remove or merge them.
+``config.mk.in`` adds the file to the sources. Without the tree the read
+address of the command table was one cell output with 64 pins (320 fF),
+which missed 1739 ps by 641 ps in the whole-block run.
+
 The fakeregfile macros are the only two-port memories in the PDK and are
 64 bits wide, so a narrow 1024-deep array such as a 15-bit status RAM takes
 eight of them and leaves most bits unused. This inflates the macro count and
@@ -537,10 +550,11 @@ The second attempts changed these paths:
   and the built bit is set from the registered tag. The worst path left runs
   from the join FIFO pointer through the read-ahead compare.
 
-A read address that drives a tiled RAM reaches every macro of the tile
-(up to 24 pins). Before placement that net is unbuffered, so a path that
-ends on a macro address pin is pessimistic by up to several hundred
-picoseconds. The logic depth ahead of the net is real.
+Most runs in this table were made before the wrappers buffered their
+macro pins. A read address that drove a tiled RAM then reached every macro
+of the tile unbuffered, so a path that ends on a macro address pin was
+pessimistic by up to several hundred picoseconds. The logic depth ahead of
+the net is real.
 
 ``okn_intr`` met timing by 18 ps with 64 levels, from ``timer_q`` through
 the expiry compare and a priority chain over 129 vectors to the MSI-X table

@@ -26,14 +26,11 @@ module okn_ram_1p_asap7 #(
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned PAD_W = COLS * MACRO_W;
 
-  logic [  PAD_W-1:0] wdata_pad;
-  logic [  PAD_W-1:0] rdata_row  [ROWS];
-  logic [  ROW_W-1:0] row_sel;
-  logic [  ROW_W-1:0] row_sel_s1;
-  logic [MACRO_A-1:0] macro_addr;
+  localparam int unsigned MACROS = ROWS * COLS;
 
-  assign wdata_pad  = PAD_W'(wdata);
-  assign macro_addr = MACRO_A'(addr);
+  logic [ROW_W-1:0] row_sel;
+  logic [ROW_W-1:0] row_sel_s1;
+  logic [PAD_W-1:0] rdata_row  [ROWS];
 
   if (ROWS > 1) begin : g_rows
     assign row_sel = ROW_W'(addr >> MACRO_A);
@@ -47,36 +44,79 @@ module okn_ram_1p_asap7 #(
     end
   end
 
+  // PIN BUFFERS
+  logic [MACRO_A-1:0] addr_pin [MACROS];
+  logic               we_pin   [MACROS];
+  logic [  WIDTH-1:0] wdata_pin[  ROWS];
+
+  okn_fanout_asap7 #(
+      .WIDTH(MACRO_A),
+      .LOADS(MACROS)
+  ) u_addr_fanout (
+      .in (MACRO_A'(addr)),
+      .out(addr_pin)
+  );
+
+  okn_fanout_asap7 #(
+      .WIDTH(1),
+      .LOADS(MACROS)
+  ) u_we_fanout (
+      .in (we),
+      .out(we_pin)
+  );
+
+  okn_fanout_asap7 #(
+      .WIDTH(WIDTH),
+      .LOADS(ROWS)
+  ) u_wdata_fanout (
+      .in (wdata),
+      .out(wdata_pin)
+  );
+
+  // MACRO ARRAY
   for (genvar r = 0; r < ROWS; r++) begin : g_row
-    logic row_en;
-    assign row_en = en && (row_sel == ROW_W'(r));
+    logic [PAD_W-1:0] wdata_pad;
+    logic             row_en;
+    logic             ce_pin    [COLS];
+
+    assign wdata_pad = PAD_W'(wdata_pin[r]);
+    assign row_en    = en && (row_sel == ROW_W'(r));
+
+    okn_fanout_asap7 #(
+        .WIDTH(1),
+        .LOADS(COLS)
+    ) u_ce_fanout (
+        .in (row_en),
+        .out(ce_pin)
+    );
+
     for (genvar c = 0; c < COLS; c++) begin : g_col
       if (KIND == KIND_2048X39) begin : g_m
         fakeram7_2048x39 u_macro (
-            .clk   (clk),
-            .ce_in (row_en),
-            .we_in (we),
-            .addr_in(macro_addr),
-            .wd_in (wdata_pad[c*MACRO_W+:MACRO_W]),
-            .rd_out(rdata_row[r][c*MACRO_W+:MACRO_W])
+            .clk    (clk),
+            .ce_in  (ce_pin[c]),
+            .we_in  (we_pin[r*COLS+c]),
+            .addr_in(addr_pin[r*COLS+c]),
+            .wd_in  (wdata_pad[c*MACRO_W+:MACRO_W]),
+            .rd_out (rdata_row[r][c*MACRO_W+:MACRO_W])
         );
       end else if (KIND == KIND_256X256) begin : g_m
         fakeram7_256x256 u_macro (
-            .clk   (clk),
-            .ce_in (row_en),
-            .we_in (we),
-            .addr_in(macro_addr),
-            .wd_in (wdata_pad[c*MACRO_W+:MACRO_W]),
-            .rd_out(rdata_row[r][c*MACRO_W+:MACRO_W])
+            .clk    (clk),
+            .ce_in  (ce_pin[c]),
+            .we_in  (we_pin[r*COLS+c]),
+            .addr_in(addr_pin[r*COLS+c]),
+            .wd_in  (wdata_pad[c*MACRO_W+:MACRO_W]),
+            .rd_out (rdata_row[r][c*MACRO_W+:MACRO_W])
         );
       end else begin : g_m
         fakeram7_256x32 u_macro (
-            .clk   (clk),
-            .ce_in (row_en),
-            .we_in (we),
-            .addr_in(macro_addr),
-            .wd_in (wdata_pad[c*MACRO_W+:MACRO_W]),
-            .rd_out(rdata_row[r][c*MACRO_W+:MACRO_W])
+            .clk    (clk),
+            .ce_in  (ce_pin[c]),
+            .we_in  (we_pin[r*COLS+c]),
+            .addr_in(addr_pin[r*COLS+c]),
+            .wd_in  (wdata_pad[c*MACRO_W+:MACRO_W]),
+            .rd_out (rdata_row[r][c*MACRO_W+:MACRO_W])
         );
       end
     end

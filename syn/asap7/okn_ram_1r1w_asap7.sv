@@ -22,13 +22,12 @@ module okn_ram_1r1w_asap7 #(
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned PAD_W = COLS * MACRO_W;
 
-  logic [PAD_W-1:0] wr_data_pad;
-  logic [PAD_W-1:0] rd_data_row [ROWS];
+  localparam int unsigned MACROS = ROWS * COLS;
+
   logic [ROW_W-1:0] wr_row;
   logic [ROW_W-1:0] rd_row;
   logic [ROW_W-1:0] rd_row_s1;
-
-  assign wr_data_pad = PAD_W'(wr_data);
+  logic [PAD_W-1:0] rd_data_row[ROWS];
 
   if (ROWS > 1) begin : g_rows
     assign wr_row = ROW_W'(wr_addr >> MACRO_A);
@@ -44,30 +43,86 @@ module okn_ram_1r1w_asap7 #(
     end
   end
 
+  // PIN BUFFERS
+  logic [MACRO_A-1:0] wr_addr_pin[MACROS];
+  logic [MACRO_A-1:0] rd_addr_pin[MACROS];
+  logic [  WIDTH-1:0] wr_data_pin[  ROWS];
+
+  okn_fanout_asap7 #(
+      .WIDTH(MACRO_A),
+      .LOADS(MACROS)
+  ) u_wr_addr_fanout (
+      .in (MACRO_A'(wr_addr)),
+      .out(wr_addr_pin)
+  );
+
+  okn_fanout_asap7 #(
+      .WIDTH(MACRO_A),
+      .LOADS(MACROS)
+  ) u_rd_addr_fanout (
+      .in (MACRO_A'(rd_addr)),
+      .out(rd_addr_pin)
+  );
+
+  okn_fanout_asap7 #(
+      .WIDTH(WIDTH),
+      .LOADS(ROWS)
+  ) u_wr_data_fanout (
+      .in (wr_data),
+      .out(wr_data_pin)
+  );
+
+  // MACRO ARRAY
   for (genvar r = 0; r < ROWS; r++) begin : g_row
+    logic [PAD_W-1:0] wr_data_pad;
+    logic             wr_row_en;
+    logic             rd_row_en;
+    logic             wr_en_pin   [COLS];
+    logic             rd_en_pin   [COLS];
+
+    assign wr_data_pad = PAD_W'(wr_data_pin[r]);
+    assign wr_row_en   = wr_en && (wr_row == ROW_W'(r));
+    assign rd_row_en   = rd_en && (rd_row == ROW_W'(r));
+
+    okn_fanout_asap7 #(
+        .WIDTH(1),
+        .LOADS(COLS)
+    ) u_wr_en_fanout (
+        .in (wr_row_en),
+        .out(wr_en_pin)
+    );
+
+    okn_fanout_asap7 #(
+        .WIDTH(1),
+        .LOADS(COLS)
+    ) u_rd_en_fanout (
+        .in (rd_row_en),
+        .out(rd_en_pin)
+    );
+
     for (genvar c = 0; c < COLS; c++) begin : g_col
       if (MACRO_D == 64) begin : g_m
         fakeregfile_64x64 u_macro (
             .wclk     (clk),
-            .wen_in   (wr_en && (wr_row == ROW_W'(r))),
-            .waddr_in (MACRO_A'(wr_addr)),
+            .wen_in   (wr_en_pin[c]),
+            .waddr_in (wr_addr_pin[r*COLS+c]),
             .wdata_in (wr_data_pad[c*MACRO_W+:MACRO_W]),
             .wmask_in ({MACRO_W{1'b1}}),
             .rclk     (clk),
-            .ren_in   (rd_en && (rd_row == ROW_W'(r))),
-            .raddr_in (MACRO_A'(rd_addr)),
+            .ren_in   (rd_en_pin[c]),
+            .raddr_in (rd_addr_pin[r*COLS+c]),
             .rdata_out(rd_data_row[r][c*MACRO_W+:MACRO_W])
         );
       end else begin : g_m
         fakeregfile_128x64 u_macro (
             .wclk     (clk),
-            .wen_in   (wr_en && (wr_row == ROW_W'(r))),
-            .waddr_in (MACRO_A'(wr_addr)),
+            .wen_in   (wr_en_pin[c]),
+            .waddr_in (wr_addr_pin[r*COLS+c]),
             .wdata_in (wr_data_pad[c*MACRO_W+:MACRO_W]),
             .wmask_in ({MACRO_W{1'b1}}),
             .rclk     (clk),
-            .ren_in   (rd_en && (rd_row == ROW_W'(r))),
-            .raddr_in (MACRO_A'(rd_addr)),
+            .ren_in   (rd_en_pin[c]),
+            .raddr_in (rd_addr_pin[r*COLS+c]),
             .rdata_out(rd_data_row[r][c*MACRO_W+:MACRO_W])
         );
       end
