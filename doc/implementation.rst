@@ -131,18 +131,25 @@ closest is the MSI-X send FIFO (129 x 8), which takes two 128 x 64 macros of
      - deeper
      - ``fakeregfile_128x64``
 
-Every address, enable and write data pin of the macros is driven through
-a buffer tree in ``syn/asap7/okn_fanout_asap7.sv``. A net with more than
-two macro loads gets a ``BUFx4_ASAP7_75t_R`` for every eight loads, and a
-root buffer of the same kind ahead of them when there are more than eight.
-The read address of the 64 command-table macros thus passes two buffers,
-and a write data bit of that table one buffer to its eight rows. The
-buffers are platform cells instantiated with ``keep``, because the flow
-runs ABC once per kept module and never buffers a net that leaves the
-module that drives it, and Yosys would otherwise remove or merge them.
-``config.mk.in`` adds the file to the sources. Without the tree the read
-address of the command table was one cell output with 64 pins (320 fF),
-which missed 1739 ps by 641 ps in the whole-block run.
+The flow runs ABC once per kept module and never buffers a net that
+leaves the module that drives it. The wrappers therefore buffer their own
+pins with platform cells (``BUFx4_ASAP7_75t_R``) instantiated with
+``keep``, because Yosys would otherwise remove or merge them:
+
+- Every input of a wrapper enters through one buffer
+  (``syn/asap7/okn_buf_asap7.sv``), so the driver in the parent sees one
+  pin per wrapper. This also holds when the wrapper is kept as a module of
+  its own, as the larger ones now are.
+- A net from an input buffer or a row enable to more than two macro pins
+  goes through leaf buffers of at most eight pins each
+  (``syn/asap7/okn_fanout_asap7.sv``). The read address of the 64
+  command-table macros thus passes the input buffer and one of eight leaf
+  buffers, and a write data bit of that table one leaf buffer to its eight
+  rows.
+
+``config.mk.in`` adds both files to the sources. Without the buffers the
+read address of the command table was one cell output with 64 pins
+(320 fF), which missed 1739 ps by 641 ps in the whole-block run.
 
 The fakeregfile macros are the only two-port memories in the PDK and are
 64 bits wide, so a narrow 1024-deep array such as a 15-bit status RAM takes

@@ -28,18 +28,34 @@ module okn_ram_1p_asap7 #(
 
   localparam int unsigned MACROS = ROWS * COLS;
 
+  // INPUT BUFFERS
+  // The flow maps each kept module with its own ABC run, which never buffers a net that leaves
+  // the module. Every input therefore enters through one buffer, so the driver in the parent
+  // sees one pin of this wrapper however many macros and gates are behind it.
+  logic              en_in;
+  logic              we_in;
+  logic [ADDR_W-1:0] addr_in;
+  logic [ WIDTH-1:0] wdata_in;
+
+  okn_buf_asap7 #(
+      .WIDTH(2 + ADDR_W + WIDTH)
+  ) u_in_buf (
+      .in ({en, we, addr, wdata}),
+      .out({en_in, we_in, addr_in, wdata_in})
+  );
+
   logic [ROW_W-1:0] row_sel;
   logic [ROW_W-1:0] row_sel_s1;
   logic [PAD_W-1:0] rdata_row  [ROWS];
 
   if (ROWS > 1) begin : g_rows
-    assign row_sel = ROW_W'(addr >> MACRO_A);
+    assign row_sel = ROW_W'(addr_in >> MACRO_A);
   end else begin : g_one_row
     assign row_sel = '0;
   end
 
   always_ff @(posedge clk) begin
-    if (en && !we) begin
+    if (en_in && !we_in) begin
       row_sel_s1 <= row_sel;
     end
   end
@@ -53,7 +69,7 @@ module okn_ram_1p_asap7 #(
       .WIDTH(MACRO_A),
       .LOADS(MACROS)
   ) u_addr_fanout (
-      .in (MACRO_A'(addr)),
+      .in (MACRO_A'(addr_in)),
       .out(addr_pin)
   );
 
@@ -61,7 +77,7 @@ module okn_ram_1p_asap7 #(
       .WIDTH(1),
       .LOADS(MACROS)
   ) u_we_fanout (
-      .in (we),
+      .in (we_in),
       .out(we_pin)
   );
 
@@ -69,7 +85,7 @@ module okn_ram_1p_asap7 #(
       .WIDTH(WIDTH),
       .LOADS(ROWS)
   ) u_wdata_fanout (
-      .in (wdata),
+      .in (wdata_in),
       .out(wdata_pin)
   );
 
@@ -80,7 +96,7 @@ module okn_ram_1p_asap7 #(
     logic             ce_pin    [COLS];
 
     assign wdata_pad = PAD_W'(wdata_pin[r]);
-    assign row_en    = en && (row_sel == ROW_W'(r));
+    assign row_en    = en_in && (row_sel == ROW_W'(r));
 
     okn_fanout_asap7 #(
         .WIDTH(1),

@@ -24,21 +24,38 @@ module okn_ram_1r1w_asap7 #(
 
   localparam int unsigned MACROS = ROWS * COLS;
 
+  // INPUT BUFFERS
+  // The flow maps each kept module with its own ABC run, which never buffers a net that leaves
+  // the module. Every input therefore enters through one buffer, so the driver in the parent
+  // sees one pin of this wrapper however many macros and gates are behind it.
+  logic              wr_en_in;
+  logic [ADDR_W-1:0] wr_addr_in;
+  logic [ WIDTH-1:0] wr_data_in;
+  logic              rd_en_in;
+  logic [ADDR_W-1:0] rd_addr_in;
+
+  okn_buf_asap7 #(
+      .WIDTH(2 + 2 * ADDR_W + WIDTH)
+  ) u_in_buf (
+      .in ({wr_en, rd_en, wr_addr, rd_addr, wr_data}),
+      .out({wr_en_in, rd_en_in, wr_addr_in, rd_addr_in, wr_data_in})
+  );
+
   logic [ROW_W-1:0] wr_row;
   logic [ROW_W-1:0] rd_row;
   logic [ROW_W-1:0] rd_row_s1;
   logic [PAD_W-1:0] rd_data_row[ROWS];
 
   if (ROWS > 1) begin : g_rows
-    assign wr_row = ROW_W'(wr_addr >> MACRO_A);
-    assign rd_row = ROW_W'(rd_addr >> MACRO_A);
+    assign wr_row = ROW_W'(wr_addr_in >> MACRO_A);
+    assign rd_row = ROW_W'(rd_addr_in >> MACRO_A);
   end else begin : g_one_row
     assign wr_row = '0;
     assign rd_row = '0;
   end
 
   always_ff @(posedge clk) begin
-    if (rd_en) begin
+    if (rd_en_in) begin
       rd_row_s1 <= rd_row;
     end
   end
@@ -52,7 +69,7 @@ module okn_ram_1r1w_asap7 #(
       .WIDTH(MACRO_A),
       .LOADS(MACROS)
   ) u_wr_addr_fanout (
-      .in (MACRO_A'(wr_addr)),
+      .in (MACRO_A'(wr_addr_in)),
       .out(wr_addr_pin)
   );
 
@@ -60,7 +77,7 @@ module okn_ram_1r1w_asap7 #(
       .WIDTH(MACRO_A),
       .LOADS(MACROS)
   ) u_rd_addr_fanout (
-      .in (MACRO_A'(rd_addr)),
+      .in (MACRO_A'(rd_addr_in)),
       .out(rd_addr_pin)
   );
 
@@ -68,7 +85,7 @@ module okn_ram_1r1w_asap7 #(
       .WIDTH(WIDTH),
       .LOADS(ROWS)
   ) u_wr_data_fanout (
-      .in (wr_data),
+      .in (wr_data_in),
       .out(wr_data_pin)
   );
 
@@ -81,8 +98,8 @@ module okn_ram_1r1w_asap7 #(
     logic             rd_en_pin   [COLS];
 
     assign wr_data_pad = PAD_W'(wr_data_pin[r]);
-    assign wr_row_en   = wr_en && (wr_row == ROW_W'(r));
-    assign rd_row_en   = rd_en && (rd_row == ROW_W'(r));
+    assign wr_row_en   = wr_en_in && (wr_row == ROW_W'(r));
+    assign rd_row_en   = rd_en_in && (rd_row == ROW_W'(r));
 
     okn_fanout_asap7 #(
         .WIDTH(1),
