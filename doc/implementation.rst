@@ -454,10 +454,10 @@ does not change them.
      - 0
      - area
    * - ``okn_regulator``
-     - 86,239
-     - 14,565
+     - 91,833
+     - 15,134
      - 9
-     - 71
+     - 178
      - 0
      - speed
    * - ``okn_sqe_fetch``
@@ -632,6 +632,43 @@ the ``arb_reg_admit_valid`` input through the cancel match to
 into the parameter RAM address failed by 446 ps in the whole-block run
 below, is now registered a cycle ahead, and an admission drives the RAM
 address from the port.
+
+In the second whole-block run the pick itself failed by 343 ps under the
+area script, from the controller clear through the issue one-hot and two
+chained 64-way priority searches to ``pick_group_q`` (48 levels). The pick
+is now held one-hot with its start as a mask, its candidates leave out the
+clear and the reduce of the held pick's ready flag, and it is found by one
+tree over 128 entries (see ``doc/regulator.rst``). No cycle of the
+regulator changed. Synthesized alone at release sizes, the unit meets
+timing under both scripts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Cells
+     - Area (um2)
+     - Worst slack (ps)
+     - Slack into ``pick_group_q`` (ps)
+     - Failing endpoints
+   * - ``NUM_CORES=1 ABC_AREA=1 syn/run_flow.sh unit okn_regulator``
+     - 104,046
+     - 15,965
+     - 304
+     - 509
+     - 0
+   * - ``NUM_CORES=1 ABC_AREA=0 syn/run_flow.sh unit okn_regulator``
+     - 91,833
+     - 15,134
+     - 178
+     - 443
+     - 0
+
+The worst path of both runs is the one above, from ``arb_reg_admit_valid``
+to ``cancel_group_q`` (19 and 21 levels), and the path into the pick now
+starts at the ``arb_reg_admit`` input. OpenSTA finds no path from
+``ctrl_all_clear`` to ``pick_group_q``. Both runs were made with the macro
+pin buffers but before the wrappers buffered their inputs.
 
 
 Whole block

@@ -135,7 +135,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 
 Timing at the slow corner is in `doc/implementation.rst`. Synthesized alone
 before placement (`syn/run_flow.sh unit NAME`), `okn_queue_arb` meets
-1739 ps by 98 ps, `okn_regulator` by 71 ps, `okn_cpl` by 147 ps,
+1739 ps by 98 ps, `okn_regulator` by 178 ps (304 ps with the area script), `okn_cpl` by 147 ps,
 `okn_intr` by 527 ps and `okn_fw_mailbox` by 277 ps. `okn_prp` (278 ps)
 and `okn_data_mover` (67 ps) were last synthesized alone before the
 firmware data tasks were added to them. The whole block at release sizes (`make synth`) has
