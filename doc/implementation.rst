@@ -680,7 +680,10 @@ the sources after the queue state, regulator, completion, interrupt and
 RAM wrapper changes and the firmware data tasks, but before the split of
 the mailbox. The second run took 57 min of wall time on two cores of the
 shared machine. Cells count every instance of the unit, macros included,
-and flops count every flop cell (``synth_stat.txt`` of each run).
+and flops count every flop cell (``synth_stat.txt`` of each run). A third
+run, on the sources after the split of the mailbox and before the pin
+buffers of the wrappers and the regulator pick change, had 727,532 cells
+and took 73 min.
 
 .. list-table::
    :header-rows: 1
@@ -820,7 +823,8 @@ a time, and the area script for the whole block.
 Before placement (OpenSTA at the slow corner on the ``make synth``
 netlist, ``syn/asap7/sta_report.tcl``) the first run missed 1739 ps by
 902 ps with 2,528 failing endpoints, and the second misses it by 641 ps
-with 5,899 failing endpoints. Three units have failing endpoints in each.
+with 5,899 failing endpoints. The third misses it by 495 ps with 5,873
+failing endpoints. Three units have failing endpoints in each run.
 
 .. list-table::
    :header-rows: 1
@@ -874,20 +878,44 @@ with 5,899 failing endpoints. Three units have failing endpoints in each.
      - 48
      - -343
      - 87
+   * - third
+     - ``okn_parse``
+     - ``u_fw_mailbox/u_read.mbx_parse_win_tag``
+     - command table macros
+     - 3
+     - -495
+     - 448
+   * - third
+     - ``okn_data_mover``
+     - ``u_parse/tag_s4``
+     - ``tag_task_q``
+     - 15
+     - -422
+     - 5,364
+   * - third
+     - ``okn_regulator``
+     - ``u_ctrl_fsm/ctrl_all_clear``
+     - ``pick_group_q``
+     - 51
+     - -298
+     - 61
 
 The command table paths are the window read address of the mailbox, which
 reaches the 64 command table macros through one unbuffered net. The
 -902 ps path of the first run, a hold loop on the window tag flop, is gone
-in the second. The mailbox split that followed the second run drives the
-address from a flop of its own, loaded with the next cycle's tag, and
-leaves the unbuffered fanout to placement. The ``okn_data_mover`` path is
+in the second. In the third the address leaves a flop of the mailbox with
+no logic after it, but one inverter of that flop still drives all 64
+macro pins (320 fF, 2,057 ps). The wrappers now buffer their inputs and
+macro pins (see RAM macros), which removes this net and any like it on
+the other wide macro arrays. The ``okn_data_mover`` path is
 new with the firmware data tasks. The parse dispatch decodes its tag
 straight into the per-tag task vector of the data mover, and registering
 the dispatch in the data mover first would remove it. The
 ``okn_regulator`` path is the background group pick with the controller
-clear, which met timing by 71 ps when the unit was mapped alone with the
-speed script. The current sources have not been synthesized as a whole
-block after these runs.
+clear, now restructured (see Regulator size). ``okn_queue_arb``,
+``okn_cpl``, ``okn_intr``, ``okn_sqe_fetch`` and ``okn_fw_mailbox`` have
+no failing endpoint in the third run. The sources with the pin buffers and
+the new pick have not been synthesized as a whole block.
 
 The paths of an earlier whole-block run that these units no longer show
 are gone since the second timing attempts. This includes the path from

@@ -155,15 +155,16 @@ output known (`make gate`).
 Failing tests are named in `dv/known_issues.txt`. Every missed target and
 missing feature is listed here with its reason.
 
-- The whole block at release sizes (`make synth`, 729,817 cells) misses
-  1739 ps before placement by 641 ps, with 5,899 failing endpoints in three
-  units. The command table's read address reaches its 64 macros through
-  one unbuffered net (-641 ps), the parse dispatch decodes its tag straight
-  into the data mover's per-tag task vector (-422 ps), and the regulator's
-  background group pick with the controller clear misses by 343 ps under
-  the area script. That run predates the split of the mailbox, and the
-  current sources have not been synthesized as a whole. Two whole-block
-  runs have been made, and the paths are listed in `doc/implementation.rst`.
+- The whole block at release sizes (`make synth`) was last synthesized
+  before the RAM wrappers buffered their macro pins and before the
+  regulator pick change. That run (727,532 cells) misses 1739 ps before
+  placement by 495 ps, with 5,873 failing endpoints in three units. The
+  command table's read address reaches its 64 macros through one inverter
+  (-495 ps), and the wrapper buffers now remove that net. The regulator's
+  background pick with the controller clear misses by 298 ps, and the unit
+  now meets timing alone under both scripts. The parse dispatch decodes its
+  tag straight into the data mover's per-tag task vector (-422 ps). The
+  paths are listed in `doc/implementation.rst`.
 - Only four units are laid out. `okn_axi_wr_mux` passes clock tree
   synthesis with 23 hold buffers under the current SDC but was stopped in
   detailed routing. The other units have not been run under the current
