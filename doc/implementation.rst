@@ -149,7 +149,35 @@ pins with platform cells (``BUFx4_ASAP7_75t_R``) instantiated with
 
 ``config.mk.in`` adds both files to the sources. Without the buffers the
 read address of the command table was one cell output with 64 pins
-(320 fF), which missed 1739 ps by 641 ps in the whole-block run.
+(320 fF), which missed 1739 ps by 495 ps in the third whole-block run. With
+them, the read address meets timing in both runs that contain it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Command-table macros
+     - Read address path
+     - Arrival (ps)
+     - Slack (ps)
+     - Worst slack of the run (ps)
+   * - ``make gate`` (``okn_top``, gate sizes, 302,686 cells)
+     - 8
+     - mailbox flop, inverter, input buffer, leaf buffer of 8 pins
+     - 226
+     - 1,413
+     - 301, no failing endpoint
+   * - ``NUM_CORES=1 ABC_AREA=1 syn/run_flow.sh unit okn_parse``
+     - 64
+     - input port (522 ps), input buffer to 8 leaves, leaf buffer of 8 pins
+     - 660
+     - 979
+     - 563, no failing endpoint
+
+A ``make gate`` run with the pin buffers but without the input buffers
+failed by 746 ps on 48 endpoints, because an enable of the 16
+staging buffer lanes, each a wrapper kept as a module, was one NAND2 to 64
+pins in those modules.
 
 The fakeregfile macros are the only two-port memories in the PDK and are
 64 bits wide, so a narrow 1024-deep array such as a 15-bit status RAM takes
@@ -468,10 +496,10 @@ does not change them.
      - 0
      - speed
    * - ``okn_parse``
-     - 53,419
-     - 37,981
+     - 55,169
+     - 38,128
      - 112
-     - 345
+     - 563
      - 0
      - area
    * - ``okn_prp``
