@@ -428,6 +428,12 @@ from the contracts:
      - T_s 2000
      - port opens 1997 cycles after the admission in every case, which is
        the new release less ``REG_VERDICT_LEAD``
+   * - parameter write to an idle group, admission of another group
+       forced in one cycle from the write to six cycles after it
+     - every parameter zero
+     - the group reopens 14 cycles after the write, and 15 only when the
+       admission comes three cycles after it, the cycle its held pick
+       would issue
    * - controller reset
      - T_p 30, T_s 120, tau_s 1000
      - closed, reopened from the kept parameters, burst equal to MBS
