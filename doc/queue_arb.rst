@@ -470,12 +470,17 @@ setup slack.
      - ``ctrl_all_qcfg`` through the own tags of the queue it names (129-way)
        to ``shared_free_q``, 28 levels. The count stage has 260 ps left,
        pick stage 1 265 ps
-   * - state RAMs (as shipped)
+   * - state RAMs
      - 129 queues, 64 groups
      - area
      - +115.8
      - ``arb_fetch_admit_valid`` through the count stage drops to
        ``group_state_q``, 35 levels
+   * - state RAMs, release counted at DELETE (as shipped)
+     - 129 queues, 64 groups
+     - area
+     - +135.4
+     - the same path, 33 levels (136,368 cells)
 
 The first four rows were measured with every pointer and count in flops.
 At release size the speed script then spent over 1.5 hours in ABC on
