@@ -135,7 +135,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 
 Timing at the slow corner is in `doc/implementation.rst`. Synthesized alone
 before placement (`syn/run_flow.sh unit NAME`), `okn_queue_arb` meets
-1739 ps by 98 ps, `okn_regulator` by 71 ps, `okn_cpl` by 147 ps,
+1739 ps by 98 ps, `okn_regulator` by 178 ps (304 ps with the area script), `okn_cpl` by 147 ps,
 `okn_intr` by 527 ps and `okn_fw_mailbox` by 277 ps. `okn_prp` (278 ps)
 and `okn_data_mover` (67 ps) were last synthesized alone before the
 firmware data tasks were added to them. The whole block at release sizes (`make synth`) has
@@ -155,15 +155,16 @@ output known (`make gate`).
 Failing tests are named in `dv/known_issues.txt`. Every missed target and
 missing feature is listed here with its reason.
 
-- The whole block at release sizes (`make synth`, 729,817 cells) misses
-  1739 ps before placement by 641 ps, with 5,899 failing endpoints in three
-  units. The command table's read address reaches its 64 macros through
-  one unbuffered net (-641 ps), the parse dispatch decodes its tag straight
-  into the data mover's per-tag task vector (-422 ps), and the regulator's
-  background group pick with the controller clear misses by 343 ps under
-  the area script. That run predates the split of the mailbox, and the
-  current sources have not been synthesized as a whole. Two whole-block
-  runs have been made, and the paths are listed in `doc/implementation.rst`.
+- The whole block at release sizes (`make synth`) was last synthesized
+  before the RAM wrappers buffered their macro pins and before the
+  regulator pick change. That run (727,532 cells) misses 1739 ps before
+  placement by 495 ps, with 5,873 failing endpoints in three units. The
+  command table's read address reaches its 64 macros through one inverter
+  (-495 ps), and the wrapper buffers now remove that net. The regulator's
+  background pick with the controller clear misses by 298 ps, and the unit
+  now meets timing alone under both scripts. The parse dispatch decodes its
+  tag straight into the data mover's per-tag task vector (-422 ps). The
+  paths are listed in `doc/implementation.rst`.
 - Only four units are laid out. `okn_axi_wr_mux` passes clock tree
   synthesis with 23 hold buffers under the current SDC but was stopped in
   detailed routing. The other units have not been run under the current
@@ -215,9 +216,6 @@ missing feature is listed here with its reason.
 - QS-03 (a first count write in the cycle of a Q_INFLIGHT read) and QS-05
   (CC.EN cleared between the two reads of a split fetch) are covered by the
   Murphi models but not forced by any test.
-- A command tag release in the same cycle as the DELETE of a reserved SQ
-  loses one tag. Firmware deletes an SQ only after Q_INFLIGHT reads zero,
-  so this needs a firmware that breaks that rule.
 - The BAR0 WREADY depends on AWVALID in the same cycle, which is a path
   from an input to an output of the block. A register there would add a
   cycle to the doorbell path, whose idle latency is at its limit.
