@@ -1057,11 +1057,16 @@ looked for smaller sizes wherever a unit was past that:
   NUM_CMD_TAGS 16) it has 28,609, and we lay it out there. The CQE output
   FIFO of ``okn_cpl_cq`` (10,577 cells) does not shrink with the sizes.
 - ``okn_data_mover`` keeps its to-host data FIFO (15,945 cells), landing
-  FIFO (11,652) and descriptor FIFO (4,853) at any size.
+  FIFO (11,652) and descriptor FIFO (4,853) at any size. At the gate sizes
+  it has 74,260 cells, more than at the reduced sizes, because its landing
+  pair RAM goes to flops.
 - ``okn_regulator`` keeps its four ``okn_gcra`` stages (25,251 cells) and
-  its verdict stage (14,125) at any number of groups.
+  its verdict stage (14,125) at any number of groups. At NUM_GROUPS 2 it
+  has 55,150 cells.
 - ``okn_prp`` has 32,079 cells, of which the PRP list cache takes 20,240
   at any number of tags.
+
+The rows of these three units stay at the reduced sizes.
 
 The die is sized after synthesis. ``syn/run_flow.sh`` reads the unit's cell
 area from the synthesis report and counts its port bits in the netlist.
@@ -1182,6 +1187,19 @@ reference pin). It routed with no DRC violation and with 662.7 and 21.6 ps
 of setup and hold slack at WC and 946.6 and 21.6 ps at BC, and has not been
 run again. ``okn_ctrl_fsm`` and ``okn_bar_regs`` were also clean under the
 earlier SDC, and the rows above replace those runs.
+
+``okn_stage_buf`` at release sizes (81a688a) stopped at clock tree
+synthesis. Its 16 ``fakeram7_2048x39`` macros give it a die of about
+430 um on a side. After placement the worst setup path runs from the
+``ftl_buf_req_valid`` port through the media pick (``win_pick``) and the
+lane write-data mux to the write data of a lane RAM macro, and misses by
+1,214 ps at WC (placement parasitics, ideal clock). The pick selects 512
+data bits spread over all 16 macros. Hold repair after clock tree synthesis
+found 717 endpoints failing by up to 223 ps, the worst of them on lane RAM
+write data, and stopped at the flow's buffer limit (RSZ-0060) after 7,289
+buffers. The FTL, mailbox and data mover requests reach the macro pins with
+no register between. A request stage in front of the lane RAMs would take
+the ports off these paths, and the unit has not been run again.
 
 The other units have not been laid out under the current SDC.
 
