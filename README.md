@@ -140,13 +140,17 @@ before placement (`syn/run_flow.sh unit NAME`), `okn_queue_arb` meets
 and `okn_data_mover` (67 ps) were last synthesized alone before the
 firmware data tasks were added to them. The whole block at release sizes (`make synth`) has
 729,817 cells and 336 macros, against 888,108 cells before its queue state
-and per-unit arrays moved to RAM. The block is laid out unit by unit at
-release sizes (`make pnr`), because even at reduced sizes it is far past
-40,000 cells. Four units are laid out and routed with no DRC and positive
-setup and hold slack at both corners (`make unitpnr UNIT=NAME`):
-`okn_axi_rd_mux` under the current SDC, and `okn_ctrl_fsm`,
-`okn_bar_regs` and `okn_gcra` under the earlier one. The synthesized
-netlist of `okn_top` at small sizes completes a PRP1-only Read with its
+and per-unit arrays moved to RAM.
+The block is laid out unit by unit (`make pnr`), because even at reduced
+sizes it is far past 40,000 cells. A unit of more than 40,000 cells at
+release sizes is laid out at its row of `syn/asap7/pnr_params.txt`
+(the reduced sizes, or the gate sizes for `okn_cpl`), and every other
+unit at release sizes. Three units are laid out at release sizes and
+routed with no DRC violation and positive setup and hold slack at both
+corners under the current SDC (`make unitpnr UNIT=NAME`): `okn_ctrl_fsm`,
+`okn_bar_regs` and `okn_axi_rd_mux`. The sizes and figures of each
+layout are in `doc/implementation.rst`.
+The synthesized netlist of `okn_top` at small sizes completes a PRP1-only Read with its
 data, CQE and MSI-X message in Icarus, and leaves reset with every control
 output known (`make gate`).
 
@@ -165,14 +169,22 @@ missing feature is listed here with its reason.
   now meets timing alone under both scripts. The parse dispatch decodes its
   tag straight into the data mover's per-tag task vector (-422 ps). The
   paths are listed in `doc/implementation.rst`.
-- Only four units are laid out. `okn_axi_wr_mux` passes clock tree
-  synthesis with 23 hold buffers under the current SDC but was stopped in
-  detailed routing. The other units have not been run under the current
-  SDC, the seven units of 40,000 to 135,000 cells would each take well over
-  an hour, and `make pnr` has not been run as a whole. `okn_ctrl_fsm`,
-  `okn_bar_regs` and `okn_gcra` were laid out under the earlier SDC. The SDC
-  takes the port delays from one flop of the unit, so the skew to a
-  neighbouring unit's flops is covered only by the hold uncertainty.
+- Three of the 14 units of `okn_top` are laid out, and `make pnr` has not
+  been run as a whole. `okn_stage_buf` stops at clock tree synthesis,
+  because its FTL, mailbox and data mover requests reach the lane RAM
+  macros with no register between. After placement the path from
+  `ftl_buf_req_valid` to the lane RAM write data misses by 1,214 ps, and
+  hold repair on the same pins gives up at the flow's buffer limit.
+  `okn_axi_wr_mux` has not finished detailed routing. No unit has been
+  laid out at reduced sizes, and `okn_fw_mailbox`, `okn_intr`,
+  `okn_sqe_fetch`, `okn_cpl`, `okn_queue_arb`, `okn_parse`, `okn_prp`,
+  `okn_data_mover` and `okn_regulator` have not been run.
+  `okn_data_mover` (72,530 cells), `okn_regulator` (53,799) and `okn_prp`
+  (32,079) stay past about 30,000 cells at their reduced sizes, because
+  their wide FIFOs, GCRA stages and PRP list cache do not shrink with the
+  parameters. The SDC takes the port delays from one flop of the unit, so
+  the skew to a neighbouring unit's flops is covered only by the hold
+  uncertainty.
 - The gate-level Read runs at one I/O queue and 16 command tags only.
 - The fakeregfile macros are the only two-port memories in the PDK, so
   narrow two-port RAMs take several 64-bit macros each.
