@@ -972,9 +972,10 @@ extracted ``6_final.spef``. ``make pnr`` has not been run as a whole.
 A unit of more than 40,000 cells at release sizes is laid out at the sizes
 of its row in ``syn/asap7/pnr_params.txt``, and every other unit at its
 release defaults. A row holds only the parameters the unit has, taken from
-the reduced sizes above, or from the gate sizes where a unit is still past
-about 30,000 cells. NUM_QUEUES is NUM_IO_QUEUES + 1 and the NUM_VECTORS of
-``okn_intr`` equals NUM_QUEUES, as ``okn_top`` connects them. ``syn/run_flow.sh`` writes the sizes and the commit of the sources
+the reduced sizes above, or from the gate sizes where only those bring the
+unit under about 30,000 cells. NUM_QUEUES is NUM_IO_QUEUES + 1, and the
+NUM_VECTORS of ``okn_intr`` equals NUM_QUEUES, as ``okn_top`` connects
+them. ``syn/run_flow.sh`` writes the sizes and the commit of the sources
 into the run's build folder (``sizes.txt``, ``commit.txt``). Every layout
 below but one was made from a clone checked out at that commit, so the
 sources did not change under the run.
