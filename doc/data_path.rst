@@ -213,6 +213,167 @@ adds two. Four choices in the pipeline keep it at 575 MHz:
   the cycle before are kept out of the choice. An allocation that would
   take the window the lookup hits in the current cycle waits one cycle.
 
+Task windows
+~~~~~~~~~~~~
+
+A firmware task asks for pages k and k + 1 of its command, where k is the
+task's chunk, and asks for k + 1 only when PRP1 offset plus the task's bytes
+passes 4096, by the data mover's own rule. Its first lookup can land
+anywhere in the list, so the windows it needs are normally not in the
+cache. ``okn_prp`` therefore takes every task before the data mover does,
+finds the windows of pages k and k + 1, and answers once both are present.
+The data mover's lookups of the task then hit.
+
+.. list-table:: Task ports of okn_prp
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``mbx_prp_task_valid``, ``mbx_prp_task``
+     - in
+     - a task (``fw_task_t``); tag, ``prp_reload``, ``xfer_len``, PRP1,
+       PRP2, chunk and bytes are used
+   * - ``prp_mbx_task_ready``
+     - out
+     - a task entry is free and ``parse_all_xfer_valid`` is low
+   * - ``prp_mbx_window_valid``, ``prp_mbx_window_tag``
+     - out
+     - one cycle, the windows of the task with this tag are present
+   * - ``dm_prp_task_done_valid``, ``dm_prp_task_done_tag``
+     - in
+     - a task's done from the data mover, which frees its entry if it is
+       still held
+
+``okn_prp`` keeps two task entries in flops. Each holds the tag, the first
+page index (k), the last (k or k + 1), which of the two is being looked
+for, whether the entry has answered, and what it waits for. An entry runs
+through these steps:
+
+#. Accept. The entry is written at the edge after the handshake. A task
+   with ``prp_reload`` set also loads the dispatch register with the
+   command's transfer length and PRP1 and PRP2, exactly as a parse dispatch
+   does, but with offers off. The cursor is written and the tag's windows
+   invalidated in the next cycle.
+#. Probe. A probe is a request that enters stage A like a data mover
+   request, with a probe bit, the entry number and a move bit. It asks for
+   page k first, then for the last page.
+#. Stage B. A probe is located and looked up like any request, but it
+   never waits in stage B and never reaches stage C. It ends in the cycle
+   of its lookup with one of the outcomes below.
+#. Answer. When the last page is present the entry raises
+   ``prp_mbx_window_valid`` with its tag in the next cycle.
+#. Release. The entry is freed, and its windows released, when a data
+   mover request of its tag for its last page leaves stage B. Its task's
+   done on ``dm_prp_task_done`` frees it as well, should that come first.
+
+.. list-table:: Probe outcomes in stage B
+   :header-rows: 1
+
+   * - Lookup
+     - Outcome
+   * - answered without a list entry (index 0, PRP2 as a page, or a
+       cursor already marked bad)
+     - present
+   * - entry window filled, with or without a read error
+     - present, and the window is held for the entry
+   * - entry window allocated but not filled
+     - parked on that window, which is held for the entry
+   * - entry window missing and a victim found
+     - the window is allocated, held for the entry and the probe parks
+       on it
+   * - entry window missing and no victim
+     - parked for eight cycles
+   * - list page hop, chain window filled
+     - the hop is taken as for a request, and the probe is located again
+       on the next list page in the following cycle
+   * - list page hop, chain window missing or not filled
+     - parked on the chain window (allocated if missing), which is not
+       held
+
+A parked entry is probed again after the cache reports the last R beat of
+the window it waits on (``fill``). That report covers a read that
+completes, fails, or is dropped because its window was invalidated or its
+beats were discarded. A window dropped this way loses its hold, and the
+next probe misses and allocates again. A fill reported in the very cycle
+that the probe parks on that window counts, so the entry is not parked.
+
+Cursor moves
+  A hop taken for page k writes the cursor back as a request's hop does.
+  A hop taken for the last page, with k on the earlier list page, is kept
+  in stage B's own cursor register only. The cursor must still cover page
+  k for the task's first lookup. That case arises only when k is the last
+  entry before the chain entry, so page k's window holds the chain entry as
+  well and is already held. The data mover's lookup of the last page then
+  takes the same hop from a held window. When k is 0 (answered from PRP1),
+  the hop for page 1 is written back.
+
+Stage A turns
+  An entry that wants to probe sets a turn flop. While it is set the
+  cursor RAM is read at the entry's tag instead of the request port, and
+  ``prp_dm_req_ready`` is low. The probe enters stage A in the first cycle
+  with the flop set and stage A free, and the flop then clears for at
+  least one cycle. The RAM address is thus chosen from flops, and a data
+  mover request waits at most one free stage A cycle for each probe.
+
+Held windows
+  A window held for an entry is never a victim. The hold is set when a
+  probe's entry lookup hits the window or allocates it, and cleared when
+  its entry is released, when the window is dropped, and by
+  ``ctrl_all_clear``. The window keeps its other flags, so its ahead mark
+  clears on the probe's lookup and its use bit ages as usual. A window
+  holds for one entry only, because windows are keyed by tag and a tag has
+  at most one task in flight.
+
+Bounds
+  An entry holds at most the windows of its two pages, so at most four of
+  the sixteen windows are held and twelve stay with the fast path and the
+  prefetches. An entry has at most one list read out at a time. A probe
+  occupies stage B for one cycle per attempt, and the data mover's
+  requests and every other entry's probes go ahead while an entry is
+  parked. A demand miss of the fast path always finds a victim among the
+  windows that are not held, once their reads have returned, so holds can
+  never deadlock with eviction. A task needs no window to be freed by
+  another task, and entries never wait for each other.
+
+With both entries in use, further tasks wait in ``okn_fw_task`` in state
+PREP. An entry is held until its task's lookups are made, which for a
+host-to-device task waiting behind the Writes of group 0 can be long.
+
+Under ``ctrl_all_quiesce`` no list read is issued, so probes of missing
+windows stay parked. ``ctrl_all_clear`` empties both entries, the turn
+flop, the answer register and every hold. The tasks that were waiting are
+reported discarded by ``okn_fw_task``.
+
+A list read that fails fills its window with the error flag. The probe
+finds it present, the task is dispatched, and its lookup is answered with
+``PRP_XFER_ERROR`` from the held window. The task's done event then
+carries result 1. A chain entry with a nonzero offset marks the cursor
+bad at the hop, and the task's lookups are answered with
+``PRP_INVALID_OFFS``, result 2.
+
+.. list-table:: Where task probes meet other requests
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - a task and a parse dispatch in one cycle
+     - the parse dispatch goes first, the task waits a cycle
+   * - a probe and a data mover request both waiting for stage A
+     - the probe goes when its turn flop is set, and the request takes the
+       next free cycle
+   * - a probe allocation and a prefetch or chain-follow allocation in one
+       cycle
+     - the probe goes first, as a demand miss does
+   * - a release and a hold set by the other entry in one cycle
+     - both apply, on different windows
+   * - a fast-path demand miss while four windows are held
+     - it takes a victim from the other twelve and waits only for a read
+       in flight
+   * - a task reload of a tag whose windows are still being read
+     - those reads become stale as for a reused tag, and the probe that
+       parks on one is probed again after it is dropped
+
 Errors and cancel
 -----------------
 
@@ -250,27 +411,53 @@ Firmware data tasks
 
 A firmware task enters the data path as a dispatch and one chunk, so it
 runs through the same planner, turn engine, PRP lookups, read tags and
-write port as a fast-path chunk. The mailbox sends ``mbx_all_task``
-(``fw_task_t``: tag, direction, command transfer length, task end, PRP1,
-PRP2, chunk, slot, bytes). The top gives ``parse_all_xfer`` priority, so
-``all_mbx_task_ready`` is low in a cycle with a fast-path dispatch and
-while the data mover still holds the previous task (``dm_mbx_task_ready``).
+write port as a fast-path chunk. Before that, ``okn_prp`` fetches the list
+windows the task will look up and holds them in its window cache, so the
+task's lookups never miss and never hold the PRP engine for a list read.
 
-- ``okn_prp`` gets the task as a dispatch with the command's transfer
-  length, so PRP2 means a page or a list exactly as it would for the whole
-  command. The top sends it with direction ``DIR_NONE``, which parse never
-  uses, and ``okn_prp`` then writes the cursor but offers no windows. A
-  task's first lookup can land anywhere in the list, so windows offered for
-  the list start would mostly stay marked as fetched ahead. A task that
-  continues its command's list position (``mbx_all_task.prp_reload`` = 0)
-  sends no PRP dispatch at all.
-- The data mover gets the dispatch with the length replaced by the task end
-  (offset plus length) and the AWID of the command's CQ. The task's chunk
-  is then always the transfer's last, so no read crosses into a next chunk
-  and the done comes after that chunk.
-- A sixth per-tag bit, ``tag_task_q``, is written at every dispatch. The
-  done register carries it, and a task's done leaves on ``dm_mbx_task_done``
-  instead of ``dm_cpl_done``. The status rules are those of a command.
+A task passes through four states in its ``okn_fw_task`` entry:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Left when
+   * - PREP
+     - ``okn_prp`` takes the task on ``mbx_prp_task``
+   * - WAIT
+     - ``prp_mbx_window_valid`` names the task's tag
+   * - READY
+     - the data mover takes the task on ``mbx_all_task``
+   * - RUN
+     - its done event leaves the event register
+
+The post pipeline writes the entry in PREP and answers TASK_POST in the
+same cycle, so firmware never waits for list reads. A task with bad PRPs,
+or one posted under ``ctrl_all_quiesce``, is written already done and
+never leaves PREP. Two registers serve the table, each loaded from the
+lowest entry in its state while ``ctrl_all_quiesce`` is low:
+
+- The prep register drives ``mbx_prp_task`` (``fw_task_t``) until
+  ``prp_mbx_task_ready``. ``prp_reload`` asks ``okn_prp`` to reload the
+  command's PRP state, as described under `Task windows`_.
+- The dispatch register drives ``mbx_all_task`` until
+  ``all_mbx_task_ready``. The top gives ``parse_all_xfer`` priority, so
+  the ready is low in a cycle with a fast-path dispatch and while the data
+  mover still holds the previous task (``dm_mbx_task_ready``).
+
+A raised register keeps its valid through quiesce until its handshake, and
+``ctrl_all_clear`` drops it. The task then never reached the unit behind
+it and is reported with result 3 like every other entry. Tasks leave the
+registers in entry order, not post order, which the specification allows
+because the order between tasks is free.
+
+The data mover gets the dispatch with the length replaced by the task end
+(offset plus length) and the AWID of the command's CQ. The task's chunk is
+then always the transfer's last, so no read crosses into a next chunk and
+the done comes after that chunk. A sixth per-tag bit, ``tag_task_q``, is
+written at every dispatch. The done register carries it, and a task's done
+leaves on ``dm_mbx_task_done`` instead of ``dm_cpl_done``. The status rules
+are those of a command.
 
 Device to host
   The dispatch cycle loads a one-entry post register with {tag, chunk,
@@ -296,8 +483,9 @@ Host to device
   follows that handshake as for a Write.
 
 A task is never cancelled, since ``okn_cpl`` cancels only fast-path tags.
-Under ``ctrl_all_quiesce`` the mailbox posts nothing, and a task already in
-the data path stops like a chunk and is cleared by ``ctrl_all_clear``.
+Under ``ctrl_all_quiesce`` the mailbox starts no prep and no dispatch, and
+a task already in the data path stops like a chunk and is cleared by
+``ctrl_all_clear``.
 
 Staging buffer
 --------------

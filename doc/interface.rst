@@ -715,16 +715,22 @@ Tasks
   CQ, the vector number modulo 16, as the data writes of a fast-path Read
   do.
 
+  A task that is taken first has the PRP list entries of its pages
+  fetched, and moves data only once they are present. A task whose entries
+  must be read from the host waits one host round trip for them by itself.
+  Fast-path commands and other tasks go on meanwhile, and TASK_POST is
+  answered without waiting. At most two tasks hold list entries at a time,
+  and the others wait their turn. A list read that fails ends the task
+  with result 1, as for a data read.
+
   The block keeps the PRP list position of the last eight commands that
   had tasks. A task whose tag, TASK_XFER and offset continue one of them
   (same tag and TASK_XFER, offset above that of the previous task)
   goes on from that position, and its list entries are normally already
-  in the window cache, because every lookup fetches the next two windows
-  of its list ahead. Any other task reloads the command's PRP state. The
-  first task of a command with a PRP list, and a reloading task, can hold
-  the PRP engine for one list read, one host round trip, and the fast-path
-  lookups behind it wait as long. A completion post for the tag, unless it
-  is refused because a task of the tag is in flight, forgets the position.
+  present, because every lookup fetches the next two windows of its list
+  ahead. Any other task reloads the command's PRP state. A completion post
+  for the tag, unless it is refused because a task of the tag is in
+  flight, forgets the position.
 
   A task is refused with SLVERR, and nothing is started and no event is
   sent, when any of these holds:
@@ -923,7 +929,9 @@ no new task starts. A task posted during the reset is checked and taken as
 usual but moves no data. At the clear every slot firmware holds returns to
 the pool, and SLOT_HELD reads zero. Each task not reported
 before the reset started then gets a done event with result 3, one per
-cycle after the clear. Such a task may have moved part of its data. A done
+cycle after the clear. Such a task may have moved part of its data,
+except one that was still waiting for its list entries, which has moved
+none. A done
 event offered just before the reset can still enter the event FIFO after the
 reset event, so firmware pops EVT_POP until its valid bit is clear before it
 writes CTRL_ACK[0], or the clear empties the FIFO under it.

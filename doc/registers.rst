@@ -247,9 +247,10 @@ the net to the macros is left to placement.
 
 - ``slot_held_q`` (one bit per slot), set by a SLOT_ALLOC that was served
   and cleared by an accepted SLOT_FREE or ``ctrl_all_clear``.
-- Eight task entries, each with busy, discard, tag, slot, direction, done,
-  result and a 4-bit count of data writes without their B response. A task
-  of at most 4096 bytes has at most nine writes.
+- Eight task entries, each with busy, discard, state (PREP, WAIT, READY,
+  RUN), tag, slot, direction, done, result, a 4-bit count of data writes
+  without their B response, and the task's ``fw_task_t`` for the two
+  dispatch registers. A task of at most 4096 bytes has at most nine writes.
 - Eight list positions, each a tag, its TASK_XFER and the chunk of its last
   task, one per tag, replaced round robin. A CPL_POST write that is not
   refused for a task in flight, or ``ctrl_all_clear``, forgets the
@@ -270,17 +271,22 @@ A post runs through these steps, one per cycle unless it waits:
    WAIT collects PRP1 and PRP2.
 #. PRP computes PRP1 offset plus TASK_XFER and tests PRP1[1:0].
 #. ALIGN tests PRP2 against the one-page and list cases.
-#. DISPATCH holds ``mbx_all_task_valid`` until ``all_mbx_task_ready``. A bad
-   PRP, or ``ctrl_all_quiesce``, skips the dispatch. The entry and the list
-   position are written in the cycle the step ends, and the post is
-   answered OKAY.
+#. ENTER writes the entry in state PREP and the list position, and the
+   post is answered OKAY. A bad PRP writes the entry done with result 2,
+   and ``ctrl_all_quiesce`` writes it discarded.
+
+The prep register then offers the lowest PREP entry to ``okn_prp``, and the
+dispatch register the lowest READY entry to the data mover. Each moves its
+entry on at the handshake (to WAIT and RUN), and ``prp_mbx_window_valid``
+moves the WAIT entry of its tag to READY. Neither register loads while
+``ctrl_all_quiesce`` is high, and ``ctrl_all_clear`` drops both.
 
 A CPL_POST whose tag is held by a live entry is answered SLVERR without
 reaching ``okn_cpl``.
 
 Each cycle the engine applies to the table, all together:
 
-- ``dm_mbx_task_done``, matched by tag among live entries, sets done and
+- ``dm_mbx_task_done``, matched by tag among live RUN entries, sets done and
   the result from the status (Data Transfer Error 1, Invalid PRP Offset 2).
 - A data write request accepted on the data mover's port
   (``dm_mbx_aw_valid``) adds one to the count of the entry with its tag.
@@ -295,9 +301,8 @@ source, and the entry is freed in the cycle the FIFO takes it.
 ``ctrl_all_clear`` empties the event register, sets done, discard and
 result 3 in every busy entry, zeroes their counts and clears every held
 bit. Those entries then leave one per cycle once quiesce is low. A post
-that sees quiesce high in any of its steps dispatches nothing and writes its
-entry already discarded, so a post that meets the clear halfway still
-reports once.
+that sees quiesce high in any of its steps writes its entry already
+discarded, so a post that meets the clear halfway still reports once.
 
 ``ctrl_all_clear`` empties the forwarded tag FIFO and the event FIFO and
 zeroes FW_HELD. Every register that firmware writes keeps its value. A
