@@ -123,6 +123,11 @@ module tb_fw_mailbox;
   logic                            mbx_all_task_valid;
   logic                            all_mbx_task_ready;
   fw_task_t                        mbx_all_task;
+  logic                            mbx_prp_task_valid;
+  logic                            prp_mbx_task_ready;
+  fw_task_t                        mbx_prp_task;
+  logic                            prp_mbx_window_valid;
+  cmd_tag_t                        prp_mbx_window_tag;
   logic                            dm_mbx_task_done_valid;
   tag_status_t                     dm_mbx_task_done;
   logic                            dm_mbx_aw_valid;
@@ -214,6 +219,11 @@ module tb_fw_mailbox;
       .mbx_all_task_valid     (mbx_all_task_valid),
       .all_mbx_task_ready     (all_mbx_task_ready),
       .mbx_all_task           (mbx_all_task),
+      .mbx_prp_task_valid     (mbx_prp_task_valid),
+      .prp_mbx_task_ready     (prp_mbx_task_ready),
+      .mbx_prp_task           (mbx_prp_task),
+      .prp_mbx_window_valid   (prp_mbx_window_valid),
+      .prp_mbx_window_tag     (prp_mbx_window_tag),
       .dm_mbx_task_done_valid (dm_mbx_task_done_valid),
       .dm_mbx_task_done       (dm_mbx_task_done),
       .dm_mbx_aw_valid        (dm_mbx_aw_valid),
@@ -369,6 +379,40 @@ module tb_fw_mailbox;
     end
   end
 
+  // PRP STUB
+  // Takes tasks with random ready and reports their windows present after a random wait, in
+  // any order. The data mover may take a task only after that report.
+  int unsigned prp_ready_percent;
+  bit          prp_hold;
+  fw_task_t    prp_waiting[$];
+  fw_task_t    window_told[cmd_tag_t];
+
+  always @(negedge clk) begin
+    prp_mbx_task_ready = ($urandom_range(0, 99) < prp_ready_percent);
+    #1;
+    if (rst_n && !ctrl_all_clear && mbx_prp_task_valid && prp_mbx_task_ready) begin
+      prp_waiting.push_back(mbx_prp_task);
+    end
+  end
+
+  initial begin
+    prp_mbx_window_valid = 1'b0;
+    prp_mbx_window_tag = '0;
+    forever begin
+      @(negedge clk);
+      prp_mbx_window_valid = 1'b0;
+      if (ctrl_all_clear) prp_waiting.delete();
+      if (!prp_hold && prp_waiting.size() > 0 && $urandom_range(0, 7) == 0) begin
+        int pick;
+        pick = $urandom_range(0, prp_waiting.size() - 1);
+        prp_mbx_window_valid = 1'b1;
+        prp_mbx_window_tag = prp_waiting[pick].tag;
+        window_told[prp_waiting[pick].tag] = prp_waiting[pick];
+        prp_waiting.delete(pick);
+      end
+    end
+  end
+
   // DATA PATH STUB
   // Takes task dispatches with random ready, and plays each task's writes, B responses and done.
   int unsigned task_ready_percent;
@@ -390,6 +434,14 @@ module tb_fw_mailbox;
     #1;
     if (rst_n && mbx_all_task_valid && all_mbx_task_ready) begin
       dp_job_t job;
+      if (!window_told.exists(mbx_all_task.tag)) begin
+        fail($sformatf("task of tag %h dispatched before its windows", mbx_all_task.tag));
+      end else begin
+        if (window_told[mbx_all_task.tag] != mbx_all_task) begin
+          fail($sformatf("task of tag %h differs from the one sent to okn_prp", mbx_all_task.tag));
+        end
+        window_told.delete(mbx_all_task.tag);
+      end
       dispatched.push_back(mbx_all_task);
       job.task_value = mbx_all_task;
       job.writes = (mbx_all_task.dir == DIR_TO_HOST) ? dp_writes_plan : 0;
@@ -1546,6 +1598,9 @@ module tb_fw_mailbox;
   task automatic expect_dispatch(input fw_task_spec_t t, input string what,
                                  input bit reload = 1'b1);
     fw_task_t d;
+    longint start;
+    start = cycle;
+    while (dispatched.size() == 0 && cycle - start < 400) @(negedge clk);
     if (dispatched.size() == 0) begin
       fail($sformatf("%s: no dispatch", what));
       return;
@@ -1843,6 +1898,18 @@ module tb_fw_mailbox;
       expect_dispatch(one, "task before reset");
       t.push_back(one);
     end
+    // one task still waits for its windows when the reset starts, and is never dispatched
+    begin
+      fw_task_spec_t waiting;
+      do alloc_slot(slot, "reset alloc"); while (slot < 0);
+      waiting = good_task(10'h310, slot, 1'b1);
+      set_sqe(waiting.tag, waiting.prp1, waiting.prp2);
+      prp_hold = 1'b1;
+      post_task(waiting, AXI_RESP_OKAY, "task waiting for windows before reset");
+      repeat (30) @(negedge clk);
+      if (dispatched.size() != 0) fail("task dispatched while its windows were missing");
+      t.push_back(waiting);
+    end
     do alloc_slot(slot, "reset alloc"); while (slot < 0);
     @(negedge clk);
     ctrl_all_quiesce = 1'b1;
@@ -1860,12 +1927,14 @@ module tb_fw_mailbox;
     @(negedge clk);
     ctrl_all_clear = 1'b0;
     ctrl_all_quiesce = 1'b0;
+    prp_hold = 1'b0;
+    window_told.delete();
     model_slot_held = '0;
     for (int s = 0; s < 32; s++) pool_free[s] = 1'b1;
     t.push_back(late);
     repeat (3) @(negedge clk);
     read_expect(A_SLOT_HELD, 32'd0, "held after clear");
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < 5; i++) begin
       logic [31:0] ev;
       read_value(A_EVT_POP, ev);
       events.push_back(ev);
@@ -1898,6 +1967,8 @@ module tb_fw_mailbox;
     pool_ready_percent = 70;
     win_ready_percent = 60;
     task_ready_percent = 60;
+    prp_ready_percent = 60;
+    prp_hold = 1'b0;
     for (int s = 0; s < 32; s++) pool_free[s] = 1'b1;
     for (int i = 0; i < 3; i++) win_pipe_rd[i] = 1'b0;
     win_buf_accesses = 0;

@@ -72,6 +72,8 @@ module tb_slot_boot;
   logic                               mbx_all_task_valid;
   logic                               all_mbx_task_ready;
   fw_task_t                           mbx_all_task;
+  logic                               mbx_prp_task_valid;
+  fw_task_t                           mbx_prp_task;
   logic                               dm_mbx_task_done_valid;
   tag_status_t                        dm_mbx_task_done;
   logic                               dm_mbx_aw_valid;
@@ -163,6 +165,11 @@ module tb_slot_boot;
       .mbx_all_task_valid     (mbx_all_task_valid),
       .all_mbx_task_ready     (all_mbx_task_ready),
       .mbx_all_task           (mbx_all_task),
+      .mbx_prp_task_valid     (mbx_prp_task_valid),
+      .prp_mbx_task_ready     (1'b0),
+      .mbx_prp_task           (mbx_prp_task),
+      .prp_mbx_window_valid   (1'b0),
+      .prp_mbx_window_tag     ('0),
       .dm_mbx_task_done_valid (dm_mbx_task_done_valid),
       .dm_mbx_task_done       (dm_mbx_task_done),
       .dm_mbx_aw_valid        (dm_mbx_aw_valid),

@@ -26,6 +26,13 @@ module tb_prp;
   logic           rd_prp_rsp_valid;
   logic           prp_rd_rsp_ready;
   rd_rsp_t        rd_prp_rsp;
+  logic           mbx_prp_task_valid;
+  logic           prp_mbx_task_ready;
+  fw_task_t       mbx_prp_task;
+  logic           prp_mbx_window_valid;
+  cmd_tag_t       prp_mbx_window_tag;
+  logic           dm_prp_task_done_valid;
+  cmd_tag_t       dm_prp_task_done_tag;
 
   okn_prp #(
       .NUM_CMD_TAGS(NUM_CMD_TAGS)
@@ -36,6 +43,13 @@ module tb_prp;
       .ctrl_all_clear      (ctrl_all_clear),
       .parse_all_xfer_valid(parse_all_xfer_valid),
       .parse_all_xfer      (parse_all_xfer),
+      .mbx_prp_task_valid    (mbx_prp_task_valid),
+      .prp_mbx_task_ready    (prp_mbx_task_ready),
+      .mbx_prp_task          (mbx_prp_task),
+      .prp_mbx_window_valid  (prp_mbx_window_valid),
+      .prp_mbx_window_tag    (prp_mbx_window_tag),
+      .dm_prp_task_done_valid(dm_prp_task_done_valid),
+      .dm_prp_task_done_tag  (dm_prp_task_done_tag),
       .dm_prp_req_valid    (dm_prp_req_valid),
       .prp_dm_req_ready    (prp_dm_req_ready),
       .dm_prp_req          (dm_prp_req),
@@ -285,6 +299,7 @@ module tb_prp;
   int unsigned     rsp_ready_pct;
   int unsigned     req_gap_max;
   longint unsigned max_wait;
+  longint unsigned tag_wait      [cmd_tag_t];
   command_t        by_tag        [cmd_tag_t];
 
   always @(negedge clk) begin
@@ -303,6 +318,7 @@ module tb_prp;
         r = expected_req.pop_front();
         waited = cycle - sent_cycle.pop_front();
         if (waited > max_wait) max_wait = waited;
+        if (!tag_wait.exists(r.tag) || waited > tag_wait[r.tag]) tag_wait[r.tag] = waited;
         c = by_tag[r.tag];
         check(prp_dm_rsp.status == c.status[r.index], $sformatf(
               "tag %0d index %0d status %s, expected %s",
@@ -641,10 +657,251 @@ module tb_prp;
     run_requests(8);
   endtask
 
-  // Firmware data tasks dispatch the command again for every task and then ask for pages k and
-  // k + 1 only, where k is the task's chunk. The first lookup after a dispatch can therefore land
-  // anywhere in the list, past chain entries that were never read.
-  task automatic task_lookups(input int unsigned commands);
+  // FIRMWARE TASKS
+  // A task goes to okn_prp before the data mover and asks for its pages only after its
+  // windows are reported present, so every one of its lookups must hit.
+  longint unsigned window_cycle[cmd_tag_t];
+  int unsigned     window_answers;
+  int unsigned     task_late_lookups;
+
+  always @(posedge clk) begin
+    if (rst_n && prp_mbx_window_valid) begin
+      check(!window_cycle.exists(prp_mbx_window_tag), $sformatf(
+            "tag %0d windows reported twice", prp_mbx_window_tag));
+      window_cycle[prp_mbx_window_tag] = cycle;
+      window_answers++;
+    end
+  end
+
+  function automatic bit task_two_pages(ref command_t c, input int unsigned bytes);
+    return (c.prp1 & 64'hFFF) + longint'(bytes) > 4096;
+  endfunction
+
+  function automatic int unsigned task_bytes(ref command_t c, input int unsigned k);
+    int unsigned left;
+    left = c.length - 4096 * k;
+    return (left > 4096) ? 4096 : left;
+  endfunction
+
+  task automatic send_task(ref command_t c, input int unsigned k, input bit reload);
+    bit accepted;
+    int unsigned bytes;
+    bytes = task_bytes(c, k);
+    by_tag[c.tag] = c;
+    window_cycle.delete(c.tag);
+    @(negedge clk);
+    mbx_prp_task_valid      = 1'b1;
+    mbx_prp_task            = '0;
+    mbx_prp_task.tag        = c.tag;
+    mbx_prp_task.dir        = DIR_TO_HOST;
+    mbx_prp_task.xfer_len   = xfer_len_t'(c.length);
+    mbx_prp_task.task_end   = xfer_len_t'(4096 * k + bytes);
+    mbx_prp_task.prp1       = c.prp1;
+    mbx_prp_task.prp2       = c.prp2;
+    mbx_prp_task.prp_reload = reload;
+    mbx_prp_task.chunk      = chunk_t'(k);
+    mbx_prp_task.bytes      = chunk_bytes_t'(bytes);
+    do begin
+      accepted = prp_mbx_task_ready;
+      @(negedge clk);
+    end while (!accepted);
+    mbx_prp_task_valid = 1'b0;
+    mbx_prp_task = 'x;
+  endtask
+
+  task automatic wait_windows(ref command_t c, input int unsigned bound, input string what);
+    longint unsigned start;
+    start = cycle;
+    while (!window_cycle.exists(c.tag) && cycle - start < bound) @(negedge clk);
+    check(window_cycle.exists(c.tag), $sformatf("%s: tag %0d windows not reported in %0d cycles",
+                                                what, c.tag, bound));
+  endtask
+
+  // The data mover's lookups of a task: page k, and page k + 1 when the task passes the page end.
+  // Each must be answered from the cache within the time of a hit and one list page hop.
+  task automatic task_pages(ref command_t c, input int unsigned k, input string what);
+    int unsigned bytes;
+    bytes = task_bytes(c, k);
+    tag_wait.delete(c.tag);
+    for (int i = 0; i < 2; i++) begin
+      if (i == 0 || task_two_pages(c, bytes)) begin
+        dm_prp_req_valid = 1'b1;
+        dm_prp_req.tag = c.tag;
+        dm_prp_req.index = page_idx_t'(k + i);
+        wait_accept();
+        dm_prp_req_valid = 1'b0;
+      end
+    end
+    while (expected_req.size() > 0) @(negedge clk);
+    if (tag_wait[c.tag] > 6) task_late_lookups++;
+    check(tag_wait[c.tag] <= 6, $sformatf("%s: tag %0d chunk %0d lookup waited %0d cycles", what,
+                                          c.tag, k, tag_wait[c.tag]));
+  endtask
+
+  task automatic task_done(ref command_t c);
+    @(negedge clk);
+    dm_prp_task_done_valid = 1'b1;
+    dm_prp_task_done_tag   = c.tag;
+    @(negedge clk);
+    dm_prp_task_done_valid = 1'b0;
+  endtask
+
+  task automatic run_task(ref command_t c, input int unsigned k, input bit reload, input string what);
+    send_task(c, k, reload);
+    wait_windows(c, 4000, what);
+    task_pages(c, k, what);
+    if ($urandom_range(0, 1) == 0) task_done(c);
+  endtask
+
+  // First task of list commands, at chunks that land in the first window, past a chain entry,
+  // on the entry before a chain, and at the end of 1 MB lists.
+  task automatic task_first_of_list();
+    command_t c;
+    int unsigned ks[6] = '{0, 1, 5, 11, 12, 255};
+    int unsigned qw[6] = '{0, 7, 200, 500, 500, 511};
+    for (int n = 0; n < 6; n++) begin
+      build_command(c, cmd_tag_t'(600 + n), (n % 2) ? 64'h204 : 64'h0, 1 << 20, qw[n], -1, -1);
+      run_task(c, ks[n], 1'b1, "first task");
+    end
+    // the list starts on the last entry of its page, so page 1 is behind the chain
+    build_command(c, 10'd606, 64'h800, 4096 * 40, 511, -1, -1);
+    run_task(c, 0, 1'b1, "chunk 0 behind a chain-only page");
+    // k is the entry before the chain, and k + 1 is on the next list page
+    build_command(c, 10'd607, 64'h10, 4096 * 40, 505, -1, -1);
+    run_task(c, 6, 1'b1, "pages on both sides of a chain");
+    // PRP1 and PRP2 only
+    build_command(c, 10'd608, 64'h100, 8192, 0, -1, -1);
+    run_task(c, 0, 1'b1, "two-page task");
+    run_task(c, 1, 1'b1, "second page task");
+  endtask
+
+  // Tasks that go back in the list reload, tasks that go on do not, and tasks that jump far
+  // ahead go on from the position past every window fetched ahead.
+  task automatic task_back_in_list();
+    command_t c;
+    build_command(c, 10'd620, 64'h40, 1 << 20, 300, -1, -1);
+    run_task(c, 200, 1'b1, "far task");
+    run_task(c, 150, 1'b1, "back in the list");
+    run_task(c, 151, 1'b0, "next task");
+    run_task(c, 240, 1'b0, "jump ahead");
+    run_task(c, 3, 1'b1, "back to the start");
+    run_task(c, 4, 1'b0, "next after the start");
+
+    // two tasks reported present whose data mover never asks, freed by their done
+    build_command(c, 10'd621, 0, 4096 * 30, 0, -1, -1);
+    send_task(c, 20, 1'b1);
+    wait_windows(c, 4000, "done without lookups");
+    task_done(c);
+    build_command(c, 10'd622, 0, 4096 * 30, 0, -1, -1);
+    send_task(c, 9, 1'b1);
+    wait_windows(c, 4000, "done without lookups");
+    task_done(c);
+    build_command(c, 10'd623, 0, 4096 * 30, 40, -1, -1);
+    run_task(c, 25, 1'b1, "after tasks freed by their done");
+  endtask
+
+  // A paced list of the fast path keeps asking while tasks of other commands wait a host round
+  // trip for their windows. No fast-path lookup may wait behind them.
+  task automatic task_beside_fast_path();
+    command_t fast;
+    bit       stop;
+    latency_min  = 600;
+    latency_max  = 600;
+    ar_ready_pct = 100;
+    build_command(fast, 10'd640, 0, 1 << 20, 0, -1, -1);
+    by_tag[fast.tag] = fast;
+    dispatch(fast);
+    repeat (1400) @(negedge clk);
+    tag_wait.delete(fast.tag);
+    stop = 1'b0;
+    fork
+      begin
+        for (int i = 0; i < fast.npages; i++) begin
+          dm_prp_req_valid = 1'b1;
+          dm_prp_req.tag   = fast.tag;
+          dm_prp_req.index = page_idx_t'(i);
+          wait_accept();
+          dm_prp_req_valid = 1'b0;
+          repeat (24) @(negedge clk);
+        end
+        stop = 1'b1;
+      end
+      begin
+        command_t c;
+        int unsigned n;
+        n = 0;
+        while (!stop) begin
+          build_command(c, cmd_tag_t'(650 + n % 32), longint'($urandom_range(0, 1023)) * 4,
+                        4096 * $urandom_range(3, 256), $urandom_range(0, 511), -1, -1);
+          send_task(c, $urandom_range(0, (c.length - 1) / 4096), 1'b1);
+          wait_windows(c, 4000, "task beside the fast path");
+          task_done(c);
+          n++;
+        end
+        $display("MEASURE prp_tasks_beside_fast_path tasks=%0d", n);
+      end
+    join
+    while (expected_req.size() > 0) @(negedge clk);
+    $display("MEASURE prp_fast_path_wait_beside_tasks cycles=%0d pages=%0d", tag_wait[fast.tag],
+             fast.npages);
+    check(tag_wait[fast.tag] <= 8, $sformatf(
+          "fast-path lookup waited %0d cycles beside waiting tasks", tag_wait[fast.tag]));
+    latency_min  = 20;
+    latency_max  = 300;
+    ar_ready_pct = 70;
+  endtask
+
+  // List reads that fail while tasks wait: the entry window itself, and the window holding the
+  // chain entry that leads to the task's second page.
+  task automatic task_list_error();
+    command_t c;
+    build_command(c, 10'd660, 0, 4096 * 30, 40, -1, 12);
+    run_task(c, 12, 1'b1, "failed entry window");
+    build_command(c, 10'd661, 64'h204, 4096 * 40, 500, -1, 11);
+    run_task(c, 11, 1'b1, "failed chain window");
+    run_task(c, 20, 1'b1, "behind a failed chain");
+    build_command(c, 10'd662, 64'h100, 4096 * 40, 500, 12, -1);
+    run_task(c, 11, 1'b1, "bad entry offset");
+  endtask
+
+  // A controller reset while two tasks wait for their windows: nothing is reported for them,
+  // and both entries are free for the tasks sent after the clear.
+  task automatic task_clear();
+    command_t c;
+    command_t d;
+    latency_min = 800;
+    latency_max = 800;
+    build_command(c, 10'd670, 0, 4096 * 100, 0, -1, -1);
+    build_command(d, 10'd671, 0, 4096 * 100, 100, -1, -1);
+    send_task(c, 50, 1'b1);
+    send_task(d, 60, 1'b1);
+    repeat (100) @(negedge clk);
+    check(!window_cycle.exists(c.tag) && !window_cycle.exists(d.tag),
+          "clear: windows reported before the list reads returned");
+    ctrl_all_quiesce = 1'b1;
+    discard_all = 1'b1;
+    while (host_reads.size() > 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+    ctrl_all_clear = 1'b1;
+    @(negedge clk);
+    ctrl_all_clear   = 1'b0;
+    ctrl_all_quiesce = 1'b0;
+    discard_all      = 1'b0;
+    repeat (50) @(negedge clk);
+    check(!window_cycle.exists(c.tag) && !window_cycle.exists(d.tag),
+          "clear: windows reported for a task waiting at the clear");
+    latency_min = 20;
+    latency_max = 300;
+    for (int n = 0; n < 3; n++) begin
+      build_command(c, cmd_tag_t'(672 + n), 0, 4096 * 100, 9, -1, -1);
+      run_task(c, 30 + n, 1'b1, "after the clear");
+    end
+    build_command(c, 10'd670, 64'h8, 4096 * 100, 0, -1, -1);
+    run_task(c, 50, 1'b1, "same tag after the clear");
+  endtask
+
+  // Random tasks of long lists, some going on from the previous task and some reloading.
+  task automatic task_random(input int unsigned commands);
     command_t c;
     for (int n = 0; n < commands; n++) begin
       int unsigned length;
@@ -656,34 +913,15 @@ module tb_prp;
       if (n % 4 == 0) length = 1 << 20;
       build_command(c, tag, longint'($urandom_range(0, 1023)) * 4, length,
                     (n % 3 == 0) ? $urandom_range(505, 511) : $urandom_range(0, 511), -1, -1);
-      by_tag[c.tag] = c;
       tasks = $urandom_range(1, 6);
       last_k = -1;
       for (int t = 0; t < tasks; t++) begin
         int unsigned k;
+        bit reload;
         k = $urandom_range(0, (length - 1) / 4096);
-        // A task past the previous one of its command goes on from the list position, any
-        // other task dispatches again, without a direction and so without offers.
-        if (last_k < 0 || int'(k) <= last_k || $urandom_range(0, 3) == 0) begin
-          @(negedge clk);
-          drive_dispatch(c);
-          parse_all_xfer.xfer.dir = DIR_NONE;
-          @(negedge clk);
-          parse_all_xfer_valid = 1'b0;
-          parse_all_xfer = 'x;
-          repeat ($urandom_range(0, 3)) @(negedge clk);
-        end
+        reload = last_k < 0 || int'(k) <= last_k || $urandom_range(0, 3) == 0;
         last_k = int'(k);
-        for (int i = 0; i < 2; i++) begin
-          if (k + i < c.npages && (i == 0 || (c.prp1 & 64'hFFF) + longint'(length) - 4096 * longint'(k) > 4096)) begin
-            dm_prp_req_valid = 1'b1;
-            dm_prp_req.tag = c.tag;
-            dm_prp_req.index = page_idx_t'(k + i);
-            wait_accept();
-            dm_prp_req_valid = 1'b0;
-          end
-        end
-        while (expected_req.size() > 0) @(negedge clk);
+        run_task(c, k, reload, "random task");
       end
     end
   endtask
@@ -704,6 +942,10 @@ module tb_prp;
     parse_all_xfer_valid = 1'b0;
     dm_prp_req_valid = 1'b0;
     rd_prp_rsp_valid = 1'b0;
+    mbx_prp_task_valid = 1'b0;
+    dm_prp_task_done_valid = 1'b0;
+    window_answers = 0;
+    task_late_lookups = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
@@ -712,7 +954,18 @@ module tb_prp;
     // on a chain entry, must leave no window marked as fetched ahead. Eight such windows would
     // close the cache to dispatch offers, and the paced list would start without its first
     // windows. The paced list measures latency alone, so the responses are never held.
-    if ($test$plusargs("ahead_after_finish")) begin
+    if ($test$plusargs("tasks")) begin
+      test_name = "prp_tasks";
+      rsp_ready_pct = 100;
+      task_first_of_list();
+      task_back_in_list();
+      task_beside_fast_path();
+      task_list_error();
+      task_clear();
+      task_random(40);
+      $display("MEASURE prp_tasks answers=%0d late_lookups=%0d", window_answers,
+               task_late_lookups);
+    end else if ($test$plusargs("ahead_after_finish")) begin
       test_name = "prp_ahead_after_finish";
       dispatch_during_hops();
       offers_after_finish();
@@ -740,7 +993,6 @@ module tb_prp;
       latency_max  = 300;
       ar_ready_pct = 70;
       dispatch_during_hops();
-      task_lookups(60);
     end
 
     $display("MEASURE %s_list_reads count=%0d", test_name, list_reads);
