@@ -217,8 +217,8 @@ Task windows
 ~~~~~~~~~~~~
 
 A firmware task asks for pages k and k + 1 of its command, where k is the
-task's chunk, and asks for k + 1 only when PRP1 offset plus the task's bytes
-passes 4096, by the data mover's own rule. Its first lookup can land
+task's chunk, and asks for k + 1 only when PRP1 offset + bytes > 4096. The
+data mover and ``okn_prp`` must both use exactly this test. Its first lookup can land
 anywhere in the list, so the windows it needs are normally not in the
 cache. ``okn_prp`` therefore takes every task before the data mover does,
 finds the windows of pages k and k + 1, and answers once both are present.
@@ -236,7 +236,8 @@ The data mover's lookups of the task then hit.
        PRP2, chunk and bytes are used
    * - ``prp_mbx_task_ready``
      - out
-     - a task entry is free and ``parse_all_xfer_valid`` is low
+     - a task entry is free, ``parse_all_xfer_valid`` is low, and the unit
+       has left reset (low in the first cycle after it)
    * - ``prp_mbx_window_valid``, ``prp_mbx_window_tag``
      - out
      - one cycle, the windows of the task with this tag are present
@@ -258,14 +259,17 @@ through these steps:
 #. Probe. A probe is a request that enters stage A like a data mover
    request, with a probe bit, the entry number and a move bit. It asks for
    page k first, then for the last page.
-#. Stage B. A probe is located and looked up like any request, but it
-   never waits in stage B and never reaches stage C. It ends in the cycle
-   of its lookup with one of the outcomes below.
+#. Stage B. A probe is located and looked up like any request, and never
+   reaches stage C. It enters stage B behind any request waiting there,
+   such as a fast-path miss. It waits in stage B only while a hop write
+   holds the cursor write port, and otherwise ends in the cycle of its
+   lookup with one of the outcomes below.
 #. Answer. When the last page is present the entry raises
    ``prp_mbx_window_valid`` with its tag in the next cycle.
-#. Release. The entry is freed, and its windows released, when a data
-   mover request of its tag for its last page leaves stage B. Its task's
-   done on ``dm_prp_task_done`` frees it as well, should that come first.
+#. Release. The entry is freed, and its windows released, in the cycle a
+   data mover request of its tag and its last page is answered in stage B
+   (``b_done``). A hop of that request is not its answer. Its task's done
+   on ``dm_prp_task_done`` frees it as well, should that come first.
 
 .. list-table:: Probe outcomes in stage B
    :header-rows: 1
@@ -288,8 +292,13 @@ through these steps:
      - the hop is taken as for a request, and the probe is located again
        on the next list page in the following cycle
    * - list page hop, chain window missing or not filled
-     - parked on the chain window (allocated if missing), which is not
-       held
+     - parked on the chain window (allocated if missing), which is held
+       for the entry
+
+Pages are looked for one at a time, so a task waits for at most three list
+reads in a row: the chain window when page k is on a later list page, the
+window of page k, and the window of page k + 1. Each read takes one host
+round trip, and the unit test measures the wait.
 
 A parked entry is probed again after the cache reports the last R beat of
 the window it waits on (``fill``). That report covers a read that
@@ -318,17 +327,20 @@ Stage A turns
 
 Held windows
   A window held for an entry is never a victim. The hold is set when a
-  probe's entry lookup hits the window or allocates it, and cleared when
-  its entry is released, when the window is dropped, and by
-  ``ctrl_all_clear``. The window keeps its other flags, so its ahead mark
+  probe's lookup hits the window or allocates it, for an entry or for a
+  hop, and cleared when its entry is released, when the window is dropped,
+  and by ``ctrl_all_clear``. The chain window is held as well because an
+  ages sweep during its read would otherwise make it the next victim once
+  it fills, and the probe could lose it over and over. The window keeps its other flags, so its ahead mark
   clears on the probe's lookup and its use bit ages as usual. A window
   holds for one entry only, because windows are keyed by tag and a tag has
   at most one task in flight.
 
 Bounds
-  An entry holds at most the windows of its two pages, so at most four of
-  the sixteen windows are held and twelve stay with the fast path and the
-  prefetches. An entry has at most one list read out at a time. A probe
+  An entry holds at most three windows (the chain window and the windows
+  of its two pages), so at most six of the sixteen windows are held and
+  ten stay with the fast path and the prefetches. An entry has at most one
+  list read out at a time. A probe
   occupies stage B for one cycle per attempt, and the data mover's
   requests and every other entry's probes go ahead while an entry is
   parked. A demand miss of the fast path always finds a victim among the
@@ -338,7 +350,12 @@ Bounds
 
 With both entries in use, further tasks wait in ``okn_fw_task`` in state
 PREP. An entry is held until its task's lookups are made, which for a
-host-to-device task waiting behind the Writes of group 0 can be long.
+host-to-device task waiting for its Write turn can be long.
+
+A probe sets the started bit of its tag as a request does, after the
+reload dispatch has cleared it. Offers that the tag's previous command left
+in the ahead queue are therefore dropped as stale once a task of the tag
+has probed.
 
 Under ``ctrl_all_quiesce`` no list read is issued, so probes of missing
 windows stay parked. ``ctrl_all_clear`` empties both entries, the turn
@@ -367,8 +384,8 @@ bad at the hop, and the task's lookups are answered with
      - the probe goes first, as a demand miss does
    * - a release and a hold set by the other entry in one cycle
      - both apply, on different windows
-   * - a fast-path demand miss while four windows are held
-     - it takes a victim from the other twelve and waits only for a read
+   * - a fast-path demand miss while six windows are held
+     - it takes a victim from the other ten and waits only for a read
        in flight
    * - a task reload of a tag whose windows are still being read
      - those reads become stale as for a reused tag, and the probe that
@@ -434,8 +451,10 @@ A task passes through four states in its ``okn_fw_task`` entry:
 The post pipeline writes the entry in PREP and answers TASK_POST in the
 same cycle, so firmware never waits for list reads. A task with bad PRPs,
 or one posted under ``ctrl_all_quiesce``, is written already done and
-never leaves PREP. Two registers serve the table, each loaded from the
-lowest entry in its state while ``ctrl_all_quiesce`` is low:
+never leaves PREP. Two registers serve the table. Each takes the next live
+entry in its state after the one it loaded last, round the eight entries,
+while ``ctrl_all_quiesce`` is low, so a task waits for at most seven
+loads of each register:
 
 - The prep register drives ``mbx_prp_task`` (``fw_task_t``) until
   ``prp_mbx_task_ready``. ``prp_reload`` asks ``okn_prp`` to reload the
@@ -445,11 +464,15 @@ lowest entry in its state while ``ctrl_all_quiesce`` is low:
   the ready is low in a cycle with a fast-path dispatch and while the data
   mover still holds the previous task (``dm_mbx_task_ready``).
 
-A raised register keeps its valid through quiesce until its handshake, and
-``ctrl_all_clear`` drops it. The task then never reached the unit behind
-it and is reported with result 3 like every other entry. Tasks leave the
-registers in entry order, not post order, which the specification allows
-because the order between tasks is free.
+A raised register keeps its valid through quiesce until its handshake.
+``ctrl_all_clear`` marks every busy entry discarded, whatever its state,
+and a discarded entry is not live, so neither register loads it again and
+no window report matches it. Both valids are low in the clear cycle, so
+the clear wins over a handshake there, and the registers are empty after
+it. A task caught in either register has not reached the unit behind it
+and is reported with result 3 like every other entry. Tasks leave the
+registers round the table, not in post order, which the specification
+allows because the order between tasks is free.
 
 The data mover gets the dispatch with the length replaced by the task end
 (offset plus length) and the AWID of the command's CQ. The task's chunk is
@@ -685,6 +708,11 @@ Known limits
 - A command that stops asking for pages before it looks up a window
   fetched ahead for it, such as a cancelled Read or a command with a bad
   list entry, leaves that window marked until its tag is dispatched again.
+- A fast-path command whose dispatch offers still wait in the ahead queue
+  when it finishes leaves them live if its tag is dispatched again by a
+  fast-path command that sends no request before they reach the head.
+  They then take windows marked ahead that no lookup reads until the tag
+  is dispatched once more.
 - Before placement at the slow corner ``okn_data_mover`` meets 1739 ps with
   172 ps of slack (``syn/run_flow.sh unit okn_data_mover``). The worst
   path runs from ``rd_dm_req_ready`` through the read issue to the pending

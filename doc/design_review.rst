@@ -289,17 +289,13 @@ faults below were fixed in the specification first.
        every tenant, for a host round trip. The unused offers stayed marked
        as fetched ahead and closed the cache to dispatch offers.
      - high
-     - Partly fixed. A task that continues its command's list position
-       sends no PRP dispatch and finds its entries fetched ahead by the
-       previous task's lookups. Task dispatches offer no windows. The first
-       task of a list command, and a task that goes back in the list, can
-       still hold the engine for one list read, which the specification
-       states. Holding the data mover dispatch until the task's windows
-       have landed would remove that too, but needs a fill report from the
-       window cache and is not built.
-     - unit_prp (task_lookups), unit_fw_mailbox (list positions),
-       unit_data_mover (tasks); the top-level case beside a Read stream is
-       not written yet
+     - A task that continues its command's list position keeps it, and
+       task dispatches offer no windows. Every task now goes to ``okn_prp``
+       before the data mover, which fetches and holds the windows of its
+       pages without holding stage B, and the data mover takes the task
+       only once they are present (`Firmware task windows`_).
+     - unit_prp_tasks, unit_fw_mailbox (list positions, tasks wait for the
+       window report), unit_data_mover (tasks)
    * - FT-02
      - Device-to-host task writes carried AWID 0. A vendor command on an
        I/O queue whose CQ has another vector has its CQE on a different ID
@@ -348,6 +344,97 @@ faults below were fixed in the specification first.
        limit gets the extra slots as the FTL returns grants.
      - unit_slot_boot (the FTL takes every grant and holds it, firmware
        writes FW_SLOT_LIMIT 4 and allocates four slots)
+
+Firmware task windows
+---------------------
+
+The change that makes a firmware task wait for its PRP list windows in
+``okn_prp``, instead of missing in the engine's pipeline, was reviewed
+before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TW-01
+     - Tasks in PREP and READY at a controller reset keep their state. The
+       registers load them after the clear, so ``okn_prp`` holds an entry
+       that is never released, and the data mover runs a discarded task on
+       a slot the clear returned to the pool.
+     - high
+     - Discarded entries are not live, and the registers and the window
+       report consider live entries only. Both valids are low in the clear
+       cycle.
+     - unit_fw_mailbox (one task in each of PREP, WAIT and READY at the
+       clear, a new task right after it), unit_prp_tasks (clear with two
+       tasks waiting, new tasks at once)
+   * - TW-02
+     - A task whose pages are in two windows, or behind a chain, waits two
+       or three host round trips, not the one stated.
+     - medium
+     - None in the RTL. Other tenants are not held, so we state the bound
+       of three list reads in a row and measure it.
+     - unit_prp_tasks (933 cycles at a 300-cycle host latency)
+   * - TW-03
+     - The chain window a probe parks on is not held. After an ages sweep
+       it is the next victim when it fills, and under a steady miss load
+       the probe can lose it every time.
+     - medium
+     - The chain window is held as well. An entry holds at most three
+       windows and ten stay with the fast path.
+     - unit_prp_tasks (tasks beside a paced fast-path list, with
+       ``a_held_windows_bounded``)
+   * - TW-04
+     - The registers take the lowest entry in their state, so a task in a
+       high entry can wait as long as lower entries keep filling.
+     - medium
+     - Both registers pick round the table from the entry after the one
+       loaded last. A task waits for at most seven loads of each.
+     - unit_fw_mailbox (every task case, with random ready on both
+       ports). No test forces a long run of lower entries.
+   * - TW-05
+     - If the entry were released at the hop of the data mover's request
+       for the last page, the window behind the hop could be taken in the
+       cycle before its lookup.
+     - low
+     - The release is made at ``b_done`` of that request only. The checker
+       asserts that a lookup of a task between its window report and that
+       release never misses (``a_task_lookup_never_misses``).
+     - unit_prp_tasks (pages on both sides of a chain), unit_prp
+   * - TW-06
+     - If ``okn_prp`` and the data mover disagree on the page k + 1 test at
+       the page end, a page is held and never looked up, or looked up
+       unheld.
+     - low
+     - The test is stated once as PRP1 offset + bytes > 4096.
+     - unit_prp_tasks (offset 200h with E00h and E04h bytes)
+   * - TW-07
+     - A probe can wait in stage B for the cursor write port, and behind a
+       fast-path miss in stage B, which the note did not say.
+     - low
+     - The note says so.
+     - unit_prp_tasks (tasks beside fast-path traffic and hops)
+   * - TW-08
+     - ``prp_mbx_task_ready`` could be high in the first cycle after reset.
+     - low
+     - The ready includes the unit's live flop
+       (``a_task_ready_after_reset``).
+     - unit_prp, unit_prp_tasks
+   * - TW-09
+     - A reload dispatch clears the started bit of its tag, so offers of
+       the tag's previous fast-path command that still wait in the ahead
+       queue can allocate windows that no lookup reads.
+     - low
+     - A probe sets the started bit after the reload clears it, so a
+       task's probes make the old offers stale. The same case with a
+       fast-path command reusing the tag is a known limit of the data
+       path note.
+     - none forces the case
 
 Regulator reopening
 -------------------

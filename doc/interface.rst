@@ -717,11 +717,11 @@ Tasks
 
   A task that is taken first has the PRP list entries of its pages
   fetched, and moves data only once they are present. A task whose entries
-  must be read from the host waits one host round trip for them by itself.
-  Fast-path commands and other tasks go on meanwhile, and TASK_POST is
-  answered without waiting. At most two tasks hold list entries at a time,
-  and the others wait their turn. A list read that fails ends the task
-  with result 1, as for a data read.
+  must be read from the host waits for up to three list reads in a row,
+  each one host round trip, by itself. Fast-path commands and other tasks
+  go on meanwhile, and TASK_POST is answered without waiting. At most two
+  tasks hold list entries at a time, and the others wait their turn. A
+  list read that fails ends the task with result 1, as for a data read.
 
   The block keeps the PRP list position of the last eight commands that
   had tasks. A task whose tag, TASK_XFER and offset continue one of them

@@ -275,11 +275,13 @@ A post runs through these steps, one per cycle unless it waits:
    post is answered OKAY. A bad PRP writes the entry done with result 2,
    and ``ctrl_all_quiesce`` writes it discarded.
 
-The prep register then offers the lowest PREP entry to ``okn_prp``, and the
-dispatch register the lowest READY entry to the data mover. Each moves its
-entry on at the handshake (to WAIT and RUN), and ``prp_mbx_window_valid``
-moves the WAIT entry of its tag to READY. Neither register loads while
-``ctrl_all_quiesce`` is high, and ``ctrl_all_clear`` drops both.
+The prep register then offers a PREP entry to ``okn_prp``, and the
+dispatch register a READY entry to the data mover, each taking the next
+live entry in its state after the one it loaded last. Each moves its entry
+on at the handshake (to WAIT and RUN), and ``prp_mbx_window_valid`` moves
+the live WAIT entry of its tag to READY. Neither register loads while
+``ctrl_all_quiesce`` is high, and ``ctrl_all_clear`` drops both, with both
+valids low in its cycle.
 
 A CPL_POST whose tag is held by a live entry is answered SLVERR without
 reaching ``okn_cpl``.
