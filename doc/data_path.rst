@@ -682,6 +682,17 @@ page hops. A second run (``prp_ahead_after_finish``) first runs lists that
 start on a chain entry and short lists that finish before their offers
 reach the cache, and then the paced list.
 
+A third run (``prp_tasks``) sends firmware tasks on the task port and asks
+for their pages only after the window report, as the data mover does. Its
+cases are the first task of list commands at chunks in the first window,
+on both sides of a chain entry and at the end of 1 MB lists, tasks that go
+back in the list, go on from it and jump ahead, tasks freed by their done
+without lookups, tasks beside a paced fast-path list, list read errors on a
+page window and on a chain window, a chain entry with an offset, a clear
+with two tasks waiting followed at once by new tasks, the page k + 1 test
+at the page end, and random tasks of long lists. Every task lookup must be
+answered within 6 cycles, and the checker asserts that none misses.
+
 .. list-table:: Measured in the PRP testbench (seeds 1 to 7)
    :header-rows: 1
 
@@ -695,6 +706,15 @@ reach the cache, and then the paced list.
    * - 16 cached entries asked back to back
      - 20 cycles
      - 21
+   * - longest fast-path wait, a 1 MB list asked one page every 41 cycles
+       at 400 cycles of host latency, beside tasks waiting for their
+       windows (``prp_tasks``, seed 7)
+     - 4 cycles
+     - 6
+   * - longest task wait for its windows at 300 cycles of host latency,
+       pages in two windows behind a chain (``prp_tasks``, seed 7)
+     - 933 cycles
+     - three list reads
 
 Known limits
 ------------

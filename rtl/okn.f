@@ -34,6 +34,7 @@ rtl/units/okn_parse.sv
 rtl/units/okn_parse_ftl_queue.sv
 rtl/units/okn_prp.sv
 rtl/units/okn_prp_cache.sv
+rtl/units/okn_prp_task.sv
 rtl/units/okn_queue_arb_count.sv
 rtl/units/okn_queue_arb.sv
 rtl/units/okn_queue_state_ram.sv

@@ -354,8 +354,11 @@ module okn_top
   logic                                dm_mbx_task_done_valid;
   tag_status_t                         dm_mbx_task_done;
   logic                                dm_mbx_aw_valid;
-  logic                                all_prp_xfer_valid;
-  xfer_dispatch_t                      all_prp_xfer;
+  logic                                mbx_prp_task_valid;
+  logic                                prp_mbx_task_ready;
+  fw_task_t                            mbx_prp_task;
+  logic                                prp_mbx_window_valid;
+  cmd_tag_t                            prp_mbx_window_tag;
 
   // PRP ENGINE
   logic                                dm_prp_req_valid;
@@ -576,6 +579,11 @@ module okn_top
       .mbx_buf_win_req        (mbx_buf_win_req),
       .buf_mbx_win_rdata_valid(buf_mbx_win_rdata_valid),
       .buf_mbx_win_rdata      (buf_mbx_win_rdata),
+      .mbx_prp_task_valid     (mbx_prp_task_valid),
+      .prp_mbx_task_ready     (prp_mbx_task_ready),
+      .mbx_prp_task           (mbx_prp_task),
+      .prp_mbx_window_valid   (prp_mbx_window_valid),
+      .prp_mbx_window_tag     (prp_mbx_window_tag),
       .mbx_all_task_valid     (mbx_all_task_valid),
       .all_mbx_task_ready     (all_mbx_task_ready),
       .mbx_all_task           (mbx_all_task),
@@ -588,26 +596,8 @@ module okn_top
   );
 
   // FIRMWARE TASK DISPATCH
-  // The data mover decides when a task is taken, and okn_prp sees the same cycle. A task sent
-  // without a direction writes the PRP cursor but offers no list windows, and a task that goes on
-  // from its command's list position is not sent to okn_prp at all.
   assign all_mbx_task_ready = dm_mbx_task_ready;
   assign dm_mbx_aw_valid = dm_wr_req_valid && wr_dm_req_ready;
-  assign all_prp_xfer_valid = parse_all_xfer_valid ||
-      (mbx_all_task_valid && dm_mbx_task_ready && mbx_all_task.prp_reload);
-
-  always_comb begin
-    all_prp_xfer = parse_all_xfer;
-    if (!parse_all_xfer_valid) begin
-      all_prp_xfer.tag         = mbx_all_task.tag;
-      all_prp_xfer.xfer.dir    = DIR_NONE;
-      all_prp_xfer.xfer.length = mbx_all_task.xfer_len;
-      all_prp_xfer.xfer.prp1   = mbx_all_task.prp1;
-      all_prp_xfer.xfer.prp2   = mbx_all_task.prp2;
-      all_prp_xfer.xfer.awid   = mbx_all_task.awid;
-      all_prp_xfer.xfer.group  = '0;
-    end
-  end
 
   // QUEUE STATE AND ARBITRATION
   okn_queue_arb #(
@@ -744,24 +734,31 @@ module okn_top
   okn_prp #(
       .NUM_CMD_TAGS(NUM_CMD_TAGS)
   ) u_prp (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .ctrl_all_quiesce    (ctrl_all_quiesce),
-      .ctrl_all_clear      (ctrl_all_clear),
-      .parse_all_xfer_valid(all_prp_xfer_valid),
-      .parse_all_xfer      (all_prp_xfer),
-      .dm_prp_req_valid    (dm_prp_req_valid),
-      .prp_dm_req_ready    (prp_dm_req_ready),
-      .dm_prp_req          (dm_prp_req),
-      .prp_dm_rsp_valid    (prp_dm_rsp_valid),
-      .dm_prp_rsp_ready    (dm_prp_rsp_ready),
-      .prp_dm_rsp          (prp_dm_rsp),
-      .prp_rd_req_valid    (prp_rd_req_valid),
-      .rd_prp_req_ready    (rd_prp_req_ready),
-      .prp_rd_req          (prp_rd_req),
-      .rd_prp_rsp_valid    (rd_prp_rsp_valid),
-      .prp_rd_rsp_ready    (prp_rd_rsp_ready),
-      .rd_prp_rsp          (rd_prp_rsp)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .ctrl_all_quiesce      (ctrl_all_quiesce),
+      .ctrl_all_clear        (ctrl_all_clear),
+      .parse_all_xfer_valid  (parse_all_xfer_valid),
+      .parse_all_xfer        (parse_all_xfer),
+      .mbx_prp_task_valid    (mbx_prp_task_valid),
+      .prp_mbx_task_ready    (prp_mbx_task_ready),
+      .mbx_prp_task          (mbx_prp_task),
+      .prp_mbx_window_valid  (prp_mbx_window_valid),
+      .prp_mbx_window_tag    (prp_mbx_window_tag),
+      .dm_prp_task_done_valid(dm_mbx_task_done_valid),
+      .dm_prp_task_done_tag  (dm_mbx_task_done.tag),
+      .dm_prp_req_valid      (dm_prp_req_valid),
+      .prp_dm_req_ready      (prp_dm_req_ready),
+      .dm_prp_req            (dm_prp_req),
+      .prp_dm_rsp_valid      (prp_dm_rsp_valid),
+      .dm_prp_rsp_ready      (dm_prp_rsp_ready),
+      .prp_dm_rsp            (prp_dm_rsp),
+      .prp_rd_req_valid      (prp_rd_req_valid),
+      .rd_prp_req_ready      (rd_prp_req_ready),
+      .prp_rd_req            (prp_rd_req),
+      .rd_prp_rsp_valid      (rd_prp_rsp_valid),
+      .prp_rd_rsp_ready      (prp_rd_rsp_ready),
+      .rd_prp_rsp            (rd_prp_rsp)
   );
 
   // DATA MOVER

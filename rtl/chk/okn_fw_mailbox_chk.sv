@@ -6,6 +6,7 @@ module okn_fw_mailbox_chk
 ) (
     input logic                     clk,
     input logic                     rst_n,
+    input logic                     ctrl_all_clear,
     input logic                     fw_mbx_awvalid,
     input logic                     mbx_fw_awready,
     input axil_ax_t                 fw_mbx_aw,
@@ -36,6 +37,9 @@ module okn_fw_mailbox_chk
     input logic                     mbx_buf_win_req_valid,
     input logic                     buf_mbx_win_req_ready,
     input media_req_t               mbx_buf_win_req,
+    input logic                     mbx_prp_task_valid,
+    input logic                     prp_mbx_task_ready,
+    input fw_task_t                 mbx_prp_task,
     input logic                     mbx_all_task_valid,
     input logic                     all_mbx_task_ready,
     input fw_task_t                 mbx_all_task,
@@ -201,11 +205,20 @@ module okn_fw_mailbox_chk
       mbx_buf_win_req.dword_en
   ));
 
+  // Both task registers hold until their handshake, and the clear drops them.
   a_task_stable :
-  assert property (disable iff (!checks_on_q) mbx_all_task_valid && !all_mbx_task_ready |=>
-    mbx_all_task_valid && $stable(
+  assert property (disable iff (!checks_on_q)
+    mbx_all_task_valid && !all_mbx_task_ready |=>
+    ctrl_all_clear || (mbx_all_task_valid && $stable(
       mbx_all_task
-  ));
+  )));
+
+  a_prp_task_stable :
+  assert property (disable iff (!checks_on_q)
+    mbx_prp_task_valid && !prp_mbx_task_ready |=>
+    ctrl_all_clear || (mbx_prp_task_valid && $stable(
+      mbx_prp_task
+  )));
 
   a_task_fields :
   assert property (disable iff (!checks_on_q) mbx_all_task_valid |->

@@ -5,34 +5,49 @@ module okn_prp_chk
     parameter int unsigned NUM_WINDOWS  = 16,
     parameter int unsigned NUM_CMD_TAGS = 1024
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        ctrl_all_quiesce,
-    input logic                        ctrl_all_clear,
-    input logic                        dm_prp_req_valid,
-    input logic                        prp_dm_req_ready,
-    input prp_req_t                    dm_prp_req,
-    input logic                        prp_dm_rsp_valid,
-    input logic                        dm_prp_rsp_ready,
-    input prp_rsp_t                    prp_dm_rsp,
-    input logic                        prp_rd_req_valid,
-    input logic                        rd_prp_req_ready,
-    input rd_req_t                     prp_rd_req,
-    input logic                        rd_prp_rsp_valid,
-    input logic                        prp_rd_rsp_ready,
+    input logic clk,
+    input logic rst_n,
+    input logic ctrl_all_quiesce,
+    input logic ctrl_all_clear,
+    input logic mbx_prp_task_valid,
+    input logic prp_mbx_task_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input rd_rsp_t                     rd_prp_rsp,            // only the tag is checked
+    input fw_task_t mbx_prp_task,  // tag, PRP1 offset, chunk and bytes
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                        c_valid_q,
-    input logic                        rsp_push_ready,
-    input logic                        dispatch_valid_q,
-    input logic                        hop_write_q,
-    input logic                        b_valid_q,
-    input cmd_tag_t                    stage_b_tag,
-    input logic     [NUM_CMD_TAGS-1:0] started_q,
-    input logic     [ NUM_WINDOWS-1:0] window_pending,
-    input logic     [ NUM_WINDOWS-1:0] window_lookup_match,
-    input logic     [ NUM_WINDOWS-1:0] window_prefetch_match
+    input logic prp_mbx_window_valid,
+    input cmd_tag_t prp_mbx_window_tag,
+    input logic dm_prp_task_done_valid,
+    input cmd_tag_t dm_prp_task_done_tag,
+    input logic b_done,
+    input logic b_probe_q,
+    input logic lookup_valid,
+    input logic lookup_ready,
+    input page_idx_t stage_b_index,
+    input logic [NUM_WINDOWS-1:0] window_held,
+    input logic dm_prp_req_valid,
+    input logic prp_dm_req_ready,
+    input prp_req_t dm_prp_req,
+    input logic prp_dm_rsp_valid,
+    input logic dm_prp_rsp_ready,
+    input prp_rsp_t prp_dm_rsp,
+    input logic prp_rd_req_valid,
+    input logic rd_prp_req_ready,
+    input rd_req_t prp_rd_req,
+    input logic rd_prp_rsp_valid,
+    input logic prp_rd_rsp_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input rd_rsp_t rd_prp_rsp,  // only the tag is checked
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic c_valid_q,
+    input logic rsp_push_ready,
+    input logic dispatch_valid_q,
+    input logic hop_write_q,
+    input logic b_valid_q,
+    input cmd_tag_t stage_b_tag,
+    input logic [NUM_CMD_TAGS-1:0] started_q,
+    input logic [NUM_WINDOWS-1:0] window_pending,
+    input logic [NUM_WINDOWS-1:0] window_lookup_match,
+    input logic [NUM_WINDOWS-1:0] window_prefetch_match
 );
 
   localparam int unsigned TAG_AW = $clog2(NUM_CMD_TAGS);
@@ -123,6 +138,51 @@ module okn_prp_chk
       dm_prp_req
   ));
 
+  // FIRMWARE TASKS
+  // Between the windows report of a task and the data mover's answer for its last page, every
+  // lookup of the tag finds its window filled. The last page is worked out here from the task,
+  // by the data mover's rule.
+  localparam int unsigned SPAN_W = PAGE_SHIFT + 1;
+
+  logic      [NUM_CMD_TAGS-1:0] task_answered_q;
+  page_idx_t                    task_last_q     [NUM_CMD_TAGS];
+  logic      [      SPAN_W-1:0] task_span;
+
+  assign task_span = SPAN_W'(mbx_prp_task.prp1[PAGE_SHIFT-1:0]) + SPAN_W'(mbx_prp_task.bytes);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      task_answered_q <= '0;
+    end else if (ctrl_all_clear) begin
+      task_answered_q <= '0;
+    end else begin
+      if (b_done && (stage_b_index == task_last_q[TAG_AW'(stage_b_tag)])) begin
+        task_answered_q[TAG_AW'(stage_b_tag)] <= 1'b0;
+      end
+      if (dm_prp_task_done_valid) task_answered_q[TAG_AW'(dm_prp_task_done_tag)] <= 1'b0;
+      if (prp_mbx_window_valid) task_answered_q[TAG_AW'(prp_mbx_window_tag)] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mbx_prp_task_valid && prp_mbx_task_ready) begin
+      task_last_q[TAG_AW'(mbx_prp_task.tag)] <= page_idx_t'(mbx_prp_task.chunk) +
+          page_idx_t'(task_span > SPAN_W'(PAGE_BYTES));
+    end
+  end
+
+  a_task_lookup_never_misses :
+  assert property (disable iff (in_reset || !checks_on_q)
+    lookup_valid && !b_probe_q && task_answered_q[TAG_AW'(stage_b_tag)] |-> lookup_ready);
+
+  a_task_ready_after_reset :
+  assert property (!checks_on_q |-> !prp_mbx_task_ready && !prp_mbx_window_valid);
+
+  // Two entries hold at most three windows each, a page window each for k and k + 1 and the
+  // chain window that leads to them.
+  a_held_windows_bounded :
+  assert property (disable iff (in_reset || !checks_on_q) $countones(window_held) <= 6);
+
   // LIST READS
   a_no_read_in_drain :
   assert property (disable iff (in_reset || !checks_on_q) prp_rd_req_valid |-> !ctrl_all_quiesce);
@@ -156,6 +216,8 @@ bind okn_prp okn_prp_chk #(
 ) u_prp_chk (
     .*,
     .stage_b_tag(b_req_q.tag),
+    .stage_b_index(b_req_q.index),
+    .window_held(u_cache.held_q),
     .window_pending(u_cache.pending_q),
     .window_lookup_match(u_cache.lookup_match),
     .window_prefetch_match(u_cache.prefetch_match)

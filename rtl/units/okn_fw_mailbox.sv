@@ -104,6 +104,11 @@ module okn_fw_mailbox
     input  buf_row_t              buf_mbx_win_rdata,
 
     // DATA TASKS
+    output logic        mbx_prp_task_valid,
+    input  logic        prp_mbx_task_ready,
+    output fw_task_t    mbx_prp_task,
+    input  logic        prp_mbx_window_valid,
+    input  cmd_tag_t    prp_mbx_window_tag,
     output logic        mbx_all_task_valid,
     input  logic        all_mbx_task_ready,
     output fw_task_t    mbx_all_task,
@@ -328,6 +333,11 @@ module okn_fw_mailbox
       .ctrl_all_qcfg         (ctrl_all_qcfg),
       .parse_cpl_ctx_valid   (parse_cpl_ctx_valid),
       .parse_cpl_ctx         (parse_cpl_ctx),
+      .mbx_prp_task_valid    (mbx_prp_task_valid),
+      .prp_mbx_task_ready    (prp_mbx_task_ready),
+      .mbx_prp_task          (mbx_prp_task),
+      .prp_mbx_window_valid  (prp_mbx_window_valid),
+      .prp_mbx_window_tag    (prp_mbx_window_tag),
       .mbx_all_task_valid    (mbx_all_task_valid),
       .all_mbx_task_ready    (all_mbx_task_ready),
       .mbx_all_task          (mbx_all_task),

@@ -55,7 +55,12 @@ module okn_fw_task
     input logic          parse_cpl_ctx_valid,
     input cpl_dispatch_t parse_cpl_ctx,
 
-    // DISPATCH AND DATA PATH REPORTS
+    // LIST WINDOWS, DISPATCH AND DATA PATH REPORTS
+    output logic        mbx_prp_task_valid,
+    input  logic        prp_mbx_task_ready,
+    output fw_task_t    mbx_prp_task,
+    input  logic        prp_mbx_window_valid,
+    input  cmd_tag_t    prp_mbx_window_tag,
     output logic        mbx_all_task_valid,
     input  logic        all_mbx_task_ready,
     output fw_task_t    mbx_all_task,
@@ -93,10 +98,20 @@ module okn_fw_task
     RESULT_DISCARD = 2'd3
   } task_result_e;
 
+  // A task waits for okn_prp (PREP), for its list windows (WAIT), for the data mover (READY),
+  // then runs there until its done (RUN).
+  typedef enum logic [1:0] {
+    TASK_PREP  = 2'd0,
+    TASK_WAIT  = 2'd1,
+    TASK_READY = 2'd2,
+    TASK_RUN   = 2'd3
+  } task_state_e;
+
   typedef struct packed {
     cmd_tag_t           tag;
     slot_t              slot;
     logic               to_host;
+    task_state_e        state;
     logic               done;
     task_result_e       result;
     logic [COUNT_W-1:0] writes;   // data writes still owed a B response
@@ -116,14 +131,15 @@ module okn_fw_task
     POST_WAIT,
     POST_PRP,
     POST_ALIGN,
-    POST_DISPATCH
+    POST_ENTER
   } post_state_e;
 
   // TASK TABLE
-  logic        [NUM_TASKS-1:0] busy_q;
-  logic        [NUM_TASKS-1:0] discard_q;  // reported as discarded once quiesce is low
+  logic [NUM_TASKS-1:0] busy_q;
+  logic [NUM_TASKS-1:0] discard_q;  // reported as discarded once quiesce is low
   task_entry_t [NUM_TASKS-1:0] entry_q;
-  logic        [NUM_TASKS-1:0] live;
+  fw_task_t task_q[NUM_TASKS];  // what both dispatch registers send
+  logic [NUM_TASKS-1:0] live;
 
   assign live = busy_q & ~discard_q;
 
@@ -258,13 +274,12 @@ module okn_fw_task
   logic         [     SUM_W-1:0] p_span_q;
   logic                          p_prp1_bad_q;
   logic                          p_prp_bad_q;
-  logic                          p_raised_q;  // the dispatch valid is up and must stay
 
   logic                          sqe_owner_s1_q;
   logic                          sqe_owner_s2_q;
-  logic                          dispatch_fire;
   logic                          post_finish;
   logic                          post_skip;
+  fw_task_t                      post_task;
 
   // Lowest free entry and a matching list position, found from flops
   logic                          free_found;
@@ -316,7 +331,6 @@ module okn_fw_task
     if (!rst_n) begin
       post_q      <= POST_IDLE;
       p_quiesce_q <= 1'b0;
-      p_raised_q  <= 1'b0;
       p_sent_q    <= '0;
       p_recv_q    <= '0;
     end else begin
@@ -347,20 +361,12 @@ module okn_fw_task
           if (sqe_rsp_valid && sqe_owner_s2_q && (p_recv_q == SQE_DWORDS)) post_q <= POST_PRP;
         end
         POST_PRP:   post_q <= POST_ALIGN;
-        POST_ALIGN: post_q <= POST_DISPATCH;
-        POST_DISPATCH: begin
-          if (post_finish) post_q <= POST_IDLE;
-        end
+        POST_ALIGN: post_q <= POST_ENTER;
+        POST_ENTER: post_q <= POST_IDLE;
         default:    post_q <= POST_IDLE;
       endcase
 
       if (sqe_rsp_valid && sqe_owner_s2_q) p_recv_q <= p_recv_q + 1'b1;
-
-      if (dispatch_fire) begin
-        p_raised_q <= 1'b0;
-      end else if ((post_q == POST_DISPATCH) && !post_skip) begin
-        p_raised_q <= 1'b1;
-      end
     end
   end
 
@@ -427,30 +433,109 @@ module okn_fw_task
     end
   end
 
-  // Dispatch, unless the PRPs are bad or a controller reset has started before the valid rose
-  assign post_skip = !p_raised_q && (p_prp_bad_q || p_quiesce_q);
-  assign mbx_all_task_valid = p_raised_q;
-  assign dispatch_fire = mbx_all_task_valid && all_mbx_task_ready;
-  assign post_finish = (post_q == POST_DISPATCH) && (post_skip || dispatch_fire);
+  // The post ends by writing its entry, which goes on to okn_prp unless the PRPs are bad or a
+  // controller reset has started.
+  assign post_skip = p_prp_bad_q || p_quiesce_q;
+  assign post_finish = (post_q == POST_ENTER);
 
   assign post_answer_valid = ((post_q == POST_DECIDE) && decide_refuse) || post_finish;
   assign post_refused = (post_q == POST_DECIDE) && decide_refuse;
 
   always_comb begin
-    mbx_all_task.tag        = p_tag_q;
-    mbx_all_task.dir        = p_to_host_q ? DIR_TO_HOST : DIR_TO_DEV;
-    mbx_all_task.xfer_len   = p_xfer_q;
-    mbx_all_task.task_end   = xfer_len_t'(p_end_q);
-    mbx_all_task.prp1       = p_prp1_q;
-    mbx_all_task.prp2       = p_prp2_q;
-    mbx_all_task.awid       = p_awid_q;
-    mbx_all_task.prp_reload = !p_pos_hit_q;
-    mbx_all_task.chunk      = p_chunk;
-    mbx_all_task.slot       = p_slot_q;
-    mbx_all_task.bytes      = p_len_q;
+    post_task.tag        = p_tag_q;
+    post_task.dir        = p_to_host_q ? DIR_TO_HOST : DIR_TO_DEV;
+    post_task.xfer_len   = p_xfer_q;
+    post_task.task_end   = xfer_len_t'(p_end_q);
+    post_task.prp1       = p_prp1_q;
+    post_task.prp2       = p_prp2_q;
+    post_task.awid       = p_awid_q;
+    post_task.prp_reload = !p_pos_hit_q;
+    post_task.chunk      = p_chunk;
+    post_task.slot       = p_slot_q;
+    post_task.bytes      = p_len_q;
   end
 
-  // List positions are written when a task is dispatched and forgotten by a completion post
+  always_ff @(posedge clk) begin
+    if (post_finish) task_q[p_free_idx_q] <= post_task;
+  end
+
+  // PREP AND DISPATCH REGISTERS
+  // Each register takes the next entry in its state round the table, after the one it loaded
+  // last, and holds it until its handshake. Discarded entries are not live, so they are never
+  // loaded. The clear drops both registers and wins over a handshake in its own cycle.
+  logic                  prep_valid_q;
+  logic [TASK_IDX_W-1:0] prep_idx_q;
+  logic [TASK_IDX_W-1:0] prep_start_q;
+  logic [ NUM_TASKS-1:0] prep_entries;
+  logic [TASK_IDX_W-1:0] prep_idx;
+  logic                  prep_fire;
+  logic                  run_valid_q;
+  logic [TASK_IDX_W-1:0] run_idx_q;
+  logic [TASK_IDX_W-1:0] run_start_q;
+  logic [ NUM_TASKS-1:0] run_entries;
+  logic [TASK_IDX_W-1:0] run_idx;
+  logic                  run_fire;
+  logic [ NUM_TASKS-1:0] window_hit;
+
+  function automatic logic [TASK_IDX_W-1:0] first_from(input logic [NUM_TASKS-1:0] set,
+                                                       input logic [TASK_IDX_W-1:0] start);
+    logic [TASK_IDX_W-1:0] index;
+    index = '0;
+    for (int k = NUM_TASKS - 1; k >= 0; k--) begin
+      if (set[start+TASK_IDX_W'(k)]) index = start + TASK_IDX_W'(k);
+    end
+    return index;
+  endfunction
+
+  always_comb begin
+    for (int e = 0; e < NUM_TASKS; e++) begin
+      prep_entries[e] = live[e] && !entry_q[e].done && (entry_q[e].state == TASK_PREP);
+      run_entries[e] = live[e] && (entry_q[e].state == TASK_READY);
+      window_hit[e]   = prp_mbx_window_valid && live[e] && (entry_q[e].state == TASK_WAIT) &&
+          (entry_q[e].tag == prp_mbx_window_tag);
+    end
+  end
+
+  assign prep_idx  = first_from(prep_entries, prep_start_q);
+  assign run_idx   = first_from(run_entries, run_start_q);
+  assign prep_fire = mbx_prp_task_valid && prp_mbx_task_ready;
+  assign run_fire  = mbx_all_task_valid && all_mbx_task_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_valid_q <= 1'b0;
+      prep_idx_q   <= '0;
+      prep_start_q <= '0;
+      run_valid_q  <= 1'b0;
+      run_idx_q    <= '0;
+      run_start_q  <= '0;
+    end else if (ctrl_all_clear) begin
+      prep_valid_q <= 1'b0;
+      run_valid_q  <= 1'b0;
+    end else begin
+      if (prep_fire) begin
+        prep_valid_q <= 1'b0;
+      end else if (!prep_valid_q && (prep_entries != '0) && !ctrl_all_quiesce) begin
+        prep_valid_q <= 1'b1;
+        prep_idx_q   <= prep_idx;
+        prep_start_q <= prep_idx + 1'b1;
+      end
+      if (run_fire) begin
+        run_valid_q <= 1'b0;
+      end else if (!run_valid_q && (run_entries != '0) && !ctrl_all_quiesce) begin
+        run_valid_q <= 1'b1;
+        run_idx_q   <= run_idx;
+        run_start_q <= run_idx + 1'b1;
+      end
+    end
+  end
+
+  assign mbx_prp_task_valid = prep_valid_q && !ctrl_all_clear;
+  assign mbx_prp_task       = task_q[prep_idx_q];
+  assign mbx_all_task_valid = run_valid_q && !ctrl_all_clear;
+  assign mbx_all_task       = task_q[run_idx_q];
+
+  // List positions are written when a task's entry is written and forgotten by a completion post
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pos_valid_q <= '0;
@@ -465,7 +550,7 @@ module okn_fw_task
           pos_valid_q[p] <= 1'b0;
         end
       end
-      if (dispatch_fire) begin
+      if (post_finish && !post_skip) begin
         pos_valid_q[p_pos_slot_q] <= 1'b1;
         if (!p_pos_hit_q && (p_pos_slot_q == pos_next_q)) pos_next_q <= pos_next_q + 1'b1;
       end
@@ -473,7 +558,7 @@ module okn_fw_task
   end
 
   always_ff @(posedge clk) begin
-    if (dispatch_fire) begin
+    if (post_finish && !post_skip) begin
       pos_q[p_pos_slot_q].tag   <= p_tag_q;
       pos_q[p_pos_slot_q].xfer  <= p_xfer_q;
       pos_q[p_pos_slot_q].chunk <= p_chunk;
@@ -498,7 +583,7 @@ module okn_fw_task
       write_sub[e] = wr_mbx_data_rsp_valid && live[e] && (entry_q[e].tag == wr_mbx_data_rsp.tag)
           && (entry_q[e].writes != '0);
       done_hit[e] = dm_mbx_task_done_valid && live[e] && !entry_q[e].done &&
-          (entry_q[e].tag == dm_mbx_task_done.tag);
+          (entry_q[e].state == TASK_RUN) && (entry_q[e].tag == dm_mbx_task_done.tag);
     end
   end
 
@@ -527,6 +612,7 @@ module okn_fw_task
         entry_q[p_free_idx_q].tag     <= p_tag_q;
         entry_q[p_free_idx_q].slot    <= p_slot_q;
         entry_q[p_free_idx_q].to_host <= p_to_host_q;
+        entry_q[p_free_idx_q].state   <= TASK_PREP;
       end
     end else begin
       for (int e = 0; e < NUM_TASKS; e++) begin
@@ -541,22 +627,26 @@ module okn_fw_task
           entry_q[e].done <= 1'b1;
           if (entry_q[e].result == RESULT_DONE) entry_q[e].result <= done_result;
         end
+        if (window_hit[e]) entry_q[e].state <= TASK_READY;
       end
+      if (prep_fire) entry_q[prep_idx_q].state <= TASK_WAIT;
+      if (run_fire) entry_q[run_idx_q].state <= TASK_RUN;
       if (event_fire) begin
         busy_q[event_idx_q]    <= 1'b0;
         discard_q[event_idx_q] <= 1'b0;
       end
       if (post_finish) begin
         busy_q[p_free_idx_q] <= 1'b1;
-        discard_q[p_free_idx_q] <= p_quiesce_q && !p_raised_q;
+        discard_q[p_free_idx_q] <= p_quiesce_q;
         entry_q[p_free_idx_q].tag <= p_tag_q;
         entry_q[p_free_idx_q].slot <= p_slot_q;
         entry_q[p_free_idx_q].to_host <= p_to_host_q;
+        entry_q[p_free_idx_q].state <= TASK_PREP;
         entry_q[p_free_idx_q].writes <= '0;
-        if (p_quiesce_q && !p_raised_q) begin
+        if (p_quiesce_q) begin
           entry_q[p_free_idx_q].done   <= 1'b1;
           entry_q[p_free_idx_q].result <= RESULT_DISCARD;
-        end else if (p_prp_bad_q && !p_raised_q) begin
+        end else if (p_prp_bad_q) begin
           entry_q[p_free_idx_q].done   <= 1'b1;
           entry_q[p_free_idx_q].result <= RESULT_PRP;
         end else begin

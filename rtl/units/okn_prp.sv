@@ -10,6 +10,13 @@ module okn_prp
     input  logic           ctrl_all_clear,
     input  logic           parse_all_xfer_valid,
     input  xfer_dispatch_t parse_all_xfer,
+    input  logic           mbx_prp_task_valid,
+    output logic           prp_mbx_task_ready,
+    input  fw_task_t       mbx_prp_task,
+    output logic           prp_mbx_window_valid,
+    output cmd_tag_t       prp_mbx_window_tag,
+    input  logic           dm_prp_task_done_valid,
+    input  cmd_tag_t       dm_prp_task_done_tag,
     input  logic           dm_prp_req_valid,
     output logic           prp_dm_req_ready,
     input  prp_req_t       dm_prp_req,
@@ -31,6 +38,10 @@ module okn_prp
   localparam int unsigned PREFETCH_DEPTH = 4;
   localparam int unsigned AHEAD_DEPTH = 32;
   localparam int unsigned SPAN_W = XFER_W + 1;
+  localparam int unsigned NUM_WINDOWS = 16;
+  localparam int unsigned WIN_W = $clog2(NUM_WINDOWS);
+  localparam int unsigned NUM_TASK_ENTRIES = 2;
+  localparam int unsigned ENTRY_W = $clog2(NUM_TASK_ENTRIES);
   localparam logic [QIDX_W-1:0] LAST_QWORD = '1;
 
   typedef struct packed {
@@ -48,37 +59,64 @@ module okn_prp
     logic               ahead;   // offered at dispatch
   } prefetch_t;
 
-  logic                  live_q;
+  logic live_q;
 
   // DISPATCH
-  logic     [SPAN_W-1:0] xfer_span;
-  cursor_t               dispatch_cursor;
-  logic                  dispatch_valid_q;
-  logic                  dispatch_offer_q;
-  cmd_tag_t              dispatch_tag_q;
-  cursor_t               dispatch_cursor_q;
-  logic                  dispatch_list;
+  logic dispatch_load;
+  cmd_tag_t dispatch_tag;
+  xfer_len_t dispatch_length;
+  logic [63:0] dispatch_prp1;
+  logic [63:0] dispatch_prp2;
+  logic [SPAN_W-1:0] xfer_span;
+  cursor_t dispatch_cursor;
+  logic dispatch_valid_q;
+  logic dispatch_offer_q;
+  cmd_tag_t dispatch_tag_q;
+  cursor_t dispatch_cursor_q;
+  logic dispatch_list;
 
   // CURSOR RAM
-  logic                  cursor_wr_en;
-  logic     [TAG_AW-1:0] cursor_wr_addr;
-  cursor_t               cursor_wr_data;
-  logic     [TAG_AW-1:0] cursor_rd_addr;
-  cursor_t               cursor_rd_data;
-  logic                  cursor_write_q;
-  cmd_tag_t              cursor_write_tag_q;
-  cursor_t               cursor_write_data_q;
-  cursor_t               cursor_from_ram;
-  cursor_t               cursor_for_a;
-  logic                  hop_write_q;  // b_cursor_q holds a list page hop not yet written
+  logic cursor_wr_en;
+  logic [TAG_AW-1:0] cursor_wr_addr;
+  cursor_t cursor_wr_data;
+  logic [TAG_AW-1:0] cursor_rd_addr;
+  cursor_t cursor_rd_data;
+  logic cursor_write_q;
+  cmd_tag_t cursor_write_tag_q;
+  cursor_t cursor_write_data_q;
+  cursor_t cursor_from_ram;
+  cursor_t cursor_for_a;
+  logic hop_write_q;  // b_cursor_q holds a list page hop not yet written
+
+  // TASK ENTRIES
+  logic task_reload;
+  logic probe_turn;
+  cmd_tag_t probe_tag;
+  page_idx_t probe_index;
+  logic probe_move;
+  logic [ENTRY_W-1:0] probe_entry;
+  logic probe_taken;
+  logic probe_end;
+  logic probe_present;
+  logic probe_parked;
+  logic [NUM_TASK_ENTRIES-1:0] entry_release;
+  logic lookup_alloc;
+  logic [WIN_W-1:0] lookup_slot;
+  logic lookup_hold;
+  logic fill_valid;
+  logic [WIN_W-1:0] fill_window;
 
   // STAGE A
-  logic                  a_valid_q;
-  logic                  a_fresh_q;  // cursor comes from the RAM read of the accept cycle
-  prp_req_t              a_req_q;
-  cursor_t               a_cursor_q;
-  logic                  a_accept;
-  logic                  a_advance;
+  logic a_free;
+  logic a_probe_q;
+  logic a_move_q;
+  logic [ENTRY_W-1:0] a_entry_q;
+  logic a_valid_q;
+  logic a_fresh_q;  // cursor comes from the RAM read of the accept cycle
+  prp_req_t a_req_q;
+  cursor_t a_cursor_q;
+  logic a_accept;
+  logic a_advance;
 
   // STAGE B
   typedef struct packed {
@@ -94,6 +132,9 @@ module okn_prp
 
   logic                                       b_valid_q;
   logic                                       b_located_q;
+  logic                                       b_probe_q;
+  logic                                       b_move_q;
+  logic        [                 ENTRY_W-1:0] b_entry_q;
   prp_req_t                                   b_req_q;
   cursor_t                                    b_cursor_q;
   where_t                                     b_where_q;
@@ -182,12 +223,21 @@ module okn_prp
   // DISPATCH
   // The page count is ceil((PRP1 offset + length) / 4096), taken once here so no request
   // ever divides.
-  assign xfer_span = SPAN_W'(parse_all_xfer.xfer.prp1[PAGE_SHIFT-1:0]) +
-                     SPAN_W'(parse_all_xfer.xfer.length) + SPAN_W'(PAGE_BYTES - 1);
+  // A firmware task that reloads its command's PRP state is dispatched like a parse dispatch.
+  // Parse owns the register in its own cycle, and the task port is not ready then.
+  assign dispatch_load = parse_all_xfer_valid || task_reload;
+  assign dispatch_tag = parse_all_xfer_valid ? parse_all_xfer.tag : mbx_prp_task.tag;
+  assign dispatch_length = parse_all_xfer_valid ? parse_all_xfer.xfer.length :
+                                                  mbx_prp_task.xfer_len;
+  assign dispatch_prp1 = parse_all_xfer_valid ? parse_all_xfer.xfer.prp1 : mbx_prp_task.prp1;
+  assign dispatch_prp2 = parse_all_xfer_valid ? parse_all_xfer.xfer.prp2 : mbx_prp_task.prp2;
+
+  assign xfer_span = SPAN_W'(dispatch_prp1[PAGE_SHIFT-1:0]) + SPAN_W'(dispatch_length) +
+                     SPAN_W'(PAGE_BYTES - 1);
 
   always_comb begin
-    dispatch_cursor.prp1      = parse_all_xfer.xfer.prp1;
-    dispatch_cursor.ptr       = parse_all_xfer.xfer.prp2;
+    dispatch_cursor.prp1      = dispatch_prp1;
+    dispatch_cursor.ptr       = dispatch_prp2;
     dispatch_cursor.npages    = page_idx_t'(xfer_span >> PAGE_SHIFT);
     dispatch_cursor.first_idx = page_idx_t'(1);
     dispatch_cursor.status    = PRP_OK;
@@ -201,20 +251,19 @@ module okn_prp
     end else if (ctrl_all_clear) begin
       dispatch_valid_q <= 1'b0;
     end else begin
-      dispatch_valid_q <= parse_all_xfer_valid;
+      dispatch_valid_q <= dispatch_load;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (parse_all_xfer_valid) begin
-      dispatch_tag_q    <= parse_all_xfer.tag;
+    if (dispatch_load) begin
+      dispatch_tag_q    <= dispatch_tag;
       dispatch_cursor_q <= dispatch_cursor;
-      dispatch_offer_q  <= parse_all_xfer.xfer.dir != DIR_NONE;
+      dispatch_offer_q  <= parse_all_xfer_valid && (parse_all_xfer.xfer.dir != DIR_NONE);
     end
   end
 
-  // A firmware task comes without a direction and offers no windows, because its first lookup
-  // can be anywhere in the list and windows at the list start would stay marked ahead.
+  // A firmware task offers no windows, because its probes fetch the windows it needs.
   assign dispatch_list  = dispatch_valid_q && dispatch_offer_q &&
       (dispatch_cursor_q.npages > page_idx_t'(2));
 
@@ -228,7 +277,8 @@ module okn_prp
 
   // The read follows the request port, never the stage A handshake, because the macro address
   // would otherwise wait on the cache lookup. Stage A keeps its cursor in a_cursor_q.
-  assign cursor_rd_addr = TAG_AW'(dm_prp_req.tag);
+  // A probe's turn flop moves the address to the probe's tag a cycle before stage A takes it.
+  assign cursor_rd_addr = probe_turn ? TAG_AW'(probe_tag) : TAG_AW'(dm_prp_req.tag);
 
   okn_ram_1r1w #(
       .WIDTH($bits(cursor_t)),
@@ -280,14 +330,17 @@ module okn_prp
     end else if (ctrl_all_clear) begin
       hop_write_q <= 1'b0;
     end else if (b_hop_done || !dispatch_valid_q) begin
-      hop_write_q <= b_hop_done;
+      hop_write_q <= b_hop_done && (!b_probe_q || b_move_q);
     end
   end
 
   // STAGE A
-  assign prp_dm_req_ready = live_q && (!a_valid_q || a_advance);
-  assign a_advance = a_valid_q && (!b_valid_q || b_done);
-  assign a_accept = dm_prp_req_valid && prp_dm_req_ready;
+  // A probe takes stage A while its turn flop is set, and the data mover waits for that cycle.
+  assign a_free = live_q && (!a_valid_q || a_advance);
+  assign prp_dm_req_ready = a_free && !probe_turn;
+  assign probe_taken = a_free && probe_turn;
+  assign a_advance = a_valid_q && (!b_valid_q || b_done || probe_end);
+  assign a_accept = (dm_prp_req_valid && prp_dm_req_ready) || probe_taken;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,7 +350,7 @@ module okn_prp
       a_valid_q <= 1'b0;
       a_fresh_q <= 1'b0;
     end else begin
-      if (prp_dm_req_ready || a_advance) begin
+      if (a_free || a_advance) begin
         a_valid_q <= a_accept;
       end
       a_fresh_q <= a_accept;
@@ -306,7 +359,15 @@ module okn_prp
 
   always_ff @(posedge clk) begin
     if (a_accept) begin
-      a_req_q <= dm_prp_req;
+      a_probe_q <= probe_taken;
+      a_move_q  <= probe_move;
+      a_entry_q <= probe_entry;
+      if (probe_taken) begin
+        a_req_q.tag   <= probe_tag;
+        a_req_q.index <= probe_index;
+      end else begin
+        a_req_q <= dm_prp_req;
+      end
     end
     if (a_valid_q) begin
       a_cursor_q <= cursor_for_a;
@@ -368,10 +429,18 @@ module okn_prp
                                        {b_cursor_q.ptr[AXI_ADDR_W-1:PAGE_SHIFT], b_window};
   assign fetch_valid = lookup_valid && !lookup_hit;
   assign rsp_room = (32'(rsp_count) + 32'(c_valid_q)) < RSP_DEPTH;
-  assign b_done = b_valid_q && b_located_q && rsp_room && !hop_write_q &&
+  assign b_done = b_valid_q && b_located_q && !b_probe_q && rsp_room && !hop_write_q &&
                   (b_where_q.direct || (!b_where_q.hop && lookup_ready));
   assign read_en = b_done && !b_where_q.direct;
   assign b_hop_done = lookup_valid && b_where_q.hop && lookup_ready && !hop_write_q;
+
+  // A probe never waits in stage B. It ends in the cycle of its lookup unless it takes a list
+  // page hop, and a window that is not there is fetched while the probe parks.
+  assign probe_end = b_valid_q && b_located_q && b_probe_q && !hop_write_q &&
+                     !(b_where_q.hop && lookup_valid && lookup_ready);
+  assign probe_present = b_where_q.direct || (!b_where_q.hop && lookup_ready);
+  assign probe_parked = lookup_hit || lookup_alloc;
+  assign lookup_hold = b_probe_q;
 
   // next list page from the chain entry
   always_comb begin
@@ -394,7 +463,7 @@ module okn_prp
       b_valid_q   <= 1'b0;
       b_located_q <= 1'b0;
     end else begin
-      if (a_advance || b_done) begin
+      if (a_advance || b_done || probe_end) begin
         b_valid_q <= a_advance;
       end
       if (a_advance || b_relocate) begin
@@ -409,6 +478,9 @@ module okn_prp
     if (a_advance) begin
       b_req_q    <= a_req_q;
       b_cursor_q <= cursor_for_a;
+      b_probe_q  <= a_probe_q;
+      b_move_q   <= a_move_q;
+      b_entry_q  <= a_entry_q;
     end else if (b_hop_done) begin
       b_cursor_q <= b_hop_cursor;
     end
@@ -612,8 +684,47 @@ module okn_prp
       .count     (prefetch_count)
   );
 
+  // TASK ENTRIES
+  okn_prp_task #(
+      .NUM_ENTRIES(NUM_TASK_ENTRIES),
+      .NUM_WINDOWS(NUM_WINDOWS)
+  ) u_task (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ctrl_all_clear        (ctrl_all_clear),
+      .mbx_prp_task_valid    (mbx_prp_task_valid),
+      .prp_mbx_task_ready    (prp_mbx_task_ready),
+      .mbx_prp_task          (mbx_prp_task),
+      .parse_all_xfer_valid  (parse_all_xfer_valid),
+      .task_reload           (task_reload),
+      .prp_mbx_window_valid  (prp_mbx_window_valid),
+      .prp_mbx_window_tag    (prp_mbx_window_tag),
+      .probe_turn            (probe_turn),
+      .probe_tag             (probe_tag),
+      .probe_index           (probe_index),
+      .probe_move            (probe_move),
+      .probe_entry           (probe_entry),
+      .probe_taken           (probe_taken),
+      .probe_end             (probe_end),
+      .probe_end_entry       (b_entry_q),
+      .probe_present         (probe_present),
+      .probe_parked          (probe_parked),
+      .probe_window          (lookup_slot),
+      .fill_valid            (fill_valid),
+      .fill_window           (fill_window),
+      .lookup_done_valid     (b_done),
+      .lookup_done_tag       (b_req_q.tag),
+      .lookup_done_index     (b_req_q.index),
+      .dm_prp_task_done_valid(dm_prp_task_done_valid),
+      .dm_prp_task_done_tag  (dm_prp_task_done_tag),
+      .entry_release         (entry_release)
+  );
+
   // WINDOW CACHE
-  okn_prp_cache u_cache (
+  okn_prp_cache #(
+      .NUM_WINDOWS(NUM_WINDOWS),
+      .NUM_HOLDERS(NUM_TASK_ENTRIES)
+  ) u_cache (
       .clk             (clk),
       .rst_n           (rst_n),
       .ctrl_all_quiesce(ctrl_all_quiesce),
@@ -629,6 +740,13 @@ module okn_prp
       .read_qword      (b_where_q.qword[2:0]),
       .read_data       (read_data),
       .fetch_valid     (fetch_valid),
+      .lookup_alloc    (lookup_alloc),
+      .lookup_slot     (lookup_slot),
+      .lookup_hold     (lookup_hold),
+      .lookup_holder   (b_entry_q),
+      .hold_release    (entry_release),
+      .fill_valid      (fill_valid),
+      .fill_window     (fill_window),
       .prefetch_valid  (prefetch_pop_valid),
       .prefetch_done   (prefetch_pop),
       .prefetch_tag    (prefetch_pop_data.tag),

@@ -3,7 +3,9 @@ module okn_prp_cache
   import okn_pkg::*;
 #(
     parameter  int unsigned NUM_WINDOWS = 16,
+    parameter  int unsigned NUM_HOLDERS = 2,
     localparam int unsigned WIN_W       = $clog2(NUM_WINDOWS),
+    localparam int unsigned HOLDER_W    = (NUM_HOLDERS > 1) ? $clog2(NUM_HOLDERS) : 1,
     localparam int unsigned WADDR_W     = AXI_ADDR_W - 6
 ) (
     input logic clk,
@@ -23,6 +25,15 @@ module okn_prp_cache
     input  logic     [        2:0] read_qword,
     output logic     [       63:0] read_data,     // cycle after read_en
     input  logic                   fetch_valid,   // allocate the looked-up window on a miss
+    output logic                   lookup_alloc,  // the miss allocated lookup_slot
+    output logic     [  WIN_W-1:0] lookup_slot,   // window hit or allocated
+
+    // WINDOWS HELD FOR TASKS
+    input  logic                   lookup_hold,    // hold the window hit or allocated
+    input  logic [   HOLDER_W-1:0] lookup_holder,
+    input  logic [NUM_HOLDERS-1:0] hold_release,
+    output logic                   fill_valid,     // last R beat, filled or dropped
+    output logic [      WIN_W-1:0] fill_window,
 
     // PREFETCH AND INVALIDATION
     input  logic                   prefetch_valid,
@@ -60,6 +71,8 @@ module okn_prp_cache
   logic     [NUM_WINDOWS-1:0] second_beat_q;
   logic     [NUM_WINDOWS-1:0] ahead_q;  // fetched ahead, not looked up yet
   logic     [NUM_WINDOWS-1:0] done_q;  // last entry read
+  logic     [NUM_WINDOWS-1:0] held_q;  // held for a task, never a victim
+  logic     [   HOLDER_W-1:0] holder_q                                           [NUM_WINDOWS];
   logic                       ahead_room_q;
   cmd_tag_t                   tag_q                                              [NUM_WINDOWS];
   logic     [    WADDR_W-1:0] addr_q                                             [NUM_WINDOWS];
@@ -211,7 +224,7 @@ module okn_prp_cache
 
   always_comb begin
     victim_free = ~valid_q & ~pending_q;
-    victim_evictable = valid_q & ~pending_q & ~victim_keep_q;
+    victim_evictable = valid_q & ~pending_q & ~victim_keep_q & ~held_q;
     victim_done = victim_evictable & done_q;
     victim_old = victim_evictable & ~used_q & ~ahead_q;
     victim_late = victim_evictable & ahead_q;
@@ -254,6 +267,8 @@ module okn_prp_cache
   assign prefetch_done = prefetch_valid && (!prefetch_wanted || prefetch_alloc);
   assign follow_done = follow_found && (!follow_wanted || follow_alloc);
   assign alloc = demand_alloc || prefetch_alloc || follow_alloc;
+  assign lookup_alloc = demand_alloc;
+  assign lookup_slot = demand_alloc ? victim_window : lookup_window;
   always_comb begin
     alloc_tag  = tag_q[follow_window];
     alloc_addr = follow_addr;
@@ -311,6 +326,8 @@ module okn_prp_cache
   assign rsp_fire = rd_prp_rsp_valid && live_q;
   assign rsp_window = rd_prp_rsp.tag[WIN_W-1:0];
   assign rsp_failed = (rd_prp_rsp.resp == AXI_RESP_SLVERR) || (rd_prp_rsp.resp == AXI_RESP_DECERR);
+  assign fill_valid = rsp_fire && rd_prp_rsp.last;
+  assign fill_window = rsp_window;
 
   // WINDOW FLAGS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -326,6 +343,7 @@ module okn_prp_cache
       follow_q       <= '0;
       ahead_q        <= '0;
       done_q         <= '0;
+      held_q         <= '0;
       victim_start_q <= '0;
     end else if (ctrl_all_clear) begin
       valid_q        <= '0;
@@ -339,8 +357,17 @@ module okn_prp_cache
       follow_q       <= '0;
       ahead_q        <= '0;
       done_q         <= '0;
+      held_q         <= '0;
       victim_start_q <= '0;
     end else begin
+      // A released entry lets go of its windows, and a window dropped below loses its hold.
+      for (int w = 0; w < NUM_WINDOWS; w++) begin
+        if (held_q[w] && hold_release[holder_q[w]]) held_q[w] <= 1'b0;
+      end
+      if (lookup_valid && lookup_hold && lookup_hit) begin
+        held_q[lookup_window] <= 1'b1;
+      end
+
       if (follow_done) begin
         follow_q[follow_window] <= 1'b0;
       end
@@ -377,6 +404,7 @@ module okn_prp_cache
               valid_q[w]  <= 1'b0;
               filled_q[w] <= 1'b0;
               follow_q[w] <= 1'b0;
+              held_q[w]   <= 1'b0;
             end
           end
         end
@@ -394,6 +422,7 @@ module okn_prp_cache
         follow_q[victim_window]      <= 1'b0;
         ahead_q[victim_window]       <= prefetch_alloc && prefetch_ahead;
         done_q[victim_window]        <= 1'b0;
+        held_q[victim_window]        <= demand_alloc && lookup_hold;
         victim_start_q               <= victim_window + 1'b1;
       end
 
@@ -412,6 +441,7 @@ module okn_prp_cache
               (inval_valid && inval_match[rsp_window])) begin
             valid_q[rsp_window]  <= 1'b0;
             follow_q[rsp_window] <= 1'b0;
+            held_q[rsp_window]   <= 1'b0;
           end else begin
             filled_q[rsp_window] <= 1'b1;
           end
@@ -438,6 +468,9 @@ module okn_prp_cache
     if (alloc) begin
       tag_q[victim_window]  <= alloc_tag;
       addr_q[victim_window] <= alloc_addr;
+    end
+    if (lookup_valid && lookup_hold && (lookup_hit || demand_alloc)) begin
+      holder_q[lookup_slot] <= lookup_holder;
     end
     if (rsp_fire && second_beat_q[rsp_window]) begin
       chain_q[rsp_window] <= rd_prp_rsp.data[AXI_DATA_W-1-:QWORD_W];

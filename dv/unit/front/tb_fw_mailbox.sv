@@ -1950,6 +1950,88 @@ module tb_fw_mailbox;
     write_resp(A_SLOT_FREE, t[0].slot, AXI_RESP_SLVERR, "free after clear");
   endtask
 
+  // A controller reset with one task in each state before the data mover (PREP, WAIT and READY).
+  // All three are discarded and never reach okn_prp or the data mover again, and tasks posted
+  // right after the clear are taken and run.
+  task automatic task_clear_in_each_state();
+    int slot;
+    fw_task_spec_t t[$];
+    fw_task_spec_t one;
+    logic [31:0] events[$];
+    for (int i = 0; i < 3; i++) begin
+      do alloc_slot(slot, "states alloc"); while (slot < 0);
+      one = good_task(cmd_tag_t'(10'h320 + i), slot, i != 1);
+      set_sqe(one.tag, one.prp1, one.prp2);
+      t.push_back(one);
+    end
+
+    // READY: windows reported, the data mover never ready
+    task_ready_percent = 0;
+    post_task(t[0], AXI_RESP_OKAY, "task left ready");
+    repeat (200) @(negedge clk);
+    // WAIT: taken by okn_prp, windows held back
+    prp_hold = 1'b1;
+    post_task(t[1], AXI_RESP_OKAY, "task left waiting");
+    repeat (100) @(negedge clk);
+    // PREP: okn_prp never ready
+    prp_ready_percent = 0;
+    post_task(t[2], AXI_RESP_OKAY, "task left in prep");
+    repeat (50) @(negedge clk);
+    read_expect(A_TASK_BUSY, 32'd3, "three tasks before the reset");
+    if (dispatched.size() != 0) fail("a task reached the data mover before the reset");
+
+    @(negedge clk);
+    ctrl_all_quiesce = 1'b1;
+    repeat (20) @(negedge clk);
+    ctrl_all_clear = 1'b1;
+    @(negedge clk);
+    ctrl_all_clear = 1'b0;
+    ctrl_all_quiesce = 1'b0;
+    model_slot_held = '0;
+    for (int s = 0; s < 32; s++) pool_free[s] = 1'b1;
+    prp_waiting.delete();
+    window_told.delete();
+    prp_ready_percent = 60;
+    task_ready_percent = 60;
+    prp_hold = 1'b0;
+
+    // new tasks at once, on new slots
+    begin
+      fw_task_spec_t fresh;
+      do alloc_slot(slot, "after states alloc"); while (slot < 0);
+      fresh = good_task(10'h330, slot, 1'b1);
+      set_sqe(fresh.tag, fresh.prp1, fresh.prp2);
+      post_task(fresh, AXI_RESP_OKAY, "task right after the clear");
+      expect_dispatch(fresh, "task right after the clear");
+      begin
+        longint start;
+        start = cycle;
+        while (events.size() < 4 && cycle - start < 3000) begin
+          logic [31:0] ev;
+          read_value(A_EVT_POP, ev);
+          if (ev[31]) events.push_back(ev);
+          else repeat (5) @(negedge clk);
+        end
+      end
+      foreach (t[i]) begin
+        bit found;
+        found = 1'b0;
+        foreach (events[k]) if (events[k] == {1'b1, 3'd0, EVT_TASK_DONE, done_data(t[i], 3)}) found = 1'b1;
+        if (!found) fail($sformatf("no discard event for task of tag %h", t[i].tag));
+      end
+      begin
+        bit found;
+        found = 1'b0;
+        foreach (events[k]) if (events[k] == {1'b1, 3'd0, EVT_TASK_DONE, done_data(fresh, 0)}) found = 1'b1;
+        if (!found) fail("no done event for the task after the clear");
+      end
+      if (dispatched.size() != 0) fail("a discarded task reached the data mover after the clear");
+      read_expect(A_TASK_BUSY, 32'd0, "no task after the states case");
+      write_resp(A_SLOT_FREE, slot, AXI_RESP_OKAY, "free after the states case");
+      model_slot_held[slot] = 1'b0;
+    end
+  endtask
+
   // MAIN
   initial begin
     errors = 0;
@@ -2033,6 +2115,7 @@ module tb_fw_mailbox;
     task_positions();
     task_beside_window_reads();
     task_controller_reset();
+    task_clear_in_each_state();
     random_settings(50);
 
     // reset alone restores every reset value

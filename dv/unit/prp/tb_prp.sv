@@ -746,9 +746,16 @@ module tb_prp;
     dm_prp_task_done_valid = 1'b0;
   endtask
 
+  longint unsigned answer_wait_max;
+
   task automatic run_task(ref command_t c, input int unsigned k, input bit reload, input string what);
+    longint unsigned sent;
     send_task(c, k, reload);
+    sent = cycle;
     wait_windows(c, 4000, what);
+    if (window_cycle.exists(c.tag) && window_cycle[c.tag] - sent > answer_wait_max) begin
+      answer_wait_max = window_cycle[c.tag] - sent;
+    end
     task_pages(c, k, what);
     if ($urandom_range(0, 1) == 0) task_done(c);
   endtask
@@ -759,6 +766,9 @@ module tb_prp;
     command_t c;
     int unsigned ks[6] = '{0, 1, 5, 11, 12, 255};
     int unsigned qw[6] = '{0, 7, 200, 500, 500, 511};
+    latency_min = 300;
+    latency_max = 300;
+    answer_wait_max = 0;
     for (int n = 0; n < 6; n++) begin
       build_command(c, cmd_tag_t'(600 + n), (n % 2) ? 64'h204 : 64'h0, 1 << 20, qw[n], -1, -1);
       run_task(c, ks[n], 1'b1, "first task");
@@ -773,6 +783,22 @@ module tb_prp;
     build_command(c, 10'd608, 64'h100, 8192, 0, -1, -1);
     run_task(c, 0, 1'b1, "two-page task");
     run_task(c, 1, 1'b1, "second page task");
+    // k at the last entry of a window and k + 1 in the next one, then both behind a chain
+    build_command(c, 10'd609, 64'h40, 4096 * 40, 1, -1, -1);
+    run_task(c, 7, 1'b1, "pages in two windows");
+    build_command(c, 10'd610, 64'h40, 4096 * 40, 500, -1, -1);
+    run_task(c, 19, 1'b1, "pages in two windows behind a chain");
+    $display("MEASURE prp_task_windows_wait cycles=%0d host_latency=300", answer_wait_max);
+    check(answer_wait_max <= 3 * 300 + 100, $sformatf(
+          "a task waited %0d cycles for its windows, more than three list reads", answer_wait_max));
+
+    // PRP1 offset plus the task's bytes exactly at the page end, and one dword past it
+    latency_min = 20;
+    latency_max = 300;
+    build_command(c, 10'd611, 64'h200, 4096 * 10 + 32'hE00, 30, -1, -1);
+    run_task(c, 10, 1'b1, "task ending on the page end");
+    build_command(c, 10'd612, 64'h200, 4096 * 10 + 32'hE04, 30, -1, -1);
+    run_task(c, 10, 1'b1, "task one dword past the page end");
   endtask
 
   // Tasks that go back in the list reload, tasks that go on do not, and tasks that jump far
@@ -801,12 +827,13 @@ module tb_prp;
   endtask
 
   // A paced list of the fast path keeps asking while tasks of other commands wait a host round
-  // trip for their windows. No fast-path lookup may wait behind them.
+  // trip for their windows. The pace lets the fast path's own prefetch stay ahead of it, so any
+  // long wait would be a wait behind a task.
   task automatic task_beside_fast_path();
     command_t fast;
     bit       stop;
-    latency_min  = 600;
-    latency_max  = 600;
+    latency_min  = 400;
+    latency_max  = 400;
     ar_ready_pct = 100;
     build_command(fast, 10'd640, 0, 1 << 20, 0, -1, -1);
     by_tag[fast.tag] = fast;
@@ -822,7 +849,7 @@ module tb_prp;
           dm_prp_req.index = page_idx_t'(i);
           wait_accept();
           dm_prp_req_valid = 1'b0;
-          repeat (24) @(negedge clk);
+          repeat (40) @(negedge clk);
         end
         stop = 1'b1;
       end
@@ -869,6 +896,8 @@ module tb_prp;
   task automatic task_clear();
     command_t c;
     command_t d;
+    command_t e;
+    command_t f;
     latency_min = 800;
     latency_max = 800;
     build_command(c, 10'd670, 0, 4096 * 100, 0, -1, -1);
@@ -876,6 +905,7 @@ module tb_prp;
     send_task(c, 50, 1'b1);
     send_task(d, 60, 1'b1);
     repeat (100) @(negedge clk);
+    check(!prp_mbx_task_ready, "clear: a third task entry is free");
     check(!window_cycle.exists(c.tag) && !window_cycle.exists(d.tag),
           "clear: windows reported before the list reads returned");
     ctrl_all_quiesce = 1'b1;
@@ -887,13 +917,22 @@ module tb_prp;
     ctrl_all_clear   = 1'b0;
     ctrl_all_quiesce = 1'b0;
     discard_all      = 1'b0;
-    repeat (50) @(negedge clk);
-    check(!window_cycle.exists(c.tag) && !window_cycle.exists(d.tag),
-          "clear: windows reported for a task waiting at the clear");
     latency_min = 20;
     latency_max = 300;
+    begin
+      build_command(e, 10'd672, 0, 4096 * 100, 9, -1, -1);
+      build_command(f, 10'd673, 0, 4096 * 100, 9, -1, -1);
+      send_task(e, 30, 1'b1);
+      send_task(f, 31, 1'b1);
+      wait_windows(e, 4000, "first after the clear");
+      wait_windows(f, 4000, "second after the clear");
+      task_pages(e, 30, "first after the clear");
+      task_pages(f, 31, "second after the clear");
+    end
+    check(!window_cycle.exists(c.tag) && !window_cycle.exists(d.tag),
+          "clear: windows reported for a task waiting at the clear");
     for (int n = 0; n < 3; n++) begin
-      build_command(c, cmd_tag_t'(672 + n), 0, 4096 * 100, 9, -1, -1);
+      build_command(c, cmd_tag_t'(674 + n), 0, 4096 * 100, 9, -1, -1);
       run_task(c, 30 + n, 1'b1, "after the clear");
     end
     build_command(c, 10'd670, 64'h8, 4096 * 100, 0, -1, -1);
@@ -945,6 +984,7 @@ module tb_prp;
     mbx_prp_task_valid = 1'b0;
     dm_prp_task_done_valid = 1'b0;
     window_answers = 0;
+    answer_wait_max = 0;
     task_late_lookups = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;

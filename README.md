@@ -178,13 +178,14 @@ missing feature is listed here with its reason.
 - The per-tag join flags of `okn_cpl` (6,144 flops) and the tag vectors of
   `okn_data_mover` stay in flops. Each is set by up to three events in one
   cycle, two of them without a ready, and a wrapped RAM has one write port.
-- The first firmware task of a command with a PRP list, or a task that goes
-  back in the list, can hold the PRP engine, and the fast-path lookups of
-  every tenant behind it, for one host round trip (FT-01 in
-  `doc/design_review.rst`). Host-to-device tasks take their turns in the
-  Write scheduler as group 0, so they wait behind the Writes of that group.
-  The FTL share test reaches only four or five firmware tasks during the
-  Reads, so it does not saturate the window.
+- A firmware task whose PRP list entries are not cached waits for up to
+  three list reads in a row before it moves data, and at most two tasks
+  wait for or hold list windows in `okn_prp` at a time (TW-02 in
+  `doc/design_review.rst`). Fast-path lookups no longer wait behind them.
+  Host-to-device tasks take their turns in the Write scheduler as group 0,
+  so they wait behind the Writes of that group. The FTL share test reaches
+  only four or five firmware tasks during the Reads, so it does not
+  saturate the window.
 - One queue with a 2 us host latency gets at most eight commands per fetch
   round trip, and the round trip is longer than 8 x 144 cycles, so a
   contract of one command per 144 cycles is 2.14% slow
