@@ -287,7 +287,7 @@ through these steps:
      - the window is allocated, held for the entry and the probe parks
        on it
    * - entry window missing and no victim
-     - parked for eight cycles
+     - parked for seven cycles, then probed again
    * - list page hop, chain window filled
      - the hop is taken as for a request, and the probe is located again
        on the next list page in the following cycle

@@ -221,8 +221,6 @@ module okn_prp
   end
 
   // DISPATCH
-  // The page count is ceil((PRP1 offset + length) / 4096), taken once here so no request
-  // ever divides.
   // A firmware task that reloads its command's PRP state is dispatched like a parse dispatch.
   // Parse owns the register in its own cycle, and the task port is not ready then.
   assign dispatch_load = parse_all_xfer_valid || task_reload;
@@ -232,6 +230,8 @@ module okn_prp
   assign dispatch_prp1 = parse_all_xfer_valid ? parse_all_xfer.xfer.prp1 : mbx_prp_task.prp1;
   assign dispatch_prp2 = parse_all_xfer_valid ? parse_all_xfer.xfer.prp2 : mbx_prp_task.prp2;
 
+  // The page count is ceil((PRP1 offset + length) / 4096), taken once here so no request
+  // ever divides.
   assign xfer_span = SPAN_W'(dispatch_prp1[PAGE_SHIFT-1:0]) + SPAN_W'(dispatch_length) +
                      SPAN_W'(PAGE_BYTES - 1);
 
