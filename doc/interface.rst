@@ -726,9 +726,11 @@ Tasks
   The block keeps the PRP list position of the last eight commands that
   had tasks. A task whose tag, TASK_XFER and offset continue one of them
   (same tag and TASK_XFER, offset above that of the previous task)
-  goes on from that position, and its list entries are normally already
+  goes on from that position, and its list entries may already be
   present, because every lookup fetches the next two windows of its list
-  ahead. Any other task reloads the command's PRP state. A completion post
+  ahead. They may also have been replaced by other commands' windows
+  while the task was not yet posted. Any other task reloads the command's
+  PRP state. A completion post
   for the tag, unless it is refused because a task of the tag is in
   flight, forgets the position.
 

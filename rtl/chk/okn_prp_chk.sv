@@ -12,17 +12,15 @@ module okn_prp_chk
     input logic mbx_prp_task_valid,
     input logic prp_mbx_task_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input fw_task_t mbx_prp_task,  // tag, PRP1 offset, chunk and bytes
+    input fw_task_t mbx_prp_task,  // only the tag is checked
     /* verilator lint_on UNUSEDSIGNAL */
     input logic prp_mbx_window_valid,
     input cmd_tag_t prp_mbx_window_tag,
     input logic dm_prp_task_done_valid,
     input cmd_tag_t dm_prp_task_done_tag,
-    input logic b_done,
     input logic b_probe_q,
     input logic lookup_valid,
     input logic lookup_ready,
-    input page_idx_t stage_b_index,
     input logic [NUM_WINDOWS-1:0] window_held,
     input logic dm_prp_req_valid,
     input logic prp_dm_req_ready,
@@ -139,16 +137,10 @@ module okn_prp_chk
   ));
 
   // FIRMWARE TASKS
-  // Between the windows report of a task and the data mover's answer for its last page, every
-  // lookup of the tag finds its window filled. The last page is worked out here from the task,
-  // by the data mover's rule.
-  localparam int unsigned SPAN_W = PAGE_SHIFT + 1;
-
-  logic      [NUM_CMD_TAGS-1:0] task_answered_q;
-  page_idx_t                    task_last_q     [NUM_CMD_TAGS];
-  logic      [      SPAN_W-1:0] task_span;
-
-  assign task_span = SPAN_W'(mbx_prp_task.prp1[PAGE_SHIFT-1:0]) + SPAN_W'(mbx_prp_task.bytes);
+  // Between the windows report of a task and its done, every lookup of the tag finds its window
+  // filled. The checker keeps no page rule of its own, so a data mover that asks for a page
+  // okn_prp did not fetch is caught as well.
+  logic [NUM_CMD_TAGS-1:0] task_answered_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,18 +148,11 @@ module okn_prp_chk
     end else if (ctrl_all_clear) begin
       task_answered_q <= '0;
     end else begin
-      if (b_done && (stage_b_index == task_last_q[TAG_AW'(stage_b_tag)])) begin
-        task_answered_q[TAG_AW'(stage_b_tag)] <= 1'b0;
+      if (mbx_prp_task_valid && prp_mbx_task_ready) begin
+        task_answered_q[TAG_AW'(mbx_prp_task.tag)] <= 1'b0;
       end
       if (dm_prp_task_done_valid) task_answered_q[TAG_AW'(dm_prp_task_done_tag)] <= 1'b0;
       if (prp_mbx_window_valid) task_answered_q[TAG_AW'(prp_mbx_window_tag)] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (mbx_prp_task_valid && prp_mbx_task_ready) begin
-      task_last_q[TAG_AW'(mbx_prp_task.tag)] <= page_idx_t'(mbx_prp_task.chunk) +
-          page_idx_t'(task_span > SPAN_W'(PAGE_BYTES));
     end
   end
 
@@ -216,7 +201,6 @@ bind okn_prp okn_prp_chk #(
 ) u_prp_chk (
     .*,
     .stage_b_tag(b_req_q.tag),
-    .stage_b_index(b_req_q.index),
     .window_held(u_cache.held_q),
     .window_pending(u_cache.pending_q),
     .window_lookup_match(u_cache.lookup_match),
