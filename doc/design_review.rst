@@ -403,8 +403,9 @@ before its RTL was written.
        cycle before its lookup.
      - low
      - The release is made at ``b_done`` of that request only. The checker
-       asserts that a lookup of a task between its window report and that
-       release never misses (``a_task_lookup_never_misses``).
+       asserts that a lookup of a task between its window report and its
+       done never misses (``a_task_lookup_never_misses``), whichever pages
+       the data mover asks for.
      - unit_prp_tasks (pages on both sides of a chain), unit_prp
    * - TW-06
      - If ``okn_prp`` and the data mover disagree on the page k + 1 test at
