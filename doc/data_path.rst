@@ -218,9 +218,9 @@ Task windows
 
 A firmware task asks for pages k and k + 1 of its command, where k is the
 task's chunk, and asks for k + 1 only when PRP1 offset + bytes > 4096. The
-data mover and ``okn_prp`` must both use exactly this test. Its first lookup can land
-anywhere in the list, so the windows it needs are normally not in the
-cache. ``okn_prp`` therefore takes every task before the data mover does,
+data mover and ``okn_prp`` must both use exactly this test. A task's first
+lookup can land anywhere in the list, so the windows it needs are often
+not in the cache. ``okn_prp`` therefore takes every task before the data mover does,
 finds the windows of pages k and k + 1, and answers once both are present.
 The data mover's lookups of the task then hit.
 
@@ -331,8 +331,9 @@ Held windows
   hop, and cleared when its entry is released, when the window is dropped,
   and by ``ctrl_all_clear``. The chain window is held as well because an
   ages sweep during its read would otherwise make it the next victim once
-  it fills, and the probe could lose it over and over. The window keeps its other flags, so its ahead mark
-  clears on the probe's lookup and its use bit ages as usual. A window
+  it fills, and the probe could lose it over and over. The window keeps its
+  other flags, so its ahead mark clears on the probe's lookup and its use
+  bit ages as usual. A window
   holds for one entry only, because windows are keyed by tag and a tag has
   at most one task in flight.
 
@@ -340,10 +341,9 @@ Bounds
   An entry holds at most three windows (the chain window and the windows
   of its two pages), so at most six of the sixteen windows are held and
   ten stay with the fast path and the prefetches. An entry has at most one
-  list read out at a time. A probe
-  occupies stage B for one cycle per attempt, and the data mover's
-  requests and every other entry's probes go ahead while an entry is
-  parked. A demand miss of the fast path always finds a victim among the
+  list read out at a time. A probe occupies stage B for one cycle per
+  attempt, and the data mover's requests and every other entry's probes go
+  ahead while an entry is parked. A demand miss of the fast path always finds a victim among the
   windows that are not held, once their reads have returned, so holds can
   never deadlock with eviction. A task needs no window to be freed by
   another task, and entries never wait for each other.
