@@ -136,10 +136,9 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 Timing at the slow corner is in `doc/implementation.rst`. Synthesized alone
 before placement (`syn/run_flow.sh unit NAME`), `okn_queue_arb` meets
 1739 ps by 98 ps, `okn_regulator` by 71 ps, `okn_cpl` by 147 ps,
-`okn_intr` by 527 ps, `okn_fw_mailbox` by 277 ps and `okn_prp`, with the
-task windows, by 25 ps. `okn_data_mover` (67 ps) was last synthesized
-alone before the firmware data tasks were added to it, and `okn_fw_mailbox`
-before its tasks waited for their list windows. The whole block at release sizes (`make synth`) has
+`okn_intr` by 527 ps, and `okn_fw_mailbox` by 380 ps and `okn_prp` by
+25 ps, both with the task windows. `okn_data_mover` (67 ps) was last
+synthesized alone before the firmware data tasks were added to it. The whole block at release sizes (`make synth`) has
 729,817 cells and 336 macros, against 888,108 cells before its queue state
 and per-unit arrays moved to RAM. The block is laid out unit by unit at
 release sizes (`make pnr`), because even at reduced sizes it is far past
