@@ -213,6 +213,184 @@ adds two. Four choices in the pipeline keep it at 575 MHz:
   the cycle before are kept out of the choice. An allocation that would
   take the window the lookup hits in the current cycle waits one cycle.
 
+Task windows
+~~~~~~~~~~~~
+
+A firmware task asks for pages k and k + 1 of its command, where k is the
+task's chunk, and asks for k + 1 only when PRP1 offset + bytes > 4096. The
+data mover and ``okn_prp`` must both use exactly this test. A task's first
+lookup can land anywhere in the list, so the windows it needs are often
+not in the cache. ``okn_prp`` therefore takes every task before the data mover does,
+finds the windows of pages k and k + 1, and answers once both are present.
+The data mover's lookups of the task then hit.
+
+.. list-table:: Task ports of okn_prp
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``mbx_prp_task_valid``, ``mbx_prp_task``
+     - in
+     - a task (``fw_task_t``); tag, ``prp_reload``, ``xfer_len``, PRP1,
+       PRP2, chunk and bytes are used
+   * - ``prp_mbx_task_ready``
+     - out
+     - a task entry is free, ``parse_all_xfer_valid`` is low, and the unit
+       has left reset (low in the first cycle after it)
+   * - ``prp_mbx_window_valid``, ``prp_mbx_window_tag``
+     - out
+     - one cycle, the windows of the task with this tag are present
+   * - ``dm_prp_task_done_valid``, ``dm_prp_task_done_tag``
+     - in
+     - a task's done from the data mover, which frees its entry if it is
+       still held
+
+``okn_prp`` keeps two task entries in flops. Each holds the tag, the first
+page index (k), the last (k or k + 1), which of the two is being looked
+for, whether the entry has answered, and what it waits for. An entry runs
+through these steps:
+
+#. Accept. The entry is written at the edge after the handshake. A task
+   with ``prp_reload`` set also loads the dispatch register with the
+   command's transfer length and PRP1 and PRP2, exactly as a parse dispatch
+   does, but with offers off. The cursor is written and the tag's windows
+   invalidated in the next cycle.
+#. Probe. A probe is a request that enters stage A like a data mover
+   request, with a probe bit, the entry number and a move bit. It asks for
+   page k first, then for the last page.
+#. Stage B. A probe is located and looked up like any request, and never
+   reaches stage C. It enters stage B behind any request waiting there,
+   such as a fast-path miss. It waits in stage B only while a hop write
+   holds the cursor write port, and otherwise ends in the cycle of its
+   lookup with one of the outcomes below.
+#. Answer. When the last page is present the entry raises
+   ``prp_mbx_window_valid`` with its tag in the next cycle.
+#. Release. The entry is freed, and its windows released, in the cycle a
+   data mover request of its tag and its last page is answered in stage B
+   (``b_done``). A hop of that request is not its answer. Its task's done
+   on ``dm_prp_task_done`` frees it as well, should that come first.
+
+.. list-table:: Probe outcomes in stage B
+   :header-rows: 1
+
+   * - Lookup
+     - Outcome
+   * - answered without a list entry (index 0, PRP2 as a page, or a
+       cursor already marked bad)
+     - present
+   * - entry window filled, with or without a read error
+     - present, and the window is held for the entry
+   * - entry window allocated but not filled
+     - parked on that window, which is held for the entry
+   * - entry window missing and a victim found
+     - the window is allocated, held for the entry and the probe parks
+       on it
+   * - entry window missing and no victim
+     - parked for seven cycles, then probed again
+   * - list page hop, chain window filled
+     - the hop is taken as for a request, and the probe is located again
+       on the next list page in the following cycle
+   * - list page hop, chain window missing or not filled
+     - parked on the chain window (allocated if missing), which is held
+       for the entry
+
+Pages are looked for one at a time, so a task waits for at most three list
+reads in a row: the chain window when page k is on a later list page, the
+window of page k, and the window of page k + 1. Each read takes one host
+round trip, and the unit test measures the wait.
+
+A parked entry is probed again after the cache reports the last R beat of
+the window it waits on (``fill``). That report covers a read that
+completes, fails, or is dropped because its window was invalidated or its
+beats were discarded. A window dropped this way loses its hold, and the
+next probe misses and allocates again. A fill reported in the very cycle
+that the probe parks on that window counts, so the entry is not parked.
+
+Cursor moves
+  A hop taken for page k writes the cursor back as a request's hop does.
+  A hop taken for the last page, with k on the earlier list page, is kept
+  in stage B's own cursor register only. The cursor must still cover page
+  k for the task's first lookup. That case arises only when k is the last
+  entry before the chain entry, so page k's window holds the chain entry as
+  well and is already held. The data mover's lookup of the last page then
+  takes the same hop from a held window. When k is 0 (answered from PRP1),
+  the hop for page 1 is written back.
+
+Stage A turns
+  An entry that wants to probe sets a turn flop. While it is set the
+  cursor RAM is read at the entry's tag instead of the request port, and
+  ``prp_dm_req_ready`` is low. The probe enters stage A in the first cycle
+  with the flop set and stage A free, and the flop then clears for at
+  least one cycle. The RAM address is thus chosen from flops, and a data
+  mover request waits at most one free stage A cycle for each probe.
+
+Held windows
+  A window held for an entry is never a victim. The hold is set when a
+  probe's lookup hits the window or allocates it, for an entry or for a
+  hop, and cleared when its entry is released, when the window is dropped,
+  and by ``ctrl_all_clear``. The chain window is held as well because an
+  ages sweep during its read would otherwise make it the next victim once
+  it fills, and the probe could lose it over and over. The window keeps its
+  other flags, so its ahead mark clears on the probe's lookup and its use
+  bit ages as usual. A window
+  holds for one entry only, because windows are keyed by tag and a tag has
+  at most one task in flight.
+
+Bounds
+  An entry holds at most three windows (the chain window and the windows
+  of its two pages), so at most six of the sixteen windows are held and
+  ten stay with the fast path and the prefetches. An entry has at most one
+  list read out at a time. A probe occupies stage B for one cycle per
+  attempt, and the data mover's requests and every other entry's probes go
+  ahead while an entry is parked. A demand miss of the fast path always finds a victim among the
+  windows that are not held, once their reads have returned, so holds can
+  never deadlock with eviction. A task needs no window to be freed by
+  another task, and entries never wait for each other.
+
+With both entries in use, further tasks wait in ``okn_fw_task`` in state
+PREP. An entry is held until its task's lookups are made, which for a
+host-to-device task waiting for its Write turn can be long.
+
+A probe sets the started bit of its tag as a request does, after the
+reload dispatch has cleared it. Offers that the tag's previous command left
+in the ahead queue are therefore dropped as stale once a task of the tag
+has probed.
+
+Under ``ctrl_all_quiesce`` no list read is issued, so probes of missing
+windows stay parked. ``ctrl_all_clear`` empties both entries, the turn
+flop, the answer register and every hold. The tasks that were waiting are
+reported discarded by ``okn_fw_task``.
+
+A list read that fails fills its window with the error flag. The probe
+finds it present, the task is dispatched, and its lookup is answered with
+``PRP_XFER_ERROR`` from the held window. The task's done event then
+carries result 1. A chain entry with a nonzero offset marks the cursor
+bad at the hop, and the task's lookups are answered with
+``PRP_INVALID_OFFS``, result 2.
+
+.. list-table:: Where task probes meet other requests
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - a task and a parse dispatch in one cycle
+     - the parse dispatch goes first, the task waits a cycle
+   * - a probe and a data mover request both waiting for stage A
+     - the probe goes when its turn flop is set, and the request takes the
+       next free cycle
+   * - a probe allocation and a prefetch or chain-follow allocation in one
+       cycle
+     - the probe goes first, as a demand miss does
+   * - a release and a hold set by the other entry in one cycle
+     - both apply, on different windows
+   * - a fast-path demand miss while six windows are held
+     - it takes a victim from the other ten and waits only for a read
+       in flight
+   * - a task reload of a tag whose windows are still being read
+     - those reads become stale as for a reused tag, and the probe that
+       parks on one is probed again after it is dropped
+
 Errors and cancel
 -----------------
 
@@ -250,27 +428,59 @@ Firmware data tasks
 
 A firmware task enters the data path as a dispatch and one chunk, so it
 runs through the same planner, turn engine, PRP lookups, read tags and
-write port as a fast-path chunk. The mailbox sends ``mbx_all_task``
-(``fw_task_t``: tag, direction, command transfer length, task end, PRP1,
-PRP2, chunk, slot, bytes). The top gives ``parse_all_xfer`` priority, so
-``all_mbx_task_ready`` is low in a cycle with a fast-path dispatch and
-while the data mover still holds the previous task (``dm_mbx_task_ready``).
+write port as a fast-path chunk. Before that, ``okn_prp`` fetches the list
+windows the task will look up and holds them in its window cache, so the
+task's lookups never miss and never hold the PRP engine for a list read.
 
-- ``okn_prp`` gets the task as a dispatch with the command's transfer
-  length, so PRP2 means a page or a list exactly as it would for the whole
-  command. The top sends it with direction ``DIR_NONE``, which parse never
-  uses, and ``okn_prp`` then writes the cursor but offers no windows. A
-  task's first lookup can land anywhere in the list, so windows offered for
-  the list start would mostly stay marked as fetched ahead. A task that
-  continues its command's list position (``mbx_all_task.prp_reload`` = 0)
-  sends no PRP dispatch at all.
-- The data mover gets the dispatch with the length replaced by the task end
-  (offset plus length) and the AWID of the command's CQ. The task's chunk
-  is then always the transfer's last, so no read crosses into a next chunk
-  and the done comes after that chunk.
-- A sixth per-tag bit, ``tag_task_q``, is written at every dispatch. The
-  done register carries it, and a task's done leaves on ``dm_mbx_task_done``
-  instead of ``dm_cpl_done``. The status rules are those of a command.
+A task passes through four states in its ``okn_fw_task`` entry:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Left when
+   * - PREP
+     - ``okn_prp`` takes the task on ``mbx_prp_task``
+   * - WAIT
+     - ``prp_mbx_window_valid`` names the task's tag
+   * - READY
+     - the data mover takes the task on ``mbx_all_task``
+   * - RUN
+     - its done event leaves the event register
+
+The post pipeline writes the entry in PREP and answers TASK_POST in the
+same cycle, so firmware never waits for list reads. A task with bad PRPs,
+or one posted under ``ctrl_all_quiesce``, is written already done and
+never leaves PREP. Two registers serve the table. Each takes the next live
+entry in its state after the one it loaded last, round the eight entries,
+while ``ctrl_all_quiesce`` is low, so a task waits for at most seven
+loads of each register:
+
+- The prep register drives ``mbx_prp_task`` (``fw_task_t``) until
+  ``prp_mbx_task_ready``. ``prp_reload`` asks ``okn_prp`` to reload the
+  command's PRP state, as described under `Task windows`_.
+- The dispatch register drives ``mbx_all_task`` until
+  ``all_mbx_task_ready``. The top gives ``parse_all_xfer`` priority, so
+  the ready is low in a cycle with a fast-path dispatch and while the data
+  mover still holds the previous task (``dm_mbx_task_ready``).
+
+A raised register keeps its valid through quiesce until its handshake.
+``ctrl_all_clear`` marks every busy entry discarded, whatever its state,
+and a discarded entry is not live, so neither register loads it again and
+no window report matches it. Both valids are low in the clear cycle, so
+the clear wins over a handshake there, and the registers are empty after
+it. A task caught in either register has not reached the unit behind it
+and is reported with result 3 like every other entry. Tasks leave the
+registers round the table, not in post order, which the specification
+allows because the order between tasks is free.
+
+The data mover gets the dispatch with the length replaced by the task end
+(offset plus length) and the AWID of the command's CQ. The task's chunk is
+then always the transfer's last, so no read crosses into a next chunk and
+the done comes after that chunk. A sixth per-tag bit, ``tag_task_q``, is
+written at every dispatch. The done register carries it, and a task's done
+leaves on ``dm_mbx_task_done`` instead of ``dm_cpl_done``. The status rules
+are those of a command.
 
 Device to host
   The dispatch cycle loads a one-entry post register with {tag, chunk,
@@ -296,8 +506,9 @@ Host to device
   follows that handshake as for a Write.
 
 A task is never cancelled, since ``okn_cpl`` cancels only fast-path tags.
-Under ``ctrl_all_quiesce`` the mailbox posts nothing, and a task already in
-the data path stops like a chunk and is cleared by ``ctrl_all_clear``.
+Under ``ctrl_all_quiesce`` the mailbox starts no prep and no dispatch, and
+a task already in the data path stops like a chunk and is cleared by
+``ctrl_all_clear``.
 
 Staging buffer
 --------------
@@ -471,6 +682,17 @@ page hops. A second run (``prp_ahead_after_finish``) first runs lists that
 start on a chain entry and short lists that finish before their offers
 reach the cache, and then the paced list.
 
+A third run (``prp_tasks``) sends firmware tasks on the task port and asks
+for their pages only after the window report, as the data mover does. Its
+cases are the first task of list commands at chunks in the first window,
+on both sides of a chain entry and at the end of 1 MB lists, tasks that go
+back in the list, go on from it and jump ahead, tasks freed by their done
+without lookups, tasks beside a paced fast-path list, list read errors on a
+page window and on a chain window, a chain entry with an offset, a clear
+with two tasks waiting followed at once by new tasks, the page k + 1 test
+at the page end, and random tasks of long lists. Every task lookup must be
+answered within 6 cycles, and the checker asserts that none misses.
+
 .. list-table:: Measured in the PRP testbench (seeds 1 to 7)
    :header-rows: 1
 
@@ -484,6 +706,15 @@ reach the cache, and then the paced list.
    * - 16 cached entries asked back to back
      - 20 cycles
      - 21
+   * - longest fast-path wait, a 1 MB list asked one page every 41 cycles
+       at 400 cycles of host latency, beside tasks waiting for their
+       windows (``prp_tasks``, seed 7)
+     - 4 cycles
+     - 6
+   * - longest task wait for its windows at 300 cycles of host latency,
+       pages in two windows behind a chain (``prp_tasks``, seed 7)
+     - 933 cycles
+     - three list reads
 
 Known limits
 ------------
@@ -497,6 +728,11 @@ Known limits
 - A command that stops asking for pages before it looks up a window
   fetched ahead for it, such as a cancelled Read or a command with a bad
   list entry, leaves that window marked until its tag is dispatched again.
+- A fast-path command whose dispatch offers still wait in the ahead queue
+  when it finishes leaves them live if its tag is dispatched again by a
+  fast-path command that sends no request before they reach the head.
+  They then take windows marked ahead that no lookup reads until the tag
+  is dispatched once more.
 - Before placement at the slow corner ``okn_data_mover`` meets 1739 ps with
   172 ps of slack (``syn/run_flow.sh unit okn_data_mover``). The worst
   path runs from ``rd_dm_req_ready`` through the read issue to the pending
