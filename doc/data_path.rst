@@ -27,7 +27,7 @@ and the slot pool.
    * - okn_dm_write_post
      - Write chunk records, FTL posts, frees after a cancel
    * - okn_dm_write_sched
-     - waiting Writes per group, round robin over groups
+     - waiting Writes per group and firmware tasks, round robin over both
    * - okn_dm_land
      - R beat pairing and buffer writes of Write data
    * - okn_stage_buf
@@ -41,15 +41,108 @@ Per-tag state
 Every command with data gets a context at dispatch (``parse_all_xfer``).
 Each path keeps its own context RAM indexed by tag, holding the PRP1 offset
 and length (and the AWID for Reads), so the two paths never share a RAM
-port. The top keeps five bits per tag in flops: active, Read, cancelled,
-Data Transfer Error and Invalid PRP Offset. Dispatch writes all five, so a
-reused tag starts clean. The first error of a command wins, and the done
-status is read from these bits when the done is loaded into the output
-register.
+port. The top keeps six bits per tag in flops: active, task, Read,
+cancelled, Data Transfer Error and Invalid PRP Offset. Dispatch writes all
+six, so a reused tag starts clean. The first error of a command wins, and
+the done status is read from these bits when the done is loaded into the
+output register.
 
-A command is done exactly once. The active bit clears when its done is
-loaded, and a cancel for a tag that is no longer active is ignored. This
-covers a cancel that crosses the done on its way to okn_cpl.
+A command is done exactly once. The active bit clears when its done has
+been loaded, and a cancel for a tag that is no longer active is ignored.
+This covers a cancel that crosses the done on its way to okn_cpl.
+
+The dispatch is registered before it is decoded. A parse dispatch or a
+firmware task taken in cycle D is held in one dispatch register, and in
+D+1 that register writes the six bits, the context RAM of its direction
+and, for a Write, the group RAM. Error reports are registered the same
+way, and the active bit is cleared from the done output register. Every
+decode into the 1,024-entry vectors therefore starts from flops, with no
+select in front of it.
+
+.. list-table:: Per-tag writes
+   :header-rows: 1
+
+   * - Event (cycle it is raised)
+     - Writes (cycle)
+   * - dispatch or task taken (D)
+     - six bits, context RAM, group RAM (D+1)
+   * - PRP error of a Read chunk, PRP error or read error of a Write chunk (E)
+     - error bit, unless one is set already (E+1)
+   * - done loaded into the output register (L)
+     - active bit cleared (L+1)
+   * - ``cpl_dm_cancel`` taken (C)
+     - cancel bit (C)
+
+Every reader of this state comes late enough to see the write, with one
+bypass:
+
+.. list-table:: Readers after a write
+   :header-rows: 1
+
+   * - Write
+     - Reader
+     - Earliest read
+     - Why no update is lost
+   * - dispatch, Read context
+     - planner of the first chunk
+     - D+2
+     - The FTL sees the command at D+1 at the earliest (``nvme_ftl_cmd``
+       leaves parse a cycle after dispatch), so its post enters the ring
+       at D+1 and the context is read at D+2. A device-to-host task enters
+       the ring from its own post register at D+1. The RAM returns data
+       written in the cycle before the read.
+   * - dispatch, group RAM
+     - Write enqueue (``parse_dm_write``)
+     - D+1
+     - A read in D+1 takes the group from the dispatch register (bypass).
+       Parse sends the tag at D+3 today.
+   * - dispatch, Write context
+     - turn load
+     - D+4
+     - The tag has to be enqueued and picked first.
+   * - dispatch, active and Read bits
+     - cancel
+     - D+3
+     - The FTL completes at D+1 at the earliest, and okn_cpl raises the
+       cancel two cycles after it takes the completion.
+   * - dispatch, cancel and error bits
+     - planner (PLAN_CALC), turn (CALC, DECIDE), post pick
+     - D+4
+     - Each comes at least two cycles after the context read above.
+   * - dispatch, task bit
+     - done output register, Write post port
+     - after the chunk has moved
+     -
+   * - error bit
+     - done load of the command
+     - E+3
+     - A Read PRP error reaches the done through the drop descriptor and
+       its FIFO. A Write's done follows its final post.
+   * - error bit
+     - ``error`` of the Write post of the same chunk
+     - E+3
+     - The record turns postable a cycle after its mark or its last land,
+       and the post pick is registered.
+   * - error bit
+     - next chunk of the same command
+     - E+4
+     - The planner and the turn engine read the bits two cycles after
+       they start a chunk.
+   * - done, active bit
+     - cancel of the same tag
+     - L+1
+     - A cancel in L that matches the tag being loaded, or in L+1 that
+       matches the tag in the output register, is ignored (bypass).
+   * - cancel bit
+     - planner, turn, post pick
+     - C+1
+     - Read from flops.
+
+Two writes to one tag in one cycle are resolved as follows. A dispatch
+wins over every other write, because the tag's previous command has
+finished. Two error reports of one Write in one cycle set both bits, and
+Invalid PRP Offset is then reported. A cancel and the active bit cleared
+for the same tag cannot both take effect, because the cancel is ignored.
 
 Read direction
 --------------
@@ -86,9 +179,12 @@ Write direction
 ---------------
 
 New Write tags from ``parse_dm_write`` are put on the list of their group
-(tenant). Each group has head and tail flops, and a next-pointer RAM indexed
-by tag links the list. The turn engine takes the head of the next group
-that has waiting Writes, round robin, and handles one chunk of it:
+(tenant), and host-to-device firmware tasks on a list of their own. The
+scheduler therefore has 65 members, the 64 groups and the task list, which
+comes after group 63 in the round robin order. Each member has head and
+tail flops, and a next-pointer RAM indexed by tag links the lists. The turn
+engine takes the head of the next member that has work waiting, round
+robin, and handles one chunk of it:
 
 #. Read the context and the Write's progress (next chunk, carried slot,
    slot of the previous chunk) from two RAMs.
@@ -102,9 +198,11 @@ that has waiting Writes, round robin, and handles one chunk of it:
 #. Write the progress back and return the Write to the head of its group,
    or retire it after its last chunk.
 
-A Write keeps the head of its group until its last chunk, and groups take
+A Write keeps the head of its group until its last chunk, and members take
 turns. A 4 KB Write of one tenant therefore waits for at most one chunk of
-each other active tenant. Serving the Writes of one tenant in order, rather
+each other active tenant, and for at most one task. A task is a single
+chunk, so the task list gives up its head after every turn, and tasks are
+served one per round in the order they were taken. Serving the Writes of one tenant in order, rather
 than rotating them, keeps the number of carried slots to one per active
 tenant. Rotating them held one idle slot per waiting Write, and with eight
 Writes queued the write slots ran out.
@@ -124,18 +222,24 @@ up to three rounds that way. Carried slots are taken with
 ``dm_buf_alloc_cont`` = 1 and are never held back by a claim.
 
 The pick is made a cycle ahead of the turn. Each cycle the scheduler
-searches the busy groups at or after the round robin pointer, and all busy
-groups for the wrap. Each search finds the first busy group in every block
-of eight and then the first block. The picked group and the head tag of
+searches the busy members at or after the round robin pointer, and all busy
+members for the wrap. Each search finds the first busy member in every block
+of eight and then the first block. The 65 members fill nine blocks, the
+last holding the task list alone. The picked member and the head tag of
 its list are registered, so the RAM reads of a turn are addressed from
 flops. Two cases need care:
 
 - A requeued Write belongs to the group served last, which the pointer has
-  just passed. Its group is picked only when no other group waits, and the
-  requeued tag becomes the registered head.
-- An enqueue that makes a group busy can land anywhere in the order, and a
+  just passed. Its group is picked only when no other member waits, and the
+  requeued tag becomes the registered head. A waiting task is such a
+  member, so it goes before the requeued Write.
+- An enqueue that makes a member busy can land anywhere in the order, and a
   pop updates its list a cycle late. The registered pick is not used in the
   cycle after such an enqueue, nor in the two cycles after a pop.
+
+A task turn never sets or waits for the slot claim, because it brings its
+own slot. A task is never requeued, since its chunk is the last of its
+transfer and it never gives up its turn for lack of a slot.
 
 A turn lasts at least five cycles, so the unused cycles cost no throughput.
 A Write that arrives at an idle scheduler starts one cycle later than it
@@ -268,7 +372,7 @@ while the data mover still holds the previous task (``dm_mbx_task_ready``).
   (offset plus length) and the AWID of the command's CQ. The task's chunk
   is then always the transfer's last, so no read crosses into a next chunk
   and the done comes after that chunk.
-- A sixth per-tag bit, ``tag_task_q``, is written at every dispatch. The
+- The per-tag task bit, ``tag_task_q``, is written at every dispatch. The
   done register carries it, and a task's done leaves on ``dm_mbx_task_done``
   instead of ``dm_cpl_done``. The status rules are those of a command.
 
@@ -276,14 +380,16 @@ Device to host
   The dispatch cycle loads a one-entry post register with {tag, chunk,
   slot, bytes}. From the next cycle it is offered to the Read ring ahead of
   ``ftl_nvme_rd_post``, which is held not ready while it waits. The planner
-  reads the context two or more cycles after the dispatch wrote it, so no
-  bypass is needed. The beat generator frees the slot as usual, and the
+  reads the context in D+2 at the earliest, a cycle after the dispatch
+  register wrote it, so no bypass is needed. The beat generator frees the slot as usual, and the
   pool ignores the free because firmware owns the slot.
 
 Host to device
-  The dispatch cycle loads a one-entry enqueue register with the tag. The
-  enqueue stage takes it ahead of ``parse_dm_write`` (which waits a cycle)
-  and puts it on the list of group 0 without a group RAM read. The write
+  The dispatch register loads a one-entry enqueue register with the tag in
+  D+1, and no further task is taken while either holds one. The enqueue
+  stage takes it ahead of ``parse_dm_write`` (which waits a cycle) and puts
+  it on the task list without a group RAM read. It then waits for at most
+  one turn of each member with work waiting, the turn in progress aside. The write
   context RAM has three more fields, written at every dispatch: task,
   first chunk and slot. When a task's first turn loads its state it starts
   from the first chunk instead of chunk 0, and in the allocation stage it

@@ -715,6 +715,15 @@ Tasks
   CQ, the vector number modulo 16, as the data writes of a fast-path Read
   do.
 
+  Host-to-device tasks share the Write path with fast-path Writes. The
+  path serves one 4 KB chunk per turn, round robin over 65 members: the 64
+  regulator groups, each with its Writes in arrival order, and firmware,
+  whose member comes after group 63 and serves one task per turn in the
+  order the tasks were taken. A task therefore starts its host reads after
+  at most one chunk of each group with Writes waiting, besides the chunk
+  in progress, and each group loses at most one turn per round to
+  firmware.
+
   The block keeps the PRP list position of the last eight commands that
   had tasks. A task whose tag, TASK_XFER and offset continue one of them
   (same tag and TASK_XFER, offset above that of the previous task)
@@ -994,6 +1003,11 @@ Where requests meet
      - refused with SLVERR; firmware posts it again after the done event
    * - TASK_POST and a fast-path dispatch in one cycle
      - the dispatch goes first and the task starts a cycle later
+   * - a host-to-device task and fast-path Writes of any groups waiting
+       for the Write path at once
+     - turns go round robin over the groups and firmware, firmware after
+       group 63; the task waits for at most one chunk of each group with
+       Writes waiting, besides the chunk in progress
    * - a controller reset and a TASK_POST write
      - the task is taken if it passes its checks and is discarded with
        result 3 after the clear
