@@ -388,8 +388,9 @@ Host to device
   The dispatch register loads a one-entry enqueue register with the tag in
   D+1, and no further task is taken while either holds one. The enqueue
   stage takes it ahead of ``parse_dm_write`` (which waits a cycle) and puts
-  it on the task list without a group RAM read. It then waits for at most
-  one turn of each member with work waiting, the turn in progress aside. The write
+  it on the task list without a group RAM read. A task that finds the list
+  empty then waits for at most one turn of each group with Writes waiting,
+  the turn in progress aside. The write
   context RAM has three more fields, written at every dispatch: task,
   first chunk and slot. When a task's first turn loads its state it starts
   from the first chunk instead of chunk 0, and in the allocation stage it

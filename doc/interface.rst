@@ -719,10 +719,11 @@ Tasks
   path serves one 4 KB chunk per turn, round robin over 65 members: the 64
   regulator groups, each with its Writes in arrival order, and firmware,
   whose member comes after group 63 and serves one task per turn in the
-  order the tasks were taken. A task therefore starts its host reads after
-  at most one chunk of each group with Writes waiting, besides the chunk
-  in progress, and each group loses at most one turn per round to
-  firmware.
+  order the tasks were taken. A task that finds no other task waiting
+  therefore starts its host reads after at most one chunk of each group
+  with Writes waiting, besides the chunk in progress, and each task
+  waiting ahead of it adds at most one more chunk per group. A group loses
+  at most one turn per round to firmware.
 
   The block keeps the PRP list position of the last eight commands that
   had tasks. A task whose tag, TASK_XFER and offset continue one of them
@@ -1006,8 +1007,9 @@ Where requests meet
    * - a host-to-device task and fast-path Writes of any groups waiting
        for the Write path at once
      - turns go round robin over the groups and firmware, firmware after
-       group 63; the task waits for at most one chunk of each group with
-       Writes waiting, besides the chunk in progress
+       group 63; with no other task waiting, the task waits for at most one
+       chunk of each group with Writes waiting, besides the chunk in
+       progress
    * - a controller reset and a TASK_POST write
      - the task is taken if it passes its checks and is discarded with
        result 3 after the clear
