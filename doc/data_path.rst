@@ -52,12 +52,31 @@ been loaded, and a cancel for a tag that is no longer active is ignored.
 This covers a cancel that crosses the done on its way to okn_cpl.
 
 The dispatch is registered before it is decoded. A parse dispatch or a
-firmware task taken in cycle D is held in one dispatch register, and in
-D+1 that register writes the six bits, the context RAM of its direction
-and, for a Write, the group RAM. Error reports are registered the same
-way, and the active bit is cleared from the done output register. Every
-decode into the 1,024-entry vectors therefore starts from flops, with no
-select in front of it.
+firmware task taken in cycle D is held in one dispatch register: tag,
+direction, length (the task end for a task), PRP1 offset, AWID, group, a
+task bit, and the task's first chunk and slot. In D+1 every write of the
+dispatch takes all of these from the register, never from the ports: the
+six bits, the context RAM of its direction, the group RAM of a Write, and
+the enqueue register of a host-to-device task. Error reports are
+registered the same way, and the active bit is cleared from the done
+output register while that register is valid. Every decode into the
+1,024-entry vectors therefore starts from flops, with no select in front
+of it.
+
+The error test ("unless one is set already") is made in the write cycle,
+against the bits as they are then. Two reports of one command in
+consecutive cycles therefore keep the first.
+
+The dispatch register, the three error registers and the enqueue register
+are reset by ``rst_n`` and cleared by ``ctrl_all_clear``. Whatever they hold
+in the clear cycle is not written. Parse and the mailbox dispatch nothing
+under ``ctrl_all_quiesce``, so nothing is lost in practice.
+
+The timing below rests on one rule of ``okn_parse``. Its ``nvme_ftl_cmd``
+and ``parse_dm_write`` of a tag must leave at least one cycle after
+``parse_all_xfer`` of that tag. The bound checker asserts that no context
+read and no group RAM read addresses the tag in the dispatch register in
+the cycle it writes, except the group read that takes the bypass.
 
 .. list-table:: Per-tag writes
    :header-rows: 1
@@ -132,7 +151,8 @@ bypass:
      - cancel of the same tag
      - L+1
      - A cancel in L that matches the tag being loaded, or in L+1 that
-       matches the tag in the output register, is ignored (bypass).
+       matches the tag in the output register while it is valid, is
+       ignored (bypass).
    * - cancel bit
      - planner, turn, post pick
      - C+1
@@ -202,7 +222,8 @@ A Write keeps the head of its group until its last chunk, and members take
 turns. A 4 KB Write of one tenant therefore waits for at most one chunk of
 each other active tenant, and for at most one task. A task is a single
 chunk, so the task list gives up its head after every turn, and tasks are
-served one per round in the order they were taken. Serving the Writes of one tenant in order, rather
+served one per round in the order they were taken. While a task waits, a
+round has one turn per busy group and one for firmware. Serving the Writes of one tenant in order, rather
 than rotating them, keeps the number of carried slots to one per active
 tenant. Rotating them held one idle slot per waiting Write, and with eight
 Writes queued the write slots ran out.
@@ -237,8 +258,10 @@ flops. Two cases need care:
   pop updates its list a cycle late. The registered pick is not used in the
   cycle after such an enqueue, nor in the two cycles after a pop.
 
-A task turn never sets or waits for the slot claim, because it brings its
-own slot. A task is never requeued, since its chunk is the last of its
+The member index is seven bits wide, and the scheduler returns a task
+flag with every pop. The turn engine keeps the flag and uses the group of a
+task turn nowhere. A task turn never sets or waits for the slot claim,
+because it brings its own slot. A task is never requeued, since its chunk is the last of its
 transfer and it never gives up its turn for lack of a slot.
 
 A turn lasts at least five cycles, so the unused cycles cost no throughput.
@@ -388,9 +411,11 @@ Host to device
   The dispatch register loads a one-entry enqueue register with the tag in
   D+1, and no further task is taken while either holds one. The enqueue
   stage takes it ahead of ``parse_dm_write`` (which waits a cycle) and puts
-  it on the task list without a group RAM read. A task that finds the list
-  empty then waits for at most one turn of each group with Writes waiting,
-  the turn in progress aside. The write
+  it on the task list without a group RAM read. The turn of a task that
+  finds the list empty comes after at most one turn of each group with
+  Writes waiting, the turn in progress aside. A turn given up for lack of
+  a slot counts as one. The task's reads then wait for read tags like any
+  Write. The write
   context RAM has three more fields, written at every dispatch: task,
   first chunk and slot. When a task's first turn loads its state it starts
   from the first chunk instead of chunk 0, and in the allocation stage it

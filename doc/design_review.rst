@@ -452,3 +452,92 @@ fetch cross the SQ page end was reviewed before its RTL was written.
        final clear, and the queue fetches normally after re-enable.
      - model_queue_msg_split. In unit_fetch_parse reset_drain the case can
        occur but is not forced.
+
+Write turns for tasks and registered dispatch
+---------------------------------------------
+
+Two changes to the data mover were reviewed together before their RTL was
+written. Host-to-device tasks got a member of their own in the Write round
+robin, where they had been queued as group 0, and the dispatch into the
+per-tag bits and context RAMs was registered to meet 1739 ps. The reviewer
+checked every row of the readers table against the surrounding units and
+found the stated cycles correct. The faults below were fixed in the notes
+first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DM-01
+     - The note did not say what the dispatch register holds. A context
+       write in D+1 that took the task fields from the port would see no
+       task, so a host-to-device task of chunk 3 would run as chunk 0 of a
+       fast-path Write, fill no part of its slot and still report success.
+     - high
+     - The register holds every field of the dispatch, the task bit, first
+       chunk and slot included, and every write in D+1 takes them from it.
+     - unit_data_mover (tasks, and dispatch_next with a task taken right
+       before and right after a parse dispatch)
+   * - DM-02
+     - The active-bit clear and the cancel bypass named the done output
+       register's tag without its valid. That tag stays after the valid
+       drops, so a cancel of a later command on the same tag would be
+       ignored and the command would never complete.
+     - medium
+     - Both rules apply only while the output register is valid.
+     - unit_data_mover (dispatch_next, cancel of a reused tag whose done
+       was the last one loaded, and cancels in the cycles a done is loaded
+       and sent)
+   * - DM-03
+     - The D+1 write needs ``nvme_ftl_cmd`` and ``parse_dm_write`` of a tag
+       to leave parse at least a cycle after its dispatch, which nothing
+       stated. An FTL post in the dispatch cycle would be planned with the
+       previous command's context.
+     - medium
+     - The rule is stated as a requirement on ``okn_parse``, and the bound
+       checker asserts that no context or group read meets the write of
+       the dispatch register, except the bypassed group read.
+     - unit_data_mover (dispatch_next, Read posts and Write enqueues in
+       D+1), a_ctx_read_after_dispatch and a_group_read_after_dispatch in
+       every data mover and top-level run
+   * - DM-04
+     - The first-error rule did not say when the test is made. Tested as a
+       report is raised, a second report a cycle after the first would set
+       both bits, and the later Invalid PRP Offset would win.
+     - low
+     - The test is made in the write cycle against the bits then.
+     - unit_data_mover (errors, one report per command). Two reports in
+       consecutive cycles are not forced by any test.
+   * - DM-05
+     - The note did not say whether the new registers are cleared. A
+       dispatch register loaded in the clear cycle could start a turn
+       after the clear in a slot the clear had returned.
+     - low
+     - The dispatch, error and enqueue registers are reset by ``rst_n``,
+       cleared by ``ctrl_all_clear``, and write nothing from the clear
+       cycle.
+     - unit_data_mover (quiesce, reset). A dispatch in the clear cycle is
+       not forced, since none is sent under quiesce.
+   * - DM-06
+     - The task member is number 64, and a group is six bits wide. Passed
+       on as group 0, a task turn would compare equal to group 0 in the
+       claim logic.
+     - low
+     - The member index is seven bits, the scheduler returns a task flag
+       with every pop, and the group of a task turn is used nowhere.
+     - unit_data_mover (task_turns, every pop checked against the
+       dispatched group), a_turn_order over 65 members
+   * - DM-07
+     - The specification bounded a task's reads by chunks of other groups,
+       while the scheduler bounds turns. Reads also wait for read tags.
+     - low
+     - The rule is stated in turns, a given-up turn counts as one, and a
+       round with a task waiting has one turn per busy group and one for
+       firmware.
+     - unit_data_mover (task_turns, turns ahead of each task and task
+       turns between two turns of a group)

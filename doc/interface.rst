@@ -716,14 +716,16 @@ Tasks
   do.
 
   Host-to-device tasks share the Write path with fast-path Writes. The
-  path serves one 4 KB chunk per turn, round robin over 65 members: the 64
+  path gives turns of one 4 KB chunk, round robin over 65 members: the 64
   regulator groups, each with its Writes in arrival order, and firmware,
   whose member comes after group 63 and serves one task per turn in the
-  order the tasks were taken. A task that finds no other task waiting
-  therefore starts its host reads after at most one chunk of each group
-  with Writes waiting, besides the chunk in progress, and each task
-  waiting ahead of it adds at most one more chunk per group. A group loses
-  at most one turn per round to firmware.
+  order the tasks were taken. A turn given up for lack of a staging slot
+  counts as a turn. The turn of a task that finds no other task waiting
+  comes after at most one turn of each group with Writes waiting, besides
+  the turn in progress, and each task waiting ahead of it adds at most one
+  turn per group. While firmware has a task waiting, a round has one turn
+  for each busy group and one for firmware. A task's reads then wait for
+  free read tags like those of any Write.
 
   The block keeps the PRP list position of the last eight commands that
   had tasks. A task whose tag, TASK_XFER and offset continue one of them
@@ -1007,8 +1009,8 @@ Where requests meet
    * - a host-to-device task and fast-path Writes of any groups waiting
        for the Write path at once
      - turns go round robin over the groups and firmware, firmware after
-       group 63; with no other task waiting, the task waits for at most one
-       chunk of each group with Writes waiting, besides the chunk in
+       group 63; with no other task waiting, the task's turn comes after at
+       most one turn of each group with Writes waiting, besides the turn in
        progress
    * - a controller reset and a TASK_POST write
      - the task is taken if it passes its checks and is discarded with
