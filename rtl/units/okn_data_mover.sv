@@ -82,7 +82,6 @@ module okn_data_mover
   // chunk is the last. Parse goes first, and the task waits while the previous task's chunk
   // still sits in a hand-over register.
   logic           task_fire;
-  logic           task_to_dev;
   logic           dev_task_ready;
   logic           host_task_valid_q;
   ftl_rd_post_t   host_task_q;
@@ -95,7 +94,6 @@ module okn_data_mover
   assign unused_task_bits = ^{mbx_dm_task.xfer_len, mbx_dm_task.prp_reload};
   assign dm_mbx_task_ready = !parse_all_xfer_valid && !host_task_valid_q && dev_task_ready;
   assign task_fire = mbx_dm_task_valid && dm_mbx_task_ready;
-  assign task_to_dev = task_fire && (mbx_dm_task.dir == DIR_TO_DEV);
   assign xfer_valid = parse_all_xfer_valid || task_fire;
 
   always_comb begin
@@ -111,17 +109,40 @@ module okn_data_mover
     end
   end
 
-  // PER-TAG STATUS
-  // Every bit is written at dispatch, so stale values from an earlier command on the same tag
-  // never leak into the next one.
-  tag_vec_t tag_active_q;
-  tag_vec_t tag_task_q;
-  tag_vec_t tag_read_q;
-  tag_vec_t tag_cancel_q;
-  tag_vec_t tag_err_xfer_q;
-  tag_vec_t tag_err_offs_q;
-  tag_vec_t tag_err_any;
+  // DISPATCH REGISTER
+  // Every write of a dispatch is made a cycle late from here, so the tag decode into the per-tag
+  // vectors starts from flops. Parse sends the FTL command and the Write enqueue of a tag at
+  // least a cycle after its dispatch, which is when these writes land.
+  logic           dispatch_valid_q;
+  xfer_dispatch_t dispatch_q;
+  logic           dispatch_task_q;
+  chunk_t         dispatch_chunk_q;
+  slot_t          dispatch_slot_q;
+  logic           dispatch_dev_task;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dispatch_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      dispatch_valid_q <= 1'b0;
+    end else if (xfer_valid || dispatch_valid_q) begin
+      dispatch_valid_q <= xfer_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (xfer_valid) begin
+      dispatch_q       <= xfer;
+      dispatch_task_q  <= !parse_all_xfer_valid;
+      dispatch_chunk_q <= mbx_dm_task.chunk;
+      dispatch_slot_q  <= mbx_dm_task.slot;
+    end
+  end
+
+  assign dispatch_dev_task = dispatch_valid_q && dispatch_task_q &&
+      (dispatch_q.xfer.dir == DIR_TO_DEV);
+
+  // ERROR REGISTERS
   logic     host_err_valid;
   cmd_tag_t host_err_tag;
   logic     host_err_offs;
@@ -130,16 +151,68 @@ module okn_data_mover
   logic     dev_err_prp_offs;
   logic     dev_err_read_valid;
   cmd_tag_t dev_err_read_tag;
+  logic     host_err_valid_q;
+  cmd_tag_t host_err_tag_q;
+  logic     host_err_offs_q;
+  logic     dev_err_prp_valid_q;
+  cmd_tag_t dev_err_prp_tag_q;
+  logic     dev_err_prp_offs_q;
+  logic     dev_err_read_valid_q;
+  cmd_tag_t dev_err_read_tag_q;
 
-  logic     done_load;
-  cmd_tag_t done_load_tag;
-  logic     cancel_accept;
-  logic     dispatch_data;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_err_valid_q     <= 1'b0;
+      dev_err_prp_valid_q  <= 1'b0;
+      dev_err_read_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      host_err_valid_q     <= 1'b0;
+      dev_err_prp_valid_q  <= 1'b0;
+      dev_err_read_valid_q <= 1'b0;
+    end else begin
+      if (host_err_valid || host_err_valid_q) host_err_valid_q <= host_err_valid;
+      if (dev_err_prp_valid || dev_err_prp_valid_q) dev_err_prp_valid_q <= dev_err_prp_valid;
+      if (dev_err_read_valid || dev_err_read_valid_q) dev_err_read_valid_q <= dev_err_read_valid;
+    end
+  end
 
+  always_ff @(posedge clk) begin
+    if (host_err_valid) begin
+      host_err_tag_q  <= host_err_tag;
+      host_err_offs_q <= host_err_offs;
+    end
+    if (dev_err_prp_valid) begin
+      dev_err_prp_tag_q  <= dev_err_prp_tag;
+      dev_err_prp_offs_q <= dev_err_prp_offs;
+    end
+    if (dev_err_read_valid) dev_err_read_tag_q <= dev_err_read_tag;
+  end
+
+  // PER-TAG STATUS
+  // Every bit is written at dispatch, so stale values from an earlier command on the same tag
+  // never leak into the next one.
+  tag_vec_t    tag_active_q;
+  tag_vec_t    tag_task_q;
+  tag_vec_t    tag_read_q;
+  tag_vec_t    tag_cancel_q;
+  tag_vec_t    tag_err_xfer_q;
+  tag_vec_t    tag_err_offs_q;
+  tag_vec_t    tag_err_any;
+
+  logic        done_load;
+  cmd_tag_t    done_load_tag;
+  logic        done_valid_q;
+  tag_status_t done_q;
+  logic        cancel_accept;
+  logic        dispatch_data;
+
+  // A done clears its active bit a cycle after it is loaded, so a cancel that meets the done in
+  // either cycle is dropped here.
   assign tag_err_any = tag_err_xfer_q | tag_err_offs_q;
-  assign dispatch_data = xfer_valid && (xfer.xfer.dir != DIR_NONE);
+  assign dispatch_data = dispatch_valid_q && (dispatch_q.xfer.dir != DIR_NONE);
   assign cancel_accept = cpl_dm_cancel_valid && tag_active_q[cpl_dm_cancel[TAG_IDX_W-1:0]] &&
-      !(done_load && (done_load_tag == cpl_dm_cancel));
+      !(done_load && (done_load_tag == cpl_dm_cancel)) &&
+      !(done_valid_q && (done_q.tag == cpl_dm_cancel));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,26 +230,26 @@ module okn_data_mover
       tag_err_xfer_q <= '0;
       tag_err_offs_q <= '0;
     end else begin
-      if (done_load) tag_active_q[done_load_tag[TAG_IDX_W-1:0]] <= 1'b0;
+      if (done_valid_q) tag_active_q[done_q.tag[TAG_IDX_W-1:0]] <= 1'b0;
       if (cancel_accept) tag_cancel_q[cpl_dm_cancel[TAG_IDX_W-1:0]] <= 1'b1;
-      if (host_err_valid && !tag_err_any[host_err_tag[TAG_IDX_W-1:0]]) begin
-        if (host_err_offs) tag_err_offs_q[host_err_tag[TAG_IDX_W-1:0]] <= 1'b1;
-        else tag_err_xfer_q[host_err_tag[TAG_IDX_W-1:0]] <= 1'b1;
+      if (host_err_valid_q && !tag_err_any[host_err_tag_q[TAG_IDX_W-1:0]]) begin
+        if (host_err_offs_q) tag_err_offs_q[host_err_tag_q[TAG_IDX_W-1:0]] <= 1'b1;
+        else tag_err_xfer_q[host_err_tag_q[TAG_IDX_W-1:0]] <= 1'b1;
       end
-      if (dev_err_prp_valid && !tag_err_any[dev_err_prp_tag[TAG_IDX_W-1:0]]) begin
-        if (dev_err_prp_offs) tag_err_offs_q[dev_err_prp_tag[TAG_IDX_W-1:0]] <= 1'b1;
-        else tag_err_xfer_q[dev_err_prp_tag[TAG_IDX_W-1:0]] <= 1'b1;
+      if (dev_err_prp_valid_q && !tag_err_any[dev_err_prp_tag_q[TAG_IDX_W-1:0]]) begin
+        if (dev_err_prp_offs_q) tag_err_offs_q[dev_err_prp_tag_q[TAG_IDX_W-1:0]] <= 1'b1;
+        else tag_err_xfer_q[dev_err_prp_tag_q[TAG_IDX_W-1:0]] <= 1'b1;
       end
-      if (dev_err_read_valid && !tag_err_any[dev_err_read_tag[TAG_IDX_W-1:0]]) begin
-        tag_err_xfer_q[dev_err_read_tag[TAG_IDX_W-1:0]] <= 1'b1;
+      if (dev_err_read_valid_q && !tag_err_any[dev_err_read_tag_q[TAG_IDX_W-1:0]]) begin
+        tag_err_xfer_q[dev_err_read_tag_q[TAG_IDX_W-1:0]] <= 1'b1;
       end
       if (dispatch_data) begin
-        tag_active_q[xfer.tag[TAG_IDX_W-1:0]]   <= 1'b1;
-        tag_task_q[xfer.tag[TAG_IDX_W-1:0]]     <= !parse_all_xfer_valid;
-        tag_read_q[xfer.tag[TAG_IDX_W-1:0]]     <= xfer.xfer.dir == DIR_TO_HOST;
-        tag_cancel_q[xfer.tag[TAG_IDX_W-1:0]]   <= 1'b0;
-        tag_err_xfer_q[xfer.tag[TAG_IDX_W-1:0]] <= 1'b0;
-        tag_err_offs_q[xfer.tag[TAG_IDX_W-1:0]] <= 1'b0;
+        tag_active_q[dispatch_q.tag[TAG_IDX_W-1:0]]   <= 1'b1;
+        tag_task_q[dispatch_q.tag[TAG_IDX_W-1:0]]     <= dispatch_task_q;
+        tag_read_q[dispatch_q.tag[TAG_IDX_W-1:0]]     <= dispatch_q.xfer.dir == DIR_TO_HOST;
+        tag_cancel_q[dispatch_q.tag[TAG_IDX_W-1:0]]   <= 1'b0;
+        tag_err_xfer_q[dispatch_q.tag[TAG_IDX_W-1:0]] <= 1'b0;
+        tag_err_offs_q[dispatch_q.tag[TAG_IDX_W-1:0]] <= 1'b0;
       end
     end
   end
@@ -304,19 +377,17 @@ module okn_data_mover
   // COMMAND DONE
   // A cancel that finds nothing of its Read in flight completes at once and wins the port,
   // because it cannot wait. The two paths stall behind it for a cycle at most.
-  logic        cancel_done_valid;
-  cmd_tag_t    cancel_done_tag;
-  logic        host_done_valid;
-  logic        host_done_ready;
-  cmd_tag_t    host_done_tag;
-  logic        dev_done_valid;
-  logic        dev_done_ready;
-  cmd_tag_t    dev_done_tag;
-  logic        done_valid_q;
-  logic        done_task_q;
-  tag_status_t done_q;
-  logic        done_pref_dev_q;
-  logic        done_pick_dev;
+  logic     cancel_done_valid;
+  cmd_tag_t cancel_done_tag;
+  logic     host_done_valid;
+  logic     host_done_ready;
+  cmd_tag_t host_done_tag;
+  logic     dev_done_valid;
+  logic     dev_done_ready;
+  cmd_tag_t dev_done_tag;
+  logic     done_task_q;
+  logic     done_pref_dev_q;
+  logic     done_pick_dev;
 
   assign done_pick_dev = dev_done_valid && (!host_done_valid || done_pref_dev_q);
   assign host_done_ready = !cancel_done_valid && !done_pick_dev;
@@ -366,8 +437,8 @@ module okn_data_mover
   assign dm_mbx_task_done = done_q;
 
   // TASK CHUNK TO THE READ RING
-  // The chunk goes in ahead of the FTL's posts. The planner reads the context at least two
-  // cycles after the dispatch wrote it.
+  // The chunk goes in ahead of the FTL's posts, from the cycle the dispatch register writes the
+  // context, so the planner reads the context a cycle after that write at the earliest.
   logic         host_post_valid;
   logic         host_post_ready;
   ftl_rd_post_t host_post;
@@ -418,8 +489,8 @@ module okn_data_mover
       .rst_n                 (rst_n),
       .ctrl_all_quiesce      (ctrl_all_quiesce),
       .ctrl_all_clear        (ctrl_all_clear),
-      .parse_all_xfer_valid  (xfer_valid),
-      .parse_all_xfer        (xfer),
+      .parse_all_xfer_valid  (dispatch_valid_q),
+      .parse_all_xfer        (dispatch_q),
       .tag_cancel            (tag_cancel_q),
       .tag_err_any           (tag_err_any),
       .host_err_valid        (host_err_valid),
@@ -466,11 +537,11 @@ module okn_data_mover
       .rst_n                 (rst_n),
       .ctrl_all_quiesce      (ctrl_all_quiesce),
       .ctrl_all_clear        (ctrl_all_clear),
-      .parse_all_xfer_valid  (xfer_valid),
-      .parse_all_xfer        (xfer),
-      .task_valid            (task_to_dev),
-      .task_chunk            (mbx_dm_task.chunk),
-      .task_slot             (mbx_dm_task.slot),
+      .parse_all_xfer_valid  (dispatch_valid_q),
+      .parse_all_xfer        (dispatch_q),
+      .task_valid            (dispatch_dev_task),
+      .task_chunk            (dispatch_chunk_q),
+      .task_slot             (dispatch_slot_q),
       .task_ready            (dev_task_ready),
       .parse_dm_write_valid  (parse_dm_write_valid),
       .dm_parse_write_ready  (dm_parse_write_ready),

@@ -127,6 +127,7 @@ module okn_dm_to_dev
   // cycle as the read is forwarded, because the RAM would return the old group.
   logic     enq_s1;
   cmd_tag_t enq_tag_s1;
+  logic     enq_task_s1;
   logic     enq_bypass_s1;
   group_t   enq_bypass_group_s1;
   logic     enq_ready;
@@ -135,8 +136,8 @@ module okn_dm_to_dev
   cmd_tag_t task_enq_tag_q;
   logic     task_accept;
 
-  // A task waits one cycle in its own register and then goes ahead of parse, on group 0.
-  assign task_ready = !task_enq_q;
+  // A task waits one cycle in its own register and then goes ahead of parse, onto the task list.
+  assign task_ready = !task_enq_q && !task_valid;
   assign task_accept = task_enq_q && (!enq_s1 || enq_ready);
   assign dm_parse_write_ready = (!enq_s1 || enq_ready) && !task_enq_q;
   assign write_accept = parse_dm_write_valid && dm_parse_write_ready;
@@ -183,11 +184,13 @@ module okn_dm_to_dev
   always_ff @(posedge clk) begin
     if (write_accept) begin
       enq_tag_s1 <= parse_dm_write;
+      enq_task_s1 <= 1'b0;
       enq_bypass_s1 <= dispatch_write && (parse_all_xfer.tag == parse_dm_write);
       enq_bypass_group_s1 <= parse_all_xfer.xfer.group;
     end
     if (task_accept) begin
       enq_tag_s1 <= task_enq_tag_q;
+      enq_task_s1 <= 1'b1;
       enq_bypass_s1 <= 1'b1;
       enq_bypass_group_s1 <= '0;
     end
@@ -198,11 +201,13 @@ module okn_dm_to_dev
   logic     pop_req;
   group_t   pop_group;
   logic     pop_first;
+  logic     pop_task;
   logic     requeue_valid;
   logic     requeue_ready;
   logic     requeue_first;
   cmd_tag_t turn_tag_q;
   group_t   turn_group_q;
+  logic     turn_task_q;
 
   okn_dm_write_sched #(
       .NUM_CMD_TAGS(NUM_CMD_TAGS),
@@ -215,16 +220,19 @@ module okn_dm_to_dev
       .enq_ready     (enq_ready),
       .enq_tag       (enq_tag_s1),
       .enq_group     (enq_bypass_s1 ? enq_bypass_group_s1 : group_rdata),
+      .enq_task      (enq_task_s1),
       .requeue_valid (requeue_valid),
       .requeue_ready (requeue_ready),
       .requeue_tag   (turn_tag_q),
       .requeue_group (turn_group_q),
+      .requeue_task  (turn_task_q),
       .requeue_first (requeue_first),
       .sched_any     (sched_any),
       .pop_req       (pop_req),
       .pop_fire      (pop_fire),
       .pop_tag       (pop_tag),
       .pop_group     (pop_group),
+      .pop_task      (pop_task),
       .pop_first     (pop_first)
   );
 
@@ -408,8 +416,8 @@ module okn_dm_to_dev
   logic   claim_other;
   logic   claim_own;
 
-  assign claim_other = claim_q && (claim_group_q != turn_group_q);
-  assign claim_own = claim_q && (claim_group_q == turn_group_q);
+  assign claim_other = claim_q && !turn_task_q && (claim_group_q != turn_group_q);
+  assign claim_own = claim_q && !turn_task_q && (claim_group_q == turn_group_q);
 
   // Slot allocation
   // A new chunk is only asked for when the buffer can grant it, and otherwise the Write gives
@@ -607,6 +615,7 @@ module okn_dm_to_dev
     if (pop_fire) begin
       turn_tag_q   <= pop_tag;
       turn_group_q <= pop_group;
+      turn_task_q  <= pop_task;
       turn_first_q <= pop_first;
     end
     if (turn_q == TURN_LOAD) begin
