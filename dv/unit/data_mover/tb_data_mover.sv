@@ -294,8 +294,12 @@ module tb_data_mover;
   cmd_spec_t write_queue[$];
   int read_queue[$];  // Read tags for the FTL
 
-  task automatic dispatch(input cmd_spec_t spec);
+  // With next_cycle set, a Write is enqueued on parse_dm_write in the cycle after its dispatch,
+  // and a one-chunk Read is posted in that cycle from a slot filled beforehand. The FTL model
+  // must be idle for the Read.
+  task automatic dispatch(input cmd_spec_t spec, input bit next_cycle = 1'b0);
     int tag;
+    slot_t post_slot;
     tag = spec.tag;
     if (cmds[tag].live) fail($sformatf("tag %0d dispatched while live", tag));
     cmds[tag].live = 1'b1;
@@ -325,6 +329,27 @@ module tb_data_mover;
     live_count++;
     pending_done++;
 
+    if (next_cycle && spec.is_read) begin
+      media_req_t req;
+      ftl_want_grant = 1'b1;
+      while (grants.size() == 0) @(posedge clk);
+      ftl_want_grant = 1'b0;
+      post_slot = grants.pop_front();
+      @(negedge clk);
+      for (int row = 0; row < (spec.length + 63) / 64; row++) begin
+        req.write = 1'b1;
+        req.slot = post_slot;
+        req.row = row_t'(row);
+        req.dword_en = '1;
+        for (int b = 0; b < 64; b++) req.data[b*8+:8] = ftl_pattern(tag, row * 64 + b);
+        media_access(req);
+      end
+      media_stop();
+    end
+    if (next_cycle && !spec.is_read) begin
+      while (parse_dm_write_valid || write_queue.size() != 0) @(negedge clk);
+    end
+
     @(negedge clk);
     parse_all_xfer_valid = 1'b1;
     parse_all_xfer.tag = cmd_tag_t'(tag);
@@ -337,8 +362,26 @@ module tb_data_mover;
     cmds[tag].dispatch_cycle = cycle;
     @(negedge clk);
     parse_all_xfer_valid = 1'b0;
-    if (spec.is_read) read_queue.push_back(tag);
-    else write_queue.push_back(spec);
+    if (next_cycle && spec.is_read) begin
+      ftl_nvme_rd_post_valid = 1'b1;
+      ftl_nvme_rd_post.tag   = cmd_tag_t'(tag);
+      ftl_nvme_rd_post.chunk = '0;
+      ftl_nvme_rd_post.slot  = post_slot;
+      ftl_nvme_rd_post.bytes = chunk_bytes_t'(spec.length);
+      #1;
+      if (!nvme_ftl_rd_post_ready)
+        fail($sformatf("Read post of tag %0d refused after dispatch", tag));
+      cmds[tag].first_post_cycle = cycle;
+      @(negedge clk);
+      ftl_nvme_rd_post_valid = 1'b0;
+    end else if (next_cycle) begin
+      parse_dm_write_valid = 1'b1;
+      parse_dm_write = cmd_tag_t'(tag);
+    end else if (spec.is_read) begin
+      read_queue.push_back(tag);
+    end else begin
+      write_queue.push_back(spec);
+    end
     if (!spec.is_read && spec.cancel_after_chunk >= 0) begin
       fork
         begin
@@ -1531,6 +1574,294 @@ module tb_data_mover;
     end
   end
 
+  // TURNS AROUND HOST-TO-DEVICE TASKS
+  // For each task taken and not yet served, the turns every group has had since. A task may see
+  // one turn per group, and one more for each task that was waiting ahead of it. With
+  // share_check set, a group with Writes queued sees at most one task turn between its own.
+  int unsigned task_group_turns[int][NUM_GROUPS];
+  int unsigned task_tasks_ahead[int];
+  int unsigned task_turns_max = 0;
+  int unsigned group_task_turns[NUM_GROUPS];
+  bit group_served[NUM_GROUPS];
+  bit share_check = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_to_dev.pop_fire) begin
+      int tag;
+      tag = int'(dut.u_to_dev.pop_tag);
+      if (cmds[tag].task_cmd) begin
+        if (task_group_turns.exists(tag)) begin
+          for (int g = 0; g < NUM_GROUPS; g++) begin
+            if (task_group_turns[tag][g] > task_turns_max)
+              task_turns_max = task_group_turns[tag][g];
+            if (task_group_turns[tag][g] > 1 + task_tasks_ahead[tag]) begin
+              fail($sformatf(
+                   "task of tag %0d waited %0d turns of group %0d with %0d tasks ahead",
+                   tag,
+                   task_group_turns[tag][g],
+                   g,
+                   task_tasks_ahead[tag]
+                   ));
+            end
+          end
+          task_group_turns.delete(tag);
+          task_tasks_ahead.delete(tag);
+        end
+        for (int g = 0; g < NUM_GROUPS; g++) group_task_turns[g]++;
+      end else begin
+        int g;
+        g = int'(cmds[tag].group);
+        if (int'(dut.u_to_dev.pop_group) != g) begin
+          fail($sformatf(
+               "turn of tag %0d in group %0d, dispatched in group %0d",
+               tag,
+               dut.u_to_dev.pop_group,
+               g
+               ));
+        end
+        foreach (task_group_turns[t]) task_group_turns[t][g]++;
+        if (share_check && group_served[g] && group_task_turns[g] > 1) begin
+          fail($sformatf(
+               "group %0d gave %0d turns to tasks between two of its own", g, group_task_turns[g]));
+        end
+        group_served[g] = 1'b1;
+        group_task_turns[g] = 0;
+      end
+    end
+    if (rst_n && mbx_dm_task_valid && dm_mbx_task_ready && mbx_dm_task.dir == DIR_TO_DEV) begin
+      int tag;
+      tag = int'(mbx_dm_task.tag);
+      task_tasks_ahead[tag] = task_group_turns.size();
+      for (int g = 0; g < NUM_GROUPS; g++) task_group_turns[tag][g] = 0;
+    end
+  end
+
+  // A task beside a backlog of group 0, then tasks of three commands beside Writes of four
+  // groups, group 63 among them.
+  task automatic scenario_task_turns();
+    task_spec_t t[$];
+    mbx_buf_fw_limit = (SLOT_W + 1)'(4);
+    for (int g = 0; g < NUM_GROUPS; g++) group_served[g] = 1'b0;
+    share_check = 1'b1;
+    for (int i = 0; i < 4; i++) dispatch(spec_of(1'b0, 131072, 0, 0));
+    repeat (3000) @(posedge clk);
+    task_turns_max = 0;
+    t = '{task_of(0, 4096)};
+    run_task_command(1'b0, 4096, 12'h100, t, "task_beside_group_0");
+    $display("MEASURE dm_task_turns_ahead_group_0 %0d", task_turns_max);
+
+    for (int i = 0; i < 2; i++) begin
+      dispatch(spec_of(1'b0, 65536, 12'h040, 5));
+      dispatch(spec_of(1'b0, 65536, 0, 21));
+      dispatch(spec_of(1'b0, 65536, 12'h200, 63));
+    end
+    repeat (2000) @(posedge clk);
+    task_turns_max = 0;
+    fork
+      begin
+        automatic task_spec_t w[$] = '{task_of(0, 4096), task_of(4096, 4096)};
+        run_task_command(1'b0, 8192, 12'h000, w, "tasks_beside_groups_a");
+      end
+      begin
+        automatic task_spec_t w[$] = '{task_of(0, 4096), task_of(4096, 2048)};
+        run_task_command(1'b0, 6144, 12'h1FC, w, "tasks_beside_groups_b");
+      end
+      begin
+        automatic task_spec_t w[$] = '{task_of(8192, 4096), task_of(0, 512)};
+        run_task_command(1'b0, 16384, 12'h880, w, "tasks_beside_groups_c");
+      end
+    join
+    $display("MEASURE dm_task_turns_ahead_groups %0d", task_turns_max);
+    wait_all_done(2000000);
+    share_check = 1'b0;
+    check_and_retire("task_turns");
+    if (u_buf.u_pool.fw_count_q != 0) fail("firmware slots held after the task turns");
+    mbx_buf_fw_limit = '0;
+  endtask
+
+  // DISPATCH AND THE EVENTS RIGHT AFTER IT
+  // A tag's state is written a cycle after its dispatch, so each event that reads it is made
+  // as early as its port allows.
+  task automatic cancel_at(input int tag, input int unsigned cycles);
+    repeat (cycles - 1) @(negedge clk);
+    while (cpl_dm_cancel_valid) @(negedge clk);
+    cpl_dm_cancel_valid = 1'b1;
+    cpl_dm_cancel = cmd_tag_t'(tag);
+    cmds[tag].cancelled = 1'b1;
+    @(negedge clk);
+    cpl_dm_cancel_valid = 1'b0;
+  endtask
+
+  // Cases of the scenario seen at the ports, counted so that a timing slip cannot hide one
+  int unsigned seen_post_next = 0;
+  int unsigned seen_enq_next = 0;
+  int unsigned seen_task_next = 0;
+  int unsigned seen_dispatch_after_task = 0;
+  int unsigned seen_cancel_load = 0;
+  int unsigned seen_cancel_out = 0;
+  bit dispatch_prev = 1'b0;
+  bit task_prev = 1'b0;
+  cmd_tag_t dispatch_prev_tag = '0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dispatch_prev && ftl_nvme_rd_post_valid && nvme_ftl_rd_post_ready &&
+          ftl_nvme_rd_post.tag == dispatch_prev_tag)
+        seen_post_next++;
+      if (dispatch_prev && parse_dm_write_valid && dm_parse_write_ready &&
+          parse_dm_write == dispatch_prev_tag)
+        seen_enq_next++;
+      if (dispatch_prev && mbx_dm_task_valid && dm_mbx_task_ready) seen_task_next++;
+      if (task_prev && parse_all_xfer_valid) seen_dispatch_after_task++;
+      if (cpl_dm_cancel_valid && dut.done_load && dut.done_load_tag == cpl_dm_cancel)
+        seen_cancel_load++;
+      if (cpl_dm_cancel_valid && dm_cpl_done_valid && dm_cpl_done.tag == cpl_dm_cancel)
+        seen_cancel_out++;
+      dispatch_prev <= parse_all_xfer_valid;
+      dispatch_prev_tag <= parse_all_xfer.tag;
+      task_prev <= mbx_dm_task_valid && dm_mbx_task_ready;
+    end
+  end
+
+  task automatic scenario_dispatch_next();
+    cmd_spec_t s;
+    int tag;
+    slot_t slot;
+    task_spec_t t[$];
+
+    // Writes enqueued in the cycle after dispatch, on tags last used in another group
+    for (int i = 0; i < 6; i++) begin
+      s   = spec_of(1'b0, 8192, 12'h040, 3 + i);
+      tag = s.tag;
+      dispatch(s);
+      wait_all_done(100000);
+      check_and_retire("dispatch_next_write_before");
+      s.group  = group_t'(40 + i);
+      s.offset = 12'h100 * i;
+      dispatch(s, 1'b1);
+      wait_all_done(100000);
+      check_and_retire("dispatch_next_write");
+    end
+
+    // One-chunk Reads posted in the cycle after dispatch, some cancelled three cycles after it
+    ftl_on = 1'b0;
+    while (ftl_busy) @(posedge clk);
+    for (int i = 0; i < 6; i++) begin
+      s = spec_of(1'b1, 512 + 700 * i, 12'h020 * i, i);
+      if (i % 2 == 1) begin
+        fork
+          dispatch(s, 1'b1);
+          begin
+            automatic int c = s.tag;
+            while (!parse_all_xfer_valid) @(posedge clk);
+            @(negedge clk);
+            cancel_at(c, 3);
+          end
+        join
+      end else begin
+        dispatch(s, 1'b1);
+      end
+      wait_all_done(100000);
+      check_and_retire("dispatch_next_read");
+    end
+    ftl_on = 1'b1;
+
+    // Writes cancelled three cycles after dispatch
+    for (int i = 0; i < 3; i++) begin
+      s = spec_of(1'b0, 16384, 12'h100, 7);
+      fork
+        dispatch(s);
+        begin
+          automatic int c = s.tag;
+          while (!parse_all_xfer_valid) @(posedge clk);
+          @(negedge clk);
+          cancel_at(c, 3);
+        end
+      join
+      wait_all_done(100000);
+      check_and_retire("dispatch_cancel_write");
+    end
+
+    // A cancel in the cycle a Read's done is loaded, and in the cycle it is sent
+    for (int i = 0; i < 2; i++) begin
+      s = spec_of(1'b1, 4096, 12'h000, 2);
+      dispatch(s);
+      fork
+        begin
+          automatic int c = s.tag;
+          @(negedge clk);
+          if (i == 0) while (!(dut.done_load && int'(dut.done_load_tag) == c)) @(negedge clk);
+          else while (!(dm_cpl_done_valid && int'(dm_cpl_done.tag) == c)) @(negedge clk);
+          cpl_dm_cancel_valid = 1'b1;
+          cpl_dm_cancel = cmd_tag_t'(c);
+          cmds[c].cancelled = 1'b1;
+          @(negedge clk);
+          cpl_dm_cancel_valid = 1'b0;
+        end
+      join
+      wait_all_done(100000);
+      check_and_retire("cancel_meets_done");
+    end
+
+    // A cancel on a reused tag whose earlier done was the last one loaded
+    ftl_on = 1'b0;
+    while (ftl_busy) @(posedge clk);
+    tag = s.tag;
+    s = spec_of(1'b1, 8192, 12'h040, 2);
+    s.tag = tag;
+    fork
+      dispatch(s);
+      begin
+        while (!parse_all_xfer_valid) @(posedge clk);
+        @(negedge clk);
+        cancel_at(tag, 3);
+      end
+    join
+    read_queue.delete();
+    wait_all_done(100000);
+    check_and_retire("cancel_reused_tag");
+    ftl_on = 1'b1;
+
+    // A task taken in the cycle after a fast-path dispatch, and a dispatch in the cycle after a
+    // task, in both directions
+    mbx_buf_fw_limit = (SLOT_W + 1)'(4);
+    for (int i = 0; i < 4; i++) begin
+      tag = alloc_tag();
+      task_command(tag, i >= 2, 8192, 12'h0C0);
+      fw_alloc(slot);
+      s = spec_of(i % 2 == 0, 8192, 12'h040, 9);
+      if (i < 2) begin
+        fork
+          dispatch(s);
+          post_task(tag, 4096, 4096, slot);
+        join
+      end else begin
+        fork
+          post_task(tag, 4096, 4096, slot);
+          begin
+            do @(posedge clk); while (!(mbx_dm_task_valid && dm_mbx_task_ready));
+            dispatch(s);
+          end
+        join
+      end
+      while (!cmds[tag].done) @(posedge clk);
+      while (writes.size() != 0) @(posedge clk);
+      check_task(tag, STATUS_SUCCESS, "task_next_to_dispatch");
+      fw_free(slot);
+      retire_task_command(tag);
+      wait_all_done(100000);
+      check_and_retire("dispatch_next_to_task");
+    end
+    mbx_buf_fw_limit = '0;
+    $display("MEASURE dm_dispatch_next_cases post %0d enqueue %0d task %0d dispatch %0d cancel %0d %0d",
+             seen_post_next, seen_enq_next, seen_task_next, seen_dispatch_after_task,
+             seen_cancel_load, seen_cancel_out);
+    if (seen_post_next < 6 || seen_enq_next < 6 || seen_task_next < 2 ||
+        seen_dispatch_after_task < 2 || seen_cancel_load < 1 || seen_cancel_out < 1) begin
+      fail("dispatch_next: a case was not reached in the cycle it needs");
+    end
+  endtask
+
   // Drops every request the host, PRP and FTL models hold, as a controller reset makes them.
   task automatic forget_all();
     reads.delete();
@@ -1690,6 +2021,8 @@ module tb_data_mover;
     if (only == "" || only == "quiesce") scenario_quiesce();
     if (only == "" || only == "reset") scenario_reset();
     if (only == "" || only == "tasks") scenario_tasks();
+    if (only == "" || only == "task_turns") scenario_task_turns();
+    if (only == "" || only == "dispatch_next") scenario_dispatch_next();
     if (only == "wstream") scenario_throughput(1'b0, 12'h140);
     if (only == "" || only == "throughput") begin
       scenario_throughput(1'b1, 12'h000);
