@@ -532,6 +532,28 @@ in four tasks, host-to-device tasks at a PRP1 offset of 1FCh, tasks of a
 list read error, a list entry with an offset, and a host read error. It
 checks each task's status and data, that no task chunk reaches the FTL or
 ``dm_cpl_done``, and that every firmware slot is back at the end.
+
+The ``task_turns`` scenario queues four 128 KB Writes in group 0 and posts
+one host-to-device task beside them. It then queues Writes in groups 5, 21
+and 63 and posts the tasks of three commands at once. A monitor counts,
+for each task, the turns of every group from the cycle the task is taken
+to its own turn, and allows one plus one for each task waiting ahead. It
+also checks that no group sees more than one task turn between two of its
+own, and that every Write turn is in the group the Write was dispatched
+in.
+
+The ``dispatch_next`` scenario makes each event that reads a tag's state as
+soon after the dispatch as its port allows:
+
+- Write enqueues in D+1, on tags last used in another group
+- one-chunk Read posts in D+1, half of them cancelled in D+3
+- Write cancels in D+3
+- a cancel in the cycle a done is loaded, and in the cycle it is sent
+- a cancel of a reused tag whose earlier done was the last one loaded
+- a task taken in the cycle after a fast-path dispatch, and a dispatch in
+  the cycle after a task, in both directions
+
+Counters at the ports check that every case was reached in its cycle.
 For the Write stream the FTL releases slots without reading them, and the
 host returns reads oldest first.
 
@@ -556,6 +578,12 @@ host returns reads oldest first.
    * - other tenant's turns ahead of a 4 KB Write
      - 0
      - at most 1
+   * - group 0 turns ahead of a task, group 0 backlogged
+     - 0
+     - at most 1
+   * - turns of one group ahead of a task, three tasks posted at once
+     - at most 3
+     - 1 plus the tasks waiting ahead
    * - buffer accesses, both sides always asking
      - 2001 host and 2000 media in 4000 cycles
      - one per side every second cycle
@@ -563,8 +591,9 @@ host returns reads oldest first.
      - 3556 FTL and 445 window in 4000 cycles
      - at least 8 of 9 for the FTL
 
-The data mover figures were run again with the firmware tasks in place, on
-seed 11 only, and did not change. The stream rates run from the first data
+The data mover figures were run again on seeds 1 to 5 after the tasks got
+their own Write member and the dispatch was registered, and did not
+change. The stream rates run from the first data
 beat to the last. At the top level
 the FTL's own media reads share the buffer with Write landing, and the two
 together need the whole buffer.

@@ -181,10 +181,8 @@ missing feature is listed here with its reason.
 - The first firmware task of a command with a PRP list, or a task that goes
   back in the list, can hold the PRP engine, and the fast-path lookups of
   every tenant behind it, for one host round trip (FT-01 in
-  `doc/design_review.rst`). Host-to-device tasks take their turns in the
-  Write scheduler as group 0, so they wait behind the Writes of that group.
-  The FTL share test reaches only four or five firmware tasks during the
-  Reads, so it does not saturate the window.
+  `doc/design_review.rst`). The FTL share test reaches only four or five
+  firmware tasks during the Reads, so it does not saturate the window.
 - One queue with a 2 us host latency gets at most eight commands per fetch
   round trip, and the round trip is longer than 8 x 144 cycles, so a
   contract of one command per 144 cycles is 2.14% slow
