@@ -76,7 +76,9 @@ The timing below rests on one rule of ``okn_parse``. Its ``nvme_ftl_cmd``
 and ``parse_dm_write`` of a tag must leave at least one cycle after
 ``parse_all_xfer`` of that tag. The bound checker asserts that no context
 read and no group RAM read addresses the tag in the dispatch register in
-the cycle it writes, except the group read that takes the bypass.
+the cycle it writes, except the group read that takes the bypass, and
+that parse sends no FTL post or Write enqueue of a tag in its dispatch
+cycle.
 
 .. list-table:: Per-tag writes
    :header-rows: 1
@@ -554,6 +556,9 @@ soon after the dispatch as its port allows:
   the cycle after a task, in both directions
 
 Counters at the ports check that every case was reached in its cycle.
+The ``error_order`` scenario forces two error reports of one Write onto the
+report nets in consecutive cycles and checks that the first decides the
+status.
 For the Write stream the FTL releases slots without reading them, and the
 host returns reads oldest first.
 

@@ -503,16 +503,17 @@ first.
        checker asserts that no context or group read meets the write of
        the dispatch register, except the bypassed group read.
      - unit_data_mover (dispatch_next, Read posts and Write enqueues in
-       D+1), a_ctx_read_after_dispatch and a_group_read_after_dispatch in
-       every data mover and top-level run
+       D+1), and the checker's a_rd_post_after_dispatch,
+       a_write_enq_after_dispatch, a_ctx_read_after_dispatch and
+       a_dev_ctx_read_after_dispatch in every data mover and top-level run
    * - DM-04
      - The first-error rule did not say when the test is made. Tested as a
        report is raised, a second report a cycle after the first would set
        both bits, and the later Invalid PRP Offset would win.
      - low
      - The test is made in the write cycle against the bits then.
-     - unit_data_mover (errors, one report per command). Two reports in
-       consecutive cycles are not forced by any test.
+     - unit_data_mover (error_order, two reports of one Write forced onto
+       the report nets in consecutive cycles)
    * - DM-05
      - The note did not say whether the new registers are cleared. A
        dispatch register loaded in the clear cycle could start a turn

@@ -195,6 +195,11 @@ module okn_data_mover_chk
       host_ctx_rd_en && dispatch_valid_q && (dispatch_dir_q == DIR_TO_HOST) |->
       host_ctx_rd_tag != dispatch_tag_q);
 
+  a_dev_ctx_read_after_dispatch :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      sched_pop_fire && dispatch_valid_q && (dispatch_dir_q == DIR_TO_DEV) |->
+      sched_pop_tag != dispatch_tag_q);
+
   a_cancel_after_dispatch :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
       cpl_dm_cancel_valid && dispatch_valid_q |-> cpl_dm_cancel != dispatch_tag_q);

@@ -1862,6 +1862,51 @@ module tb_data_mover;
     end
   endtask
 
+  // ERROR ORDER
+  // Two error reports of one Write in consecutive cycles, a read error and then an Invalid PRP
+  // Offset, are forced onto the report nets before any real read returns. The first must decide
+  // the status. The page named for read errors lies past the transfer, so the host injects none.
+  task automatic scenario_error_order();
+    cmd_spec_t s;
+    for (int i = 0; i < 2; i++) begin
+      s = spec_of(1'b0, 8192, 12'h100, 4);
+      s.read_err_page = MAX_PAGES;
+      dispatch(s);
+      repeat (2) @(negedge clk);
+      if (i == 0) begin
+        force dut.dev_err_read_valid = 1'b1;
+        force dut.dev_err_read_tag = cmd_tag_t'(s.tag);
+        @(negedge clk);
+        release dut.dev_err_read_valid;
+        release dut.dev_err_read_tag;
+        force dut.dev_err_prp_valid = 1'b1;
+        force dut.dev_err_prp_tag = cmd_tag_t'(s.tag);
+        force dut.dev_err_prp_offs = 1'b1;
+        @(negedge clk);
+        release dut.dev_err_prp_valid;
+        release dut.dev_err_prp_tag;
+        release dut.dev_err_prp_offs;
+      end else begin
+        force dut.dev_err_prp_valid = 1'b1;
+        force dut.dev_err_prp_tag = cmd_tag_t'(s.tag);
+        force dut.dev_err_prp_offs = 1'b0;
+        @(negedge clk);
+        release dut.dev_err_prp_valid;
+        release dut.dev_err_prp_tag;
+        release dut.dev_err_prp_offs;
+        force dut.dev_err_prp_valid = 1'b1;
+        force dut.dev_err_prp_tag = cmd_tag_t'(s.tag);
+        force dut.dev_err_prp_offs = 1'b1;
+        @(negedge clk);
+        release dut.dev_err_prp_valid;
+        release dut.dev_err_prp_tag;
+        release dut.dev_err_prp_offs;
+      end
+      wait_all_done(100000);
+      check_and_retire("error_order");
+    end
+  endtask
+
   // Drops every request the host, PRP and FTL models hold, as a controller reset makes them.
   task automatic forget_all();
     reads.delete();
@@ -2023,6 +2068,7 @@ module tb_data_mover;
     if (only == "" || only == "tasks") scenario_tasks();
     if (only == "" || only == "task_turns") scenario_task_turns();
     if (only == "" || only == "dispatch_next") scenario_dispatch_next();
+    if (only == "" || only == "error_order") scenario_error_order();
     if (only == "wstream") scenario_throughput(1'b0, 12'h140);
     if (only == "" || only == "throughput") begin
       scenario_throughput(1'b1, 12'h000);
