@@ -664,6 +664,8 @@ Known limits
   fetched ahead for it, such as a cancelled Read or a command with a bad
   list entry, leaves that window marked until its tag is dispatched again.
 - Before placement at the slow corner ``okn_data_mover`` meets 1739 ps with
-  172 ps of slack (``syn/run_flow.sh unit okn_data_mover``). The worst
-  path runs from ``rd_dm_req_ready`` through the read issue to the pending
-  read counts of the chunk records. No layout of the unit has been run.
+  157 ps of slack, in 135,537 cells and 45 register file macros
+  (``syn/run_flow.sh unit okn_data_mover``). The worst path runs from
+  ``rd_dm_req_ready`` through the read issue to the pending read counts of
+  the chunk records. The per-tag decodes are no longer among the worst
+  paths. No layout of the unit has been run.

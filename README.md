@@ -136,9 +136,10 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 Timing at the slow corner is in `doc/implementation.rst`. Synthesized alone
 before placement (`syn/run_flow.sh unit NAME`), `okn_queue_arb` meets
 1739 ps by 98 ps, `okn_regulator` by 71 ps, `okn_cpl` by 147 ps,
-`okn_intr` by 527 ps and `okn_fw_mailbox` by 277 ps. `okn_prp` (278 ps)
-and `okn_data_mover` (67 ps) were last synthesized alone before the
-firmware data tasks were added to them. The whole block at release sizes (`make synth`) has
+`okn_intr` by 527 ps, `okn_fw_mailbox` by 277 ps and `okn_data_mover` by
+157 ps (135,537 cells and 45 register file macros, with the firmware tasks
+and the registered dispatch). `okn_prp` (278 ps) was last synthesized alone
+before the firmware data tasks were added to it. The whole block at release sizes (`make synth`) has
 729,817 cells and 336 macros, against 888,108 cells before its queue state
 and per-unit arrays moved to RAM. The block is laid out unit by unit at
 release sizes (`make pnr`), because even at reduced sizes it is far past
@@ -159,7 +160,8 @@ missing feature is listed here with its reason.
   1739 ps before placement by 641 ps, with 5,899 failing endpoints in three
   units. The command table's read address reaches its 64 macros through
   one unbuffered net (-641 ps), the parse dispatch decodes its tag straight
-  into the data mover's per-tag task vector (-422 ps), and the regulator's
+  into the data mover's per-tag task vector (-422 ps, since registered in
+  the data mover first), and the regulator's
   background group pick with the controller clear misses by 343 ps under
   the area script. That run predates the split of the mailbox, and the
   current sources have not been synthesized as a whole. Two whole-block
