@@ -667,5 +667,7 @@ Known limits
   157 ps of slack, in 135,537 cells and 45 register file macros
   (``syn/run_flow.sh unit okn_data_mover``). The worst path runs from
   ``rd_dm_req_ready`` through the read issue to the pending read counts of
-  the chunk records. The per-tag decodes are no longer among the worst
-  paths. No layout of the unit has been run.
+  the chunk records. The worst paths into the per-tag vectors have 720 to
+  850 ps of slack, except the cancel bit, still decoded in the cycle of
+  ``cpl_dm_cancel``, with 330 ps (OpenSTA on the same netlist). No layout
+  of the unit has been run.
