@@ -74,11 +74,10 @@ under ``ctrl_all_quiesce``, so nothing is lost in practice.
 
 The timing below rests on one rule of ``okn_parse``. Its ``nvme_ftl_cmd``
 and ``parse_dm_write`` of a tag must leave at least one cycle after
-``parse_all_xfer`` of that tag. The bound checker asserts that no context
-read and no group RAM read addresses the tag in the dispatch register in
-the cycle it writes, except the group read that takes the bypass, and
-that parse sends no FTL post or Write enqueue of a tag in its dispatch
-cycle.
+``parse_all_xfer`` of that tag. The bound checker asserts that no FTL post
+or Write enqueue of a tag comes in its dispatch cycle, and that no context
+read addresses the tag in the dispatch register in the cycle it writes. A
+group RAM read in that cycle takes the bypass.
 
 .. list-table:: Per-tag writes
    :header-rows: 1
