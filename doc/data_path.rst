@@ -27,7 +27,7 @@ and the slot pool.
    * - okn_dm_write_post
      - Write chunk records, FTL posts, frees after a cancel
    * - okn_dm_write_sched
-     - waiting Writes per group, round robin over groups
+     - waiting Writes per group and firmware tasks, round robin over both
    * - okn_dm_land
      - R beat pairing and buffer writes of Write data
    * - okn_stage_buf
@@ -41,15 +41,129 @@ Per-tag state
 Every command with data gets a context at dispatch (``parse_all_xfer``).
 Each path keeps its own context RAM indexed by tag, holding the PRP1 offset
 and length (and the AWID for Reads), so the two paths never share a RAM
-port. The top keeps five bits per tag in flops: active, Read, cancelled,
-Data Transfer Error and Invalid PRP Offset. Dispatch writes all five, so a
-reused tag starts clean. The first error of a command wins, and the done
-status is read from these bits when the done is loaded into the output
-register.
+port. The top keeps six bits per tag in flops: active, task, Read,
+cancelled, Data Transfer Error and Invalid PRP Offset. Dispatch writes all
+six, so a reused tag starts clean. The first error of a command wins, and
+the done status is read from these bits when the done is loaded into the
+output register.
 
-A command is done exactly once. The active bit clears when its done is
-loaded, and a cancel for a tag that is no longer active is ignored. This
-covers a cancel that crosses the done on its way to okn_cpl.
+A command is done exactly once. The active bit clears when its done has
+been loaded, and a cancel for a tag that is no longer active is ignored.
+This covers a cancel that crosses the done on its way to okn_cpl.
+
+The dispatch is registered before it is decoded. A parse dispatch or a
+firmware task taken in cycle D is held in one dispatch register: tag,
+direction, length (the task end for a task), PRP1 offset, AWID, group, a
+task bit, and the task's first chunk and slot. In D+1 every write of the
+dispatch takes all of these from the register, never from the ports: the
+six bits, the context RAM of its direction, the group RAM of a Write, and
+the enqueue register of a host-to-device task. Error reports are
+registered the same way, and the active bit is cleared from the done
+output register while that register is valid. Every decode into the
+1,024-entry vectors therefore starts from flops, with no select in front
+of it.
+
+The error test ("unless one is set already") is made in the write cycle,
+against the bits as they are then. Two reports of one command in
+consecutive cycles therefore keep the first.
+
+The dispatch register, the three error registers and the enqueue register
+are reset by ``rst_n`` and cleared by ``ctrl_all_clear``. Whatever they hold
+in the clear cycle is not written. Parse and the mailbox dispatch nothing
+under ``ctrl_all_quiesce``, so nothing is lost in practice.
+
+The timing below rests on one rule of ``okn_parse``. Its ``nvme_ftl_cmd``
+and ``parse_dm_write`` of a tag must leave at least one cycle after
+``parse_all_xfer`` of that tag. The bound checker asserts that no FTL post
+or Write enqueue of a tag comes in its dispatch cycle, and that no context
+read addresses the tag in the dispatch register in the cycle it writes. A
+group RAM read in that cycle takes the bypass.
+
+.. list-table:: Per-tag writes
+   :header-rows: 1
+
+   * - Event (cycle it is raised)
+     - Writes (cycle)
+   * - dispatch or task taken (D)
+     - six bits, context RAM, group RAM (D+1)
+   * - PRP error of a Read chunk, PRP error or read error of a Write chunk (E)
+     - error bit, unless one is set already (E+1)
+   * - done loaded into the output register (L)
+     - active bit cleared (L+1)
+   * - ``cpl_dm_cancel`` taken (C)
+     - cancel bit (C)
+
+Every reader of this state comes late enough to see the write, with one
+bypass:
+
+.. list-table:: Readers after a write
+   :header-rows: 1
+
+   * - Write
+     - Reader
+     - Earliest read
+     - Why no update is lost
+   * - dispatch, Read context
+     - planner of the first chunk
+     - D+2
+     - The FTL sees the command at D+1 at the earliest (``nvme_ftl_cmd``
+       leaves parse a cycle after dispatch), so its post enters the ring
+       at D+1 and the context is read at D+2. A device-to-host task enters
+       the ring from its own post register at D+1. The RAM returns data
+       written in the cycle before the read.
+   * - dispatch, group RAM
+     - Write enqueue (``parse_dm_write``)
+     - D+1
+     - A read in D+1 takes the group from the dispatch register (bypass).
+       Parse sends the tag at D+3 today.
+   * - dispatch, Write context
+     - turn load
+     - D+4
+     - The tag has to be enqueued and picked first.
+   * - dispatch, active and Read bits
+     - cancel
+     - D+3
+     - The FTL completes at D+1 at the earliest, and okn_cpl raises the
+       cancel two cycles after it takes the completion.
+   * - dispatch, cancel and error bits
+     - planner (PLAN_CALC), turn (CALC, DECIDE), post pick
+     - D+4
+     - Each comes at least two cycles after the context read above.
+   * - dispatch, task bit
+     - done output register, Write post port
+     - after the chunk has moved
+     -
+   * - error bit
+     - done load of the command
+     - E+3
+     - A Read PRP error reaches the done through the drop descriptor and
+       its FIFO. A Write's done follows its final post.
+   * - error bit
+     - ``error`` of the Write post of the same chunk
+     - E+3
+     - The record turns postable a cycle after its mark or its last land,
+       and the post pick is registered.
+   * - error bit
+     - next chunk of the same command
+     - E+4
+     - The planner and the turn engine read the bits two cycles after
+       they start a chunk.
+   * - done, active bit
+     - cancel of the same tag
+     - L+1
+     - A cancel in L that matches the tag being loaded, or in L+1 that
+       matches the tag in the output register while it is valid, is
+       ignored (bypass).
+   * - cancel bit
+     - planner, turn, post pick
+     - C+1
+     - Read from flops.
+
+Two writes to one tag in one cycle are resolved as follows. A dispatch
+wins over every other write, because the tag's previous command has
+finished. Two error reports of one Write in one cycle set both bits, and
+Invalid PRP Offset is then reported. A cancel and the active bit cleared
+for the same tag cannot both take effect, because the cancel is ignored.
 
 Read direction
 --------------
@@ -86,9 +200,12 @@ Write direction
 ---------------
 
 New Write tags from ``parse_dm_write`` are put on the list of their group
-(tenant). Each group has head and tail flops, and a next-pointer RAM indexed
-by tag links the list. The turn engine takes the head of the next group
-that has waiting Writes, round robin, and handles one chunk of it:
+(tenant), and host-to-device firmware tasks on a list of their own. The
+scheduler therefore has 65 members, the 64 groups and the task list, which
+comes after group 63 in the round robin order. Each member has head and
+tail flops, and a next-pointer RAM indexed by tag links the lists. The turn
+engine takes the head of the next member that has work waiting, round
+robin, and handles one chunk of it:
 
 #. Read the context and the Write's progress (next chunk, carried slot,
    slot of the previous chunk) from two RAMs.
@@ -102,9 +219,12 @@ that has waiting Writes, round robin, and handles one chunk of it:
 #. Write the progress back and return the Write to the head of its group,
    or retire it after its last chunk.
 
-A Write keeps the head of its group until its last chunk, and groups take
+A Write keeps the head of its group until its last chunk, and members take
 turns. A 4 KB Write of one tenant therefore waits for at most one chunk of
-each other active tenant. Serving the Writes of one tenant in order, rather
+each other active tenant, and for at most one task. A task is a single
+chunk, so the task list gives up its head after every turn, and tasks are
+served one per round in the order they were taken. While a task waits, a
+round has one turn per busy group and one for firmware. Serving the Writes of one tenant in order, rather
 than rotating them, keeps the number of carried slots to one per active
 tenant. Rotating them held one idle slot per waiting Write, and with eight
 Writes queued the write slots ran out.
@@ -124,18 +244,26 @@ up to three rounds that way. Carried slots are taken with
 ``dm_buf_alloc_cont`` = 1 and are never held back by a claim.
 
 The pick is made a cycle ahead of the turn. Each cycle the scheduler
-searches the busy groups at or after the round robin pointer, and all busy
-groups for the wrap. Each search finds the first busy group in every block
-of eight and then the first block. The picked group and the head tag of
+searches the busy members at or after the round robin pointer, and all busy
+members for the wrap. Each search finds the first busy member in every block
+of eight and then the first block. The 65 members fill nine blocks, the
+last holding the task list alone. The picked member and the head tag of
 its list are registered, so the RAM reads of a turn are addressed from
 flops. Two cases need care:
 
 - A requeued Write belongs to the group served last, which the pointer has
-  just passed. Its group is picked only when no other group waits, and the
-  requeued tag becomes the registered head.
-- An enqueue that makes a group busy can land anywhere in the order, and a
+  just passed. Its group is picked only when no other member waits, and the
+  requeued tag becomes the registered head. A waiting task is such a
+  member, so it goes before the requeued Write.
+- An enqueue that makes a member busy can land anywhere in the order, and a
   pop updates its list a cycle late. The registered pick is not used in the
   cycle after such an enqueue, nor in the two cycles after a pop.
+
+The member index is seven bits wide, and the scheduler returns a task
+flag with every pop. The turn engine keeps the flag and uses the group of a
+task turn nowhere. A task turn never sets or waits for the slot claim,
+because it brings its own slot. A task is never requeued, since its chunk is the last of its
+transfer and it never gives up its turn for lack of a slot.
 
 A turn lasts at least five cycles, so the unused cycles cost no throughput.
 A Write that arrives at an idle scheduler starts one cycle later than it
@@ -486,14 +614,19 @@ Device to host
   The dispatch cycle loads a one-entry post register with {tag, chunk,
   slot, bytes}. From the next cycle it is offered to the Read ring ahead of
   ``ftl_nvme_rd_post``, which is held not ready while it waits. The planner
-  reads the context two or more cycles after the dispatch wrote it, so no
-  bypass is needed. The beat generator frees the slot as usual, and the
+  reads the context in D+2 at the earliest, a cycle after the dispatch
+  register wrote it, so no bypass is needed. The beat generator frees the slot as usual, and the
   pool ignores the free because firmware owns the slot.
 
 Host to device
-  The dispatch cycle loads a one-entry enqueue register with the tag. The
-  enqueue stage takes it ahead of ``parse_dm_write`` (which waits a cycle)
-  and puts it on the list of group 0 without a group RAM read. The write
+  The dispatch register loads a one-entry enqueue register with the tag in
+  D+1, and no further task is taken while either holds one. The enqueue
+  stage takes it ahead of ``parse_dm_write`` (which waits a cycle) and puts
+  it on the task list without a group RAM read. The turn of a task that
+  finds the list empty comes after at most one turn of each group with
+  Writes waiting, the turn in progress aside. A turn given up for lack of
+  a slot counts as one. The task's reads then wait for read tags like any
+  Write. The write
   context RAM has three more fields, written at every dispatch: task,
   first chunk and slot. When a task's first turn loads its state it starts
   from the first chunk instead of chunk 0, and in the allocation stage it
@@ -611,6 +744,31 @@ in four tasks, host-to-device tasks at a PRP1 offset of 1FCh, tasks of a
 list read error, a list entry with an offset, and a host read error. It
 checks each task's status and data, that no task chunk reaches the FTL or
 ``dm_cpl_done``, and that every firmware slot is back at the end.
+
+The ``task_turns`` scenario queues four 128 KB Writes in group 0 and posts
+one host-to-device task beside them. It then queues Writes in groups 5, 21
+and 63 and posts the tasks of three commands at once. A monitor counts,
+for each task, the turns of every group from the cycle the task is taken
+to its own turn, and allows one plus one for each task waiting ahead. It
+also checks that no group sees more than one task turn between two of its
+own, and that every Write turn is in the group the Write was dispatched
+in.
+
+The ``dispatch_next`` scenario makes each event that reads a tag's state as
+soon after the dispatch as its port allows:
+
+- Write enqueues in D+1, on tags last used in another group
+- one-chunk Read posts in D+1, half of them cancelled in D+3
+- Write cancels in D+3
+- a cancel in the cycle a done is loaded, and in the cycle it is sent
+- a cancel of a reused tag whose earlier done was the last one loaded
+- a task taken in the cycle after a fast-path dispatch, and a dispatch in
+  the cycle after a task, in both directions
+
+Counters at the ports check that every case was reached in its cycle.
+The ``error_order`` scenario forces two error reports of one Write onto the
+report nets in consecutive cycles and checks that the first decides the
+status.
 For the Write stream the FTL releases slots without reading them, and the
 host returns reads oldest first.
 
@@ -635,6 +793,12 @@ host returns reads oldest first.
    * - other tenant's turns ahead of a 4 KB Write
      - 0
      - at most 1
+   * - group 0 turns ahead of a task, group 0 backlogged
+     - 0
+     - at most 1
+   * - turns of one group ahead of a task, three tasks posted at once
+     - at most 3
+     - 1 plus the tasks waiting ahead
    * - buffer accesses, both sides always asking
      - 2001 host and 2000 media in 4000 cycles
      - one per side every second cycle
@@ -642,8 +806,9 @@ host returns reads oldest first.
      - 3556 FTL and 445 window in 4000 cycles
      - at least 8 of 9 for the FTL
 
-The data mover figures were run again with the firmware tasks in place, on
-seed 11 only, and did not change. The stream rates run from the first data
+The data mover figures were run again on seeds 1 to 5 after the tasks got
+their own Write member and the dispatch was registered, and did not
+change. The stream rates run from the first data
 beat to the last. At the top level
 the FTL's own media reads share the buffer with Write landing, and the two
 together need the whole buffer.
@@ -734,6 +899,10 @@ Known limits
   They then take windows marked ahead that no lookup reads until the tag
   is dispatched once more.
 - Before placement at the slow corner ``okn_data_mover`` meets 1739 ps with
-  172 ps of slack (``syn/run_flow.sh unit okn_data_mover``). The worst
-  path runs from ``rd_dm_req_ready`` through the read issue to the pending
-  read counts of the chunk records. No layout of the unit has been run.
+  157 ps of slack, in 135,537 cells and 45 register file macros
+  (``syn/run_flow.sh unit okn_data_mover``). The worst path runs from
+  ``rd_dm_req_ready`` through the read issue to the pending read counts of
+  the chunk records. The worst paths into the per-tag vectors have 720 to
+  850 ps of slack, except the cancel bit, still decoded in the cycle of
+  ``cpl_dm_cancel``, with 330 ps (OpenSTA on the same netlist). No layout
+  of the unit has been run.

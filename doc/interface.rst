@@ -723,6 +723,18 @@ Tasks
   tasks hold list entries at a time, and the others wait their turn. A
   list read that fails ends the task with result 1, as for a data read.
 
+  Host-to-device tasks share the Write path with fast-path Writes. The
+  path gives turns of one 4 KB chunk, round robin over 65 members: the 64
+  regulator groups, each with its Writes in arrival order, and firmware,
+  whose member comes after group 63 and serves one task per turn in the
+  order the tasks were taken. A turn given up for lack of a staging slot
+  counts as a turn. The turn of a task that finds no other task waiting
+  comes after at most one turn of each group with Writes waiting, besides
+  the turn in progress, and each task waiting ahead of it adds at most one
+  turn per group. While firmware has a task waiting, a round has one turn
+  for each busy group and one for firmware. A task's reads then wait for
+  free read tags like those of any Write.
+
   The block keeps the PRP list position of the last eight commands that
   had tasks. A task whose tag, TASK_XFER and offset continue one of them
   (same tag and TASK_XFER, offset above that of the previous task)
@@ -1004,6 +1016,12 @@ Where requests meet
      - refused with SLVERR; firmware posts it again after the done event
    * - TASK_POST and a fast-path dispatch in one cycle
      - the dispatch goes first and the task starts a cycle later
+   * - a host-to-device task and fast-path Writes of any groups waiting
+       for the Write path at once
+     - turns go round robin over the groups and firmware, firmware after
+       group 63; with no other task waiting, the task's turn comes after at
+       most one turn of each group with Writes waiting, besides the turn in
+       progress
    * - a controller reset and a TASK_POST write
      - the task is taken if it passes its checks and is discarded with
        result 3 after the clear

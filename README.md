@@ -136,9 +136,10 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 Timing at the slow corner is in `doc/implementation.rst`. Synthesized alone
 before placement (`syn/run_flow.sh unit NAME`), `okn_queue_arb` meets
 1739 ps by 98 ps, `okn_regulator` by 178 ps (304 ps with the area script), `okn_cpl` by 147 ps,
-`okn_intr` by 527 ps, and `okn_fw_mailbox` by 380 ps and `okn_prp` by
-25 ps, both with the task windows. `okn_data_mover` (67 ps) was last
-synthesized alone before the firmware data tasks were added to it. The whole block at release sizes (`make synth`) has
+`okn_intr` by 527 ps, `okn_fw_mailbox` by 380 ps and `okn_prp` by 25 ps,
+both with the task windows, and `okn_data_mover` by 157 ps (135,537 cells
+and 45 register file macros, with the firmware tasks and the registered
+dispatch). The whole block at release sizes (`make synth`) has
 729,817 cells and 336 macros, against 888,108 cells before its queue state
 and per-unit arrays moved to RAM. The block is laid out unit by unit at
 release sizes (`make pnr`), because even at reduced sizes it is far past
@@ -163,7 +164,8 @@ missing feature is listed here with its reason.
   (-495 ps), and the wrapper buffers now remove that net. The regulator's
   background pick with the controller clear misses by 298 ps, and the unit
   now meets timing alone under both scripts. The parse dispatch decodes its
-  tag straight into the data mover's per-tag task vector (-422 ps). The
+  tag straight into the data mover's per-tag task vector (-422 ps), and
+  the data mover now registers the dispatch first. The
   paths are listed in `doc/implementation.rst`.
 - Only four units are laid out. `okn_axi_wr_mux` passes clock tree
   synthesis with 23 hold buffers under the current SDC but was stopped in
@@ -183,10 +185,8 @@ missing feature is listed here with its reason.
   three list reads in a row before it moves data, and at most two tasks
   wait for or hold list windows in `okn_prp` at a time (TW-02 in
   `doc/design_review.rst`). Fast-path lookups no longer wait behind them.
-  Host-to-device tasks take their turns in the Write scheduler as group 0,
-  so they wait behind the Writes of that group. The FTL share test reaches
-  only four or five firmware tasks during the Reads, so it does not
-  saturate the window.
+  The FTL share test reaches only four or five firmware tasks during the
+  Reads, so it does not saturate the window.
 - One queue with a 2 us host latency gets at most eight commands per fetch
   round trip, and the round trip is longer than 8 x 144 cycles, so a
   contract of one command per 144 cycles is 2.14% slow
