@@ -136,9 +136,10 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 Timing at the slow corner is in `doc/implementation.rst`. Synthesized alone
 before placement (`syn/run_flow.sh unit NAME`), `okn_queue_arb` meets
 1739 ps by 98 ps, `okn_regulator` by 178 ps (304 ps with the area script), `okn_cpl` by 147 ps,
-`okn_intr` by 527 ps and `okn_fw_mailbox` by 277 ps. `okn_prp` (278 ps)
-and `okn_data_mover` (67 ps) were last synthesized alone before the
-firmware data tasks were added to them. The whole block at release sizes (`make synth`) has
+`okn_intr` by 527 ps, `okn_fw_mailbox` by 380 ps and `okn_prp` by 25 ps,
+both with the task windows, and `okn_data_mover` by 157 ps (135,537 cells
+and 45 register file macros, with the firmware tasks and the registered
+dispatch). The whole block at release sizes (`make synth`) has
 729,817 cells and 336 macros, against 888,108 cells before its queue state
 and per-unit arrays moved to RAM.
 The block is laid out unit by unit (`make pnr`), because even at reduced
@@ -167,7 +168,8 @@ missing feature is listed here with its reason.
   (-495 ps), and the wrapper buffers now remove that net. The regulator's
   background pick with the controller clear misses by 298 ps, and the unit
   now meets timing alone under both scripts. The parse dispatch decodes its
-  tag straight into the data mover's per-tag task vector (-422 ps). The
+  tag straight into the data mover's per-tag task vector (-422 ps), and
+  the data mover now registers the dispatch first. The
   paths are listed in `doc/implementation.rst`.
 - Three of the 14 units of `okn_top` are laid out, and `make pnr` has not
   been run as a whole. `okn_stage_buf` stops at clock tree synthesis,
@@ -191,11 +193,10 @@ missing feature is listed here with its reason.
 - The per-tag join flags of `okn_cpl` (6,144 flops) and the tag vectors of
   `okn_data_mover` stay in flops. Each is set by up to three events in one
   cycle, two of them without a ready, and a wrapped RAM has one write port.
-- The first firmware task of a command with a PRP list, or a task that goes
-  back in the list, can hold the PRP engine, and the fast-path lookups of
-  every tenant behind it, for one host round trip (FT-01 in
-  `doc/design_review.rst`). Host-to-device tasks take their turns in the
-  Write scheduler as group 0, so they wait behind the Writes of that group.
+- A firmware task whose PRP list entries are not cached waits for up to
+  three list reads in a row before it moves data, and at most two tasks
+  wait for or hold list windows in `okn_prp` at a time (TW-02 in
+  `doc/design_review.rst`). Fast-path lookups no longer wait behind them.
   The FTL share test reaches only four or five firmware tasks during the
   Reads, so it does not saturate the window.
 - One queue with a 2 us host latency gets at most eight commands per fetch
