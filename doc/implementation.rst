@@ -994,7 +994,7 @@ maps with the speed script like the layout runs.
    * - ``okn_data_mover``
      - 139,822
      - NUM_CMD_TAGS 64, NUM_DATA_READ_TAGS 16, NUM_GROUPS 8
-     - 72,530
+     - 74,126
    * - ``okn_queue_arb``
      - 134,816
      - NUM_QUEUES 9, NUM_CMD_TAGS 64, NUM_GROUPS 8
@@ -1002,7 +1002,7 @@ maps with the speed script like the layout runs.
    * - ``okn_regulator``
      - 97,735
      - NUM_GROUPS 8
-     - 53,799
+     - 54,561
    * - ``okn_cpl``
      - 89,239
      - NUM_QUEUES 2, NUM_CMD_TAGS 16
@@ -1018,7 +1018,7 @@ maps with the speed script like the layout runs.
    * - ``okn_prp``
      - 44,430
      - NUM_CMD_TAGS 64
-     - 32,079
+     - 33,653
    * - ``okn_intr``
      - 40,992
      - NUM_VECTORS 9
@@ -1048,9 +1048,11 @@ maps with the speed script like the layout runs.
      - release
      - as at release
 
-The cells at the layout sizes were measured on the sources of 81a688a.
-Near 30,000 cells a layout takes one to two hours on this machine, so we
-looked for smaller sizes wherever a unit was past that:
+Cells at the layout sizes were measured on the sources of 81a688a, and on
+those of 37c8cf9 for ``okn_data_mover``, ``okn_prp`` and ``okn_regulator``,
+whose RTL changed in between. The trials at smaller sizes below were made
+on 81a688a. We looked for smaller sizes wherever a unit was past about
+30,000 cells at the reduced sizes:
 
 - ``okn_cpl`` has 41,921 cells at the reduced sizes and 42,780 at
   NUM_QUEUES 5 and NUM_CMD_TAGS 32, where its context RAM falls under the
@@ -1059,12 +1061,12 @@ looked for smaller sizes wherever a unit was past that:
   FIFO of ``okn_cpl_cq`` (10,577 cells) does not shrink with the sizes.
 - ``okn_data_mover`` keeps its to-host data FIFO (15,945 cells), landing
   FIFO (11,652) and descriptor FIFO (4,853) at any size. At the gate sizes
-  it has 74,260 cells, more than at the reduced sizes, because its landing
-  pair RAM goes to flops.
-- ``okn_regulator`` keeps its four ``okn_gcra`` stages (25,251 cells) and
-  its verdict stage (14,125) at any number of groups. At NUM_GROUPS 2 it
-  has 55,150 cells.
-- ``okn_prp`` has 32,079 cells, of which the PRP list cache takes 20,240
+  it had 74,260 cells against 72,530 at the reduced sizes, because its
+  landing pair RAM goes to flops.
+- ``okn_regulator`` keeps its four ``okn_gcra`` stages (25,201 cells) and
+  its verdict stage (14,501) at any number of groups. At NUM_GROUPS 2 it
+  had 55,150 cells against 53,799 at NUM_GROUPS 8.
+- ``okn_prp`` has 33,653 cells, of which the PRP list cache takes 20,291
   at any number of tags.
 
 The rows of these three units stay at the reduced sizes.

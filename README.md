@@ -181,8 +181,8 @@ missing feature is listed here with its reason.
   laid out at reduced sizes, and `okn_fw_mailbox`, `okn_intr`,
   `okn_sqe_fetch`, `okn_cpl`, `okn_queue_arb`, `okn_parse`, `okn_prp`,
   `okn_data_mover` and `okn_regulator` have not been run.
-  `okn_data_mover` (72,530 cells), `okn_regulator` (53,799) and `okn_prp`
-  (32,079) stay past about 30,000 cells at their reduced sizes, because
+  `okn_data_mover` (74,126 cells), `okn_regulator` (54,561) and `okn_prp`
+  (33,653) stay past about 30,000 cells at their reduced sizes, because
   their wide FIFOs, GCRA stages and PRP list cache do not shrink with the
   parameters. The SDC takes the port delays from one flop of the unit, so
   the skew to a neighbouring unit's flops is covered only by the hold
