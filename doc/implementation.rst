@@ -1026,7 +1026,7 @@ maps with the speed script like the layout runs.
    * - ``okn_fw_mailbox``
      - 25,921
      - release
-     - as at release
+     - 33,622
    * - ``okn_stage_buf``
      - 20,712
      - release
@@ -1050,9 +1050,10 @@ maps with the speed script like the layout runs.
 
 Cells at the layout sizes were measured on the sources of 81a688a, and on
 those of 37c8cf9 for ``okn_data_mover``, ``okn_prp`` and ``okn_regulator``,
-whose RTL changed in between. The trials at smaller sizes below were made
-on 81a688a. We looked for smaller sizes wherever a unit was past about
-30,000 cells at the reduced sizes:
+whose RTL changed in between. On 37c8cf9 ``okn_fw_mailbox`` has 33,622
+cells at release sizes with the speed script, still under 40,000. The
+trials at smaller sizes below were made on 81a688a. We looked for smaller
+sizes wherever a unit was past about 30,000 cells at the reduced sizes:
 
 - ``okn_cpl`` has 41,921 cells at the reduced sizes and 42,780 at
   NUM_QUEUES 5 and NUM_CMD_TAGS 32, where its context RAM falls under the
