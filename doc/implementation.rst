@@ -1120,6 +1120,15 @@ check fails at either corner.
      - 31.2 x 31.2
      - 30.0 %
      - 53 min
+   * - ``okn_axi_wr_mux``
+     - release
+     - 81a688a
+     - 1,580
+     - 9,109
+     - 8
+     - 107.1 x 107.1
+     - 30.0 %
+     - 153 min
    * - ``okn_axi_rd_mux``
      - release
      - not recorded
@@ -1157,6 +1166,14 @@ check fails at either corner.
      - 525.0
      - 6.2
      - pass
+   * - ``okn_axi_wr_mux``
+     - 0
+     - 0
+     - 55.5
+     - 38.5
+     - 401.9
+     - 16.9
+     - pass
    * - ``okn_axi_rd_mux``
      - 0
      - 0
@@ -1181,9 +1198,12 @@ where hold repair found 1,249 endpoints failing by up to 180 ps and gave up
 at the flow's buffer limit (RSZ-0060) after 2,313 buffers. Under the
 current SDC the same step found 58 endpoints failing by at most 16.5 ps,
 the worst of them on data and address pins of the record RAM macros, and
-fixed them with 23 buffers. A first run under the current SDC was stopped
-in the second pass of detailed routing with 1,139 violations left, so the
-unit has no routed result yet.
+fixed them with 23 buffers. The detailed router left 2,337 violations
+after its first pass, then 187, 67, 3, 3 and none, and took 108 of the
+153 minutes. A first run under the current SDC had been stopped in the
+second pass, so its 1,139 violations were not a final count. The worst
+setup path at WC (55.5 ps) runs from the ``intr_wr_req`` port through the
+source pick to the write address of the record RAM macros.
 
 ``okn_gcra``, a submodule of ``okn_regulator``, was laid out alone under
 the earlier SDC (fixed minimum port delays of 80 ps in and -70 ps out, no
