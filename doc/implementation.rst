@@ -1364,6 +1364,10 @@ then every control output stayed unknown and the test failed.
      - 9
      - 4 of 4
      - pass
+   * - ``okn_axi_wr_mux``, routed
+     - 13
+     - 5 of 5
+     - pass
    * - ``okn_top``, ``make synth`` at release sizes
      - 25
      - 5 of 11
@@ -1378,5 +1382,6 @@ qualified by a valid that is known. In the gate-size run they are
 ``dma_host_aw``, ``dma_host_w``, ``dma_host_ar``, ``nvme_ftl_cmd`` and
 ``buf_ftl_rdata``. The release
 ``okn_top`` run takes 11 min for 885,400 cells. The ``okn_ctrl_fsm``,
-``okn_bar_regs`` and ``okn_gcra`` rows come from the layouts made under the
+``okn_bar_regs`` and ``okn_axi_wr_mux`` rows come from the layouts of the
+unit layout tables, and the ``okn_gcra`` row from its layout under the
 earlier SDC.
