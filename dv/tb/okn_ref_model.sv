@@ -22,6 +22,7 @@ module okn_ref_model
   //   ref_cqe_seen(cqid, slot, cqe)              CQE landed in host memory
   //   ref_final_check                            end of test, prints the summary
   //   ref_error_count()                          mismatches so far
+  //   ref_sq_open(qid)                           rung commands of an SQ without a CQE
 
   localparam int MAX_SHOWN = 50;
 
@@ -799,6 +800,14 @@ module okn_ref_model
     task_ended.delete();
     task_declared.delete();
   end
+
+  // Commands of an SQ that are rung and have no CQE yet, the most Q_INFLIGHT can count.
+  function automatic int ref_sq_open(int qid);
+    int count;
+    count = 0;
+    foreach (cmds[key]) if (cmds[key].sqid == qid && cmds[key].state == CMD_RUNG) count++;
+    return count;
+  endfunction
 
   // END OF TEST
   function automatic int ref_error_count();
