@@ -327,6 +327,7 @@ module okn_tb_top;
   `include "okn_tb_tests_review.sv"
   `include "okn_tb_tests_reuse.sv"
   `include "okn_tb_tests_fw.sv"
+  `include "okn_tb_tests_closure.sv"
 
   // TEST SELECTION
   initial begin

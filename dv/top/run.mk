@@ -29,8 +29,12 @@ TOP_TESTS_FW := fw_identify fw_log_page_list fw_to_device fw_task_errors fw_cc_e
 	fw_slot_limit_ftl fw_dr07
 TOP_TESTS += $(TOP_TESTS_FW)
 
+# Cycle offset sweeps of requests that meet on one queue
+TOP_TESTS_CLOSURE := inflight_first_admit split_fetch_cc_en delete_tag_release
+TOP_TESTS += $(TOP_TESTS_CLOSURE)
+
 TB_INCS := dv/tb/okn_tb_tests.sv dv/tb/okn_tb_tests_model.sv dv/tb/okn_tb_tests_review.sv \
-	dv/tb/okn_tb_tests_reuse.sv dv/tb/okn_tb_tests_fw.sv
+	dv/tb/okn_tb_tests_reuse.sv dv/tb/okn_tb_tests_fw.sv dv/tb/okn_tb_tests_closure.sv
 
 TB_SRCS := dv/tb/okn_ref_model.sv dv/tb/okn_tb_host_mem.sv dv/tb/okn_tb_host_drv.sv \
 	dv/tb/okn_tb_ftl.sv dv/tb/okn_tb_fw.sv dv/tb/okn_tb_top.sv
