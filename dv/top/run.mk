@@ -69,7 +69,7 @@ $(TOP_BIN): $(TB_SRCS) $(TB_INCS) $(wildcard rtl/*.f rtl/*.sv rtl/common/*.sv rt
 
 force:
 
-# Verdict of one run from its log in $$log, with $$name the test as reported
+# Verdict of one run from its log in $$log and exit code in $$rc, with $$name the test as reported
 define verdict
 	grep -E '^MEASURE ' $$log; \
 	asserts=$$(grep -c 'Assertion failed' $$log); \
@@ -79,6 +79,8 @@ define verdict
 		echo "TEST FAIL $$name: $$asserts assertion failures, first $$first; testbench checks $${own:-none}"; \
 	elif grep -qE '^TEST (PASS|FAIL) ' $$log; then \
 		grep -m1 -E '^TEST (PASS|FAIL) ' $$log | sed -E "s/^TEST (PASS|FAIL) [^: ]+/TEST \1 $$name/"; \
+	elif [ "$$rc" -eq 124 ]; then \
+		echo "TEST FAIL $$name: stopped at the wall-clock limit of $(TEST_TIMEOUT) s, see $$log"; \
 	else \
 		echo "TEST FAIL $$name: no verdict, see $$log"; \
 	fi
@@ -86,7 +88,7 @@ endef
 
 top_%: $(TOP_BIN) force
 	@log=$(TOP_OUT)/$*.log; name=top_$*; \
-	timeout $(TEST_TIMEOUT) $(TOP_BIN) +TEST=$* +SEED=$(SEED) $(RUN_FLAGS) >$$log 2>&1; \
+	timeout $(TEST_TIMEOUT) $(TOP_BIN) +TEST=$* +SEED=$(SEED) $(RUN_FLAGS) >$$log 2>&1; rc=$$?; \
 	$(verdict)
 
 seeds:
@@ -104,5 +106,5 @@ seed_%: $(TOP_BIN) force
 	@seed=$(firstword $(subst _, ,$*)); test=$(patsubst $(firstword $(subst _, ,$*))_%,%,$*); \
 	mkdir -p $(TOP_OUT)/seed$$seed; log=$(TOP_OUT)/seed$$seed/$$test.log; name="top_$$test seed $$seed"; \
 	timeout $(TEST_TIMEOUT) $(TOP_BIN) +TEST=$$test +SEED=$$seed +verilator+rand+reset+2 \
-		+verilator+seed+$$seed +verilator+error+limit+1000000 $(SEED_RUN_EXTRA) >$$log 2>&1; \
+		+verilator+seed+$$seed +verilator+error+limit+1000000 $(SEED_RUN_EXTRA) >$$log 2>&1; rc=$$?; \
 	$(verdict)
