@@ -336,6 +336,15 @@ Tests
      - SQ of 16 entries in reuse mode on a CQ of 64, host taking one CQE
        every 40 cycles with pauses of 2,000 cycles, more than 16 commands
        in flight
+   * - ``top_inflight_first_admit``
+     - Q_INFLIGHT read of a recreated SQ swept from 4 cycles before to 16
+       cycles after the SQ tail doorbell (QS-03)
+   * - ``top_split_fetch_cc_en``
+     - CC.EN cleared 2 to 16 cycles after a doorbell whose batch crosses the
+       SQ page end (QS-05), then every fetch tag in use at once
+   * - ``top_delete_tag_release``
+     - firmware deletes an urgent SQ without waiting for Q_INFLIGHT, swept
+       around the CQE B of its only command, then all 1,024 command tags
    * - ``top_lat_*``, ``top_bw_*``
      - the latency and bandwidth targets, host memory in fixed mode
 
@@ -385,6 +394,77 @@ the last CQE had arrived.
 Cases where the design and the specification disagree are kept in
 ``dv/tests/cases/failures.txt`` with their stimulus, expected and seen
 behaviour, and the failing tests stay in the suite.
+
+Offset sweeps
+~~~~~~~~~~~~~
+
+Two cases of the design review (QS-03 and QS-05) and the tag release against
+the DELETE of a reserved SQ happen only when two requests meet in one cycle,
+which random traffic rarely reaches. Each of these tests moves one request
+against the other one cycle at a time, over a window wide enough to hold the
+cycle where they meet, and checks the outcome of every point.
+
+The unit ports that the bound checkers see show where each point landed:
+``arb_fetch_admit`` of ``okn_queue_arb_chk``, ``cpl_all_release`` and
+``ctrl_all_qcfg`` of ``okn_top_chk``, and ``ctrl_all_quiesce`` of
+``okn_sqe_fetch_chk``. The tests print these cycles beside each point and
+never use them as expected values. ``+CLOSURE_TRACE`` also prints every BAR0
+and fetch handshake of a point.
+
+- ``top_inflight_first_admit`` (QS-03). SQ 1 is created again after a
+  controller reset that dropped 20 of its commands in flight, so its count
+  word last held 20. Three Flushes are written, and the AR of a Q_INFLIGHT
+  read is accepted from 4 cycles before to 16 cycles after the W of the
+  doorbell that rings them. Each read must lie between zero and the number
+  of commands that the reference model has rung and not completed. Once the
+  FTL holds the three, Q_INFLIGHT must read 3, and after the next CREATE it
+  must read 0.
+- ``top_split_fetch_cc_en`` (QS-05). SQ 1 of 128 entries is moved on to entry
+  60, and eight entries are rung, so the batch goes out as entries 60 to 63
+  and 64 to 67 on one ID. CC.EN is cleared 2 to 16 cycles after the doorbell.
+  Each point is classed by the fetch ARs on the host port as no fetch, the
+  first read only, or both reads, and the controller reset must end with no
+  read outstanding. Afterwards the queue must run 76 random commands past
+  its page end, and with 64 I/O SQs and the admin SQ rung and their fetch
+  reads held by the host, 64 reads must be outstanding.
+- ``top_delete_tag_release``. Firmware stops urgent SQ 2 and deletes it
+  without waiting for Q_INFLIGHT to read zero, with the mailbox W of the
+  DELETE 0 to 26 cycles after the AW of the CQE of its only command. B
+  responses take exactly 12 cycles. The sweep must cover at least 4 cycles
+  on either side of the release on the checker ports. Afterwards SQ 1 must
+  have 1,016 Flushes in the FTL and firmware 8 AERs, all 1,024 command tags.
+  ``+DELETE_DELAY=<n>`` runs one point of the sweep.
+
+.. list-table:: Offset sweeps, seed 1
+   :header-rows: 1
+
+   * - Test
+     - Points
+     - Where the requests met
+     - Result
+   * - ``top_inflight_first_admit``
+     - 21
+     - Q_INFLIGHT read 0 with its AR in the cycle of the first admission
+       and 3 with its AR one cycle later, so one of the two reads was made in
+       the cycle of the first count write
+     - pass
+   * - ``top_split_fetch_cc_en``
+     - 15
+     - at a gap of 6 cycles ``ctrl_all_quiesce`` rose in the cycle of the
+       first read, and the second read was never issued; gaps 2 to 5 gave no
+       fetch and gaps 7 to 16 both reads
+     - pass, 64 fetch reads outstanding afterwards
+   * - ``top_delete_tag_release``
+     - 27
+     - DELETE from 10 cycles before to 15 cycles after the release on the
+       checker ports
+     - fail, 1,023 of 1,024 tags (known issue)
+
+The QS-03 test can only fail if the word still holds the old count when the
+read meets the first write, and the ports do not show that. Run alone, the
+DELETE point at ``+DELETE_DELAY=12`` loses the tag. There the mailbox W
+comes in the cycle of the CQE's B, and ``ctrl_all_qcfg`` carries the DELETE
+one cycle after ``cpl_all_release``. The points at 10 and 11 lose none.
 
 Seeds
 ~~~~~
@@ -461,8 +541,20 @@ to 3 and ``make seeds SEEDS="4 5 6 7 8 9 10"`` was started with two runs at
 a time. Seeds 4, 5 and 6 finished, 51 tests each, and every test passed but
 ``top_single_queue_contract_144``, which is a listed known issue on every
 seed. Seed 7 had run 34 tests, all passing, when the sweep was stopped to
-free the machine for CI. Seeds 8 to 10 have not been run on the merged
-sources.
+free the machine for CI.
+
+Seeds 7 to 12 were then run on the same sources with ``make seeds`` and
+``JOBS=3`` at a load of 27 to 31, 51 tests each. Two runs were stopped by
+the 300 s wall-clock limit of ``dv/top/run.mk`` (``top_fw_slot_limit_ftl``
+on seed 7 took 103 s of CPU time and 636 s of wall time alone), so the rest
+of the sweep and those two ran again with ``TEST_TIMEOUT=1800``. On every
+seed 50 tests passed and ``top_single_queue_contract_144`` failed as listed,
+and no assertion fired. A run stopped by the limit is now reported as such
+rather than as a run without a verdict. The three offset sweeps were added
+after this sweep and ran on seeds 1 to 3 and 7 to 12 on their own:
+``top_inflight_first_admit`` and ``top_split_fetch_cc_en`` passed on all
+nine seeds, with the same meeting points as on seed 1, and
+``top_delete_tag_release`` failed on all nine with 1,023 of 1,024 tags.
 
 Firmware data tasks
 -------------------

@@ -128,7 +128,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | same, one command per 144 cycles | within 0.5% of contract | 2.14% off over 400 commands | `make test` (top_single_queue_contract_144, known issue) |
 | byte contracts, mixed lengths | byte bound plus one 1 MB transfer per queue | within it | `make test` (reg_arb_bytes) |
 | group idle past 2^39 cycles | conforms | first admission 4 cycles after the doorbell, then at contract | `make test` (reg_arb_idle) |
-| top-level tests over seeds, final RTL | pass | seeds 1 to 6 pass every test but the listed 144-cycle case; seed 7 passed the 34 tests run; seeds 8 to 10 not run on the final RTL | `make test` (seeds 1 to 3), `make seeds` (4 to 7) |
+| top-level tests over seeds, final RTL | pass | seeds 1 to 12 pass every test but the listed 144-cycle case, with a 1,800 s wall-clock limit on seeds 7 to 12; the three offset sweeps, run on seeds 1 to 3 and 7 to 12 only, pass but for the listed tag loss | `make test` (seeds 1 to 3), `make seeds` (4 to 12) |
 | line and branch coverage of rtl/units and rtl/common | 90% each | 99.3% lines, 98.8% branches, 12 of 12 cover points | `make coverage` |
 | formal proofs at two queues and eight tags | pass | 10 of 10 tasks pass (bounded, depth 11 to 16, the CQ room proof with controller reset included; the tag free list proved unbounded) | `make formal` |
 | one-line RTL mutants | 30, at most two waived | 26 killed, 4 proved equivalent by eqy, none waived | `make mutants` |
@@ -212,12 +212,10 @@ missing feature is listed here with its reason.
   SQ of two entries it can never have more than one command in flight. The
   slot reuse tests reach 30 held commands on an SQ of three entries and 70
   on an SQ of 16 instead.
-- QS-03 (a first count write in the cycle of a Q_INFLIGHT read) and QS-05
-  (CC.EN cleared between the two reads of a split fetch) are covered by the
-  Murphi models but not forced by any test.
-- A command tag release in the same cycle as the DELETE of a reserved SQ
-  loses one tag. Firmware deletes an SQ only after Q_INFLIGHT reads zero,
-  so this needs a firmware that breaks that rule.
+- A command tag release next to the DELETE of a reserved SQ loses one tag
+  (top_delete_tag_release, which leaves 1,023 of 1,024 tags). Firmware
+  deletes an SQ only after Q_INFLIGHT reads zero, so this needs a firmware
+  that breaks that rule.
 - The BAR0 WREADY depends on AWVALID in the same cycle, which is a path
   from an input to an output of the block. A register there would add a
   cycle to the doorbell path, whose idle latency is at its limit.
