@@ -435,6 +435,8 @@ and fetch handshake of a point.
   have 1,016 Flushes in the FTL and firmware 8 AERs, all 1,024 command tags.
   ``+DELETE_DELAY=<n>`` runs one point of the sweep.
 
+The results below come from ``make -f dv/top/run.mk top_<name>`` on seed 1.
+
 .. list-table:: Offset sweeps, seed 1
    :header-rows: 1
 
@@ -451,8 +453,8 @@ and fetch handshake of a point.
    * - ``top_split_fetch_cc_en``
      - 15
      - at a gap of 6 cycles ``ctrl_all_quiesce`` rose in the cycle of the
-       first read, and the second read was never issued; gaps 2 to 5 gave no
-       fetch and gaps 7 to 16 both reads
+       first read, and the second read was never issued. Gaps 2 to 5 gave
+       no fetch and gaps 7 to 16 both reads.
      - pass, 64 fetch reads outstanding afterwards
    * - ``top_delete_tag_release``
      - 27
