@@ -552,7 +552,8 @@ on seed 7 took 103 s of CPU time and 636 s of wall time alone), so the rest
 of the sweep and those two ran again with ``TEST_TIMEOUT=1800``. On every
 seed 50 tests passed and ``top_single_queue_contract_144`` failed as listed,
 and no assertion fired. A run stopped by the limit is now reported as such
-rather than as a run without a verdict. The three offset sweeps were added
+rather than as a run without a verdict, and the limit is now 1,200 s so
+that a loaded or 2-core machine does not stop a passing run. The three offset sweeps were added
 after this sweep and ran on seeds 1 to 3 and 7 to 12 on their own:
 ``top_inflight_first_admit`` and ``top_split_fetch_cc_en`` passed on all
 nine seeds, with the same meeting points as on seed 1, and

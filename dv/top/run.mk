@@ -5,7 +5,7 @@ BUILD ?= build
 VERILATOR ?= verilator
 SEED ?= 1
 JOBS ?= $(shell nproc)
-TEST_TIMEOUT ?= 300
+TEST_TIMEOUT ?= 1200
 
 TOP_OUT := $(BUILD)/top
 TOP_BIN := $(TOP_OUT)/obj/Vokn_tb_top
