@@ -521,8 +521,10 @@ fetch cross the SQ page end was reviewed before its RTL was written.
      - low
      - A word counts as zero when its written bit was clear in the read
        cycle or is clear in the use cycle.
-     - unit_queue_arb_recreate (Q_INFLIGHT after CREATE). A first write in
-       the read cycle is not forced by any test.
+     - unit_queue_arb_recreate (Q_INFLIGHT after CREATE),
+       top_inflight_first_admit (the read swept across the first admission
+       of a recreated SQ; the ports do not show whether the old word is
+       still in the RAM when the read meets the write)
    * - QS-04
      - The bridge model failed every split fetch as an ARID reused while
        outstanding, and the reg_arb fetch model still issued the rest of a
@@ -538,8 +540,9 @@ fetch cross the SQ page end was reviewed before its RTL was written.
      - low
      - Stated in the fetch note. The tracker and its tag are freed by the
        final clear, and the queue fetches normally after re-enable.
-     - model_queue_msg_split. In unit_fetch_parse reset_drain the case can
-       occur but is not forced.
+     - model_queue_msg_split, top_split_fetch_cc_en (CC.EN cleared 2 to 16
+       cycles after a batch that crosses the page end; at 6 cycles only the
+       first read went out)
 
 Regulator background pick
 -------------------------
