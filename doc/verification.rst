@@ -460,13 +460,15 @@ The results below come from ``make -f dv/top/run.mk top_<name>`` on seed 1.
      - 27
      - DELETE from 10 cycles before to 15 cycles after the release on the
        checker ports
-     - fail, 1,023 of 1,024 tags (known issue)
+     - pass, 1,024 of 1,024 tags (1,023 before the release in the DELETE
+       cycle was counted)
 
 The QS-03 test can only fail if the word still holds the old count when the
 read meets the first write, and the ports do not show that. Run alone, the
 DELETE point at ``+DELETE_DELAY=12`` loses the tag. There the mailbox W
 comes in the cycle of the CQE's B, and ``ctrl_all_qcfg`` carries the DELETE
-one cycle after ``cpl_all_release``. The points at 10 and 11 lose none.
+one cycle after ``cpl_all_release``. The points at 10 and 11 lose none. That was before the fix, and seed 1
+now loses no tag at any point.
 
 Seeds
 ~~~~~
@@ -558,6 +560,8 @@ after this sweep and ran on seeds 1 to 3 and 7 to 12 on their own:
 ``top_inflight_first_admit`` and ``top_split_fetch_cc_en`` passed on all
 nine seeds, with the same meeting points as on seed 1, and
 ``top_delete_tag_release`` failed on all nine with 1,023 of 1,024 tags.
+After the release in the DELETE cycle was added to the returned count, it
+passes on seed 1 with all 1,024 tags.
 
 Firmware data tasks
 -------------------
