@@ -852,7 +852,8 @@ Before placement (OpenSTA at the slow corner on the ``make synth``
 netlist, ``syn/asap7/sta_report.tcl``) the first run missed 1739 ps by
 902 ps with 2,528 failing endpoints, and the second misses it by 641 ps
 with 5,899 failing endpoints. The third misses it by 495 ps with 5,873
-failing endpoints. Three units have failing endpoints in each run.
+failing endpoints. Three units have failing endpoints in each of these
+runs, and the fourth run below has none.
 
 .. list-table::
    :header-rows: 1
@@ -942,8 +943,15 @@ the dispatch in the data mover first would remove it. The
 ``okn_regulator`` path is the background group pick with the controller
 clear, now restructured (see Regulator size). ``okn_queue_arb``,
 ``okn_cpl``, ``okn_intr``, ``okn_sqe_fetch`` and ``okn_fw_mailbox`` have
-no failing endpoint in the third run. The sources with the pin buffers and
-the new pick have not been synthesized as a whole block.
+no failing endpoint in the third run.
+
+A fourth run was made on the sources with the pin buffers of the wrappers,
+the new regulator pick, the registered dispatch of the data mover and the
+PRP list windows of firmware tasks. It has 748,433 cells and 336 macros,
+took 41 min on two cores, and meets 1739 ps before placement by 92 ps with
+no failing endpoint. Its worst path is in ``okn_queue_arb``, from
+``arb_fetch_admit_valid`` to ``group_state_q`` through 39 levels. The pin
+buffers add about 21,000 cells over the third run.
 
 The paths of an earlier whole-block run that these units no longer show
 are gone since the second timing attempts. This includes the path from
