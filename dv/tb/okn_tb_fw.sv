@@ -127,6 +127,12 @@ module okn_tb_fw
   int task_timeout = 400000;
   int slot_limit;  // FW_SLOT_LIMIT as last written
   bit alloc_strict = 1'b0;  // the FTL is within its share, so a zero below the limit is a fault
+  int task_gap_min = 0;  // cycles before each task post
+  int task_gap_max = 0;
+  int back_step = 0;  // chunks a command takes last, so one task goes back in its list
+  bit keep_slot = 1'b0;  // one slot and one fill for the whole command
+  int check_rows = 64;  // rows of a host-to-device slot read back after each task
+  bit post_cache = 1'b0;  // TASK_XFER and TASK_LEN written only when they change
 
   // DATA STATE
   typedef struct {
@@ -139,6 +145,8 @@ module okn_tb_fw
     logic [63:0] prp1;
     logic [63:0] prp2;
     int epoch;
+    int back_step;
+    bit keep_slot;
   } data_job_t;
 
   typedef struct {
@@ -147,6 +155,15 @@ module okn_tb_fw
     int result;
     longint unsigned due;
   } task_done_t;
+
+  typedef struct {
+    int tag;
+    int offset;
+    bit to_host;
+    bit reload;  // first task of its command, or an offset below the one before
+    longint unsigned posted;
+    longint unsigned done;  // cycle the done event was popped, 0 while in flight
+  } task_log_t;
 
   data_job_t data_jobs[$];
   task_done_t done_by_tag[int][$];
@@ -168,8 +185,18 @@ module okn_tb_fw
   int window_dwords_checked;
   int window_mismatches;
   int workers_busy;
+  task_log_t task_log[$];
+  int task_log_open[int];  // log entry of the task in flight, by tag
+  int task_xfer_written;
+  int task_len_written;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // TASK_XFER and TASK_LEN reset under rst_n only
+  always @(negedge rst_n) begin
+    task_xfer_written = -1;
+    task_len_written  = -1;
+  end
 
   function automatic int rand_range(int lo, int hi);
     if (hi <= lo) return lo;
@@ -543,6 +570,8 @@ module okn_tb_fw
     job.prp1 = {sqe_dwords[7], sqe_dwords[6]};
     job.prp2 = {sqe_dwords[9], sqe_dwords[8]};
     job.epoch = reset_epoch;
+    job.back_step = back_step;
+    job.keep_slot = keep_slot;
     data_jobs.push_back(job);
   endfunction
 
@@ -556,6 +585,10 @@ module okn_tb_fw
     done.due = cycle + longint'(rand_range(event_lat_min, event_lat_max));
     done_by_tag[tag].push_back(done);
     task_slots[done.slot] = 1'b0;
+    if (task_log_open.exists(tag)) begin
+      task_log[task_log_open[tag]].done = cycle;
+      task_log_open.delete(tag);
+    end
     tasks_done++;
     if (done.result == TASK_RESULT_DISCARDED) tasks_discarded++;
     okn_tb_top.u_ref.ref_task_done(tag, done.slot, done.to_host, done.result);
@@ -684,20 +717,34 @@ module okn_tb_fw
 
   // The reference model hears of the task before the mailbox lock drops, so before any done event.
   task automatic task_post(input int index, input data_job_t job, input int slot, input int offset,
-                           input int length, output bit ok);
+                           input int length, input bit reload, output bit ok);
     logic [1:0] resp;
+    bit [31:0] slot_dwords[$];
+    task_log_t entry;
+    for (int k = 0; k < worker_data[index].size() && 4 * k < length; k++)
+      slot_dwords.push_back(worker_data[index][k]);
     data_lock();
-    mbx_set(MBX_TASK_XFER, 32'(job.xfer));
+    if (!post_cache || task_xfer_written != job.xfer) mbx_set(MBX_TASK_XFER, 32'(job.xfer));
     mbx_set(MBX_TASK_OFFSET, 32'(offset));
-    mbx_set(MBX_TASK_LEN, 32'(length));
+    if (!post_cache || task_len_written != length) mbx_set(MBX_TASK_LEN, 32'(length));
+    task_xfer_written = job.xfer;
+    task_len_written  = length;
     mbx_lock();
     mbx_write_unlocked(MBX_TASK_POST, (32'(job.to_host) << 24) | (32'(slot) << 16) | 32'(job.tag),
                        gap_max, resp);
     if (resp == AXI_RESP_OKAY) begin
       tasks_posted++;
       task_slots[slot] = 1'b1;
+      entry.tag = job.tag;
+      entry.offset = offset;
+      entry.to_host = job.to_host;
+      entry.reload = reload;
+      entry.posted = cycle;
+      entry.done = 0;
+      task_log_open[job.tag] = task_log.size();
+      task_log.push_back(entry);
       okn_tb_top.u_ref.ref_task_posted(job.tag, job.cid, slot, job.to_host, job.xfer, offset,
-                                       length, job.prp1, job.prp2, worker_data[index]);
+                                       length, job.prp1, job.prp2, slot_dwords);
     end
     mbx_busy  = 1'b0;
     data_busy = 1'b0;
@@ -753,8 +800,11 @@ module okn_tb_fw
     logic [1:0] resp;
     logic [31:0] value;
     bit [31:0] expected;
-    ok = 1'b1;
-    for (int row = 0; 64 * row < length; row++) begin
+    int rows;
+    ok   = 1'b1;
+    rows = (length + 63) / 64;
+    for (int row = 0; row < rows; row++) begin
+      if (row >= check_rows - 1 && row != rows - 1) continue;
       if (job.epoch != reset_epoch) begin
         ok = 1'b0;
         return;
@@ -795,32 +845,73 @@ module okn_tb_fw
     end
   endtask
 
+  // Chunks go in order, except that back_step moves the last back_step chunks ahead of the
+  // back_step before them (0 to 23, 28 to 31, then 24 to 27 for 32 chunks and a step of 4).
+  function automatic void job_order(data_job_t job, ref int order[$]);
+    int chunks;
+    int step;
+    chunks = (job.xfer + PAGE_BYTES - 1) / PAGE_BYTES;
+    step = job.back_step;
+    order.delete();
+    if (step <= 0 || chunks < 2 * step + 1) begin
+      for (int c = 0; c < chunks; c++) order.push_back(c);
+      return;
+    end
+    for (int c = 0; c < chunks - 2 * step; c++) order.push_back(c);
+    for (int c = chunks - step; c < chunks; c++) order.push_back(c);
+    for (int c = chunks - 2 * step; c < chunks - step; c++) order.push_back(c);
+  endfunction
+
   task automatic run_job(input int index, input data_job_t job);
     int slot;
     int result;
     int length;
+    int offset;
+    int previous;
+    int order[$];
     bit ok;
+    bit filled;
     logic [14:0] status;
     pending_t entry;
     status = '0;
-    for (int offset = 0; offset < job.xfer; offset += PAGE_BYTES) begin
+    slot = -1;
+    filled = 1'b0;
+    previous = -1;
+    job_order(job, order);
+    foreach (order[i]) begin
+      offset = order[i] * PAGE_BYTES;
       length = job.xfer - offset < PAGE_BYTES ? job.xfer - offset : PAGE_BYTES;
-      slot_take(job, slot, ok);
-      if (!ok) return;
-      worker_data[index].delete();
-      if (job.to_host) begin
-        fill_slot(index, job, slot, offset, length, ok);
+      if (slot < 0) begin
+        slot_take(job, slot, ok);
         if (!ok) return;
+        filled = 1'b0;
       end
-      task_post(index, job, slot, offset, length, ok);
+
+      // with keep_slot the slot is filled once, from chunk 0, and every task sends it again
+      if (!job.keep_slot || !filled) begin
+        worker_data[index].delete();
+        if (job.to_host) begin
+          fill_slot(index, job, slot, job.keep_slot ? 0 : offset,
+                    job.keep_slot ? (job.xfer < PAGE_BYTES ? job.xfer : PAGE_BYTES) : length, ok);
+          if (!ok) return;
+        end
+        filled = 1'b1;
+      end
+      repeat (rand_range(task_gap_min, task_gap_max)) @(posedge clk);
+
+      task_post(index, job, slot, offset, length, i == 0 || offset <= previous, ok);
       if (!ok) return;
+      previous = offset;
       task_wait(job, slot, result, ok);
       if (!ok) return;
       if (!job.to_host && result == TASK_RESULT_DONE) begin
         check_slot(job, slot, length, ok);
         if (!ok) return;
       end
-      slot_free(slot, job.epoch);
+      if (!job.keep_slot || result != TASK_RESULT_DONE || i == order.size() - 1) begin
+        slot_free(slot, job.epoch);
+        slot = -1;
+      end
       if (result != TASK_RESULT_DONE) begin
         tasks_failed++;
         status = result == TASK_RESULT_XFER_ERROR ? STATUS_DATA_XFER_ERROR :
