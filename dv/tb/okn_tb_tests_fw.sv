@@ -433,6 +433,513 @@ task automatic test_fw_dr07();
         "%0d CQE order checks passed, expected %0d", u_mem.ord_passed - checks_before, 16 + reads));
 endtask
 
+// TIMED COMMANDS AND HOST READ OWNERS
+localparam int FW_MEMBER_TASKS = 4;  // host pages of firmware data commands
+localparam int FW_MEMBER_LIST = 5;  // PRP list pages of the watched firmware command
+localparam int FW_MEMBERS = 6;
+
+typedef struct {
+  int sqid;
+  int cid;
+  int kind;
+  longint unsigned start;
+  longint unsigned finish;
+} fw_timed_t;
+
+fw_timed_t fw_timed[$];
+int fw_timed_open[$];  // entries of fw_timed still waiting for their CQE
+int fw_page_member[longint unsigned];  // host page to the member that owns its reads
+longint unsigned fw_member_bytes[FW_MEMBERS];
+longint unsigned fw_list_reads[$];  // cycles of the list reads of the watched command
+bit fw_port_watch;
+longint unsigned fw_ar_page;
+int fw_ar_member;
+
+// A command is timed from its submission, just ahead of its doorbell, to the cycle the host
+// driver consumes its CQE.
+always @(posedge clk) begin
+  for (int i = fw_timed_open.size() - 1; i >= 0; i--) begin
+    if (!u_drv.cmds.exists(u_drv.cmd_key(fw_timed[fw_timed_open[i]].sqid,
+                                         fw_timed[fw_timed_open[i]].cid))) begin
+      fw_timed[fw_timed_open[i]].finish = cycle;
+      fw_timed_open.delete(i);
+    end
+  end
+end
+
+always @(posedge clk) begin
+  if (fw_port_watch && dma_host_arvalid && host_dma_arready) begin
+    fw_ar_page = dma_host_ar.addr & ~64'hFFF;
+    if (fw_page_member.exists(fw_ar_page)) begin
+      fw_ar_member = fw_page_member[fw_ar_page];
+      fw_member_bytes[fw_ar_member] += 32 * (longint'(dma_host_ar.len) + 1);
+      if (fw_ar_member == FW_MEMBER_LIST) fw_list_reads.push_back(cycle);
+    end
+  end
+end
+
+// A kind below zero is not timed. A member of zero or more owns the data pages.
+task automatic fw_timed_io(input int sqid, input logic [7:0] opcode, input int bytes,
+                           input int offset, input int list_pad, input longint unsigned slba,
+                           input int kind, input int member = -1);
+  int cid;
+  int key;
+  fw_timed_t entry;
+  u_drv.submit(.sqid(sqid), .opcode(opcode), .nsid(NS_SMALL), .slba(slba),
+               .nlb(blocks_for(NS_SMALL, bytes)), .prp1_offset(offset), .list_pad(list_pad),
+               .cid(cid));
+  key = u_drv.cmd_key(sqid, cid);
+  if (member >= 0 && u_drv.cmds.exists(key)) begin
+    for (int i = 0; i < u_drv.cmds[key].pages; i++)
+      fw_page_member[u_drv.cmd_page[longint'(key)*512+i]] = member;
+  end
+  if (kind < 0) return;
+  entry.sqid = sqid;
+  entry.cid = cid;
+  entry.kind = kind;
+  entry.start = u_drv.cmds.exists(key) ? u_drv.cmds[key].submit_cycle : cycle;
+  entry.finish = 0;
+  fw_timed_open.push_back(fw_timed.size());
+  fw_timed.push_back(entry);
+endtask
+
+function automatic void fw_own_pages(int key, int bytes, int offset, int member);
+  for (int i = 0; i < (offset + bytes + PAGE_BYTES - 1) / PAGE_BYTES; i++)
+    fw_page_member[u_drv.cmd_page[longint'(key)*512+i]] = member;
+endfunction
+
+function automatic void fw_own_list(int key);
+  for (int j = 0; u_drv.cmd_list.exists(longint'(key) * 512 + j); j++)
+    fw_page_member[u_drv.cmd_list[longint'(key)*512+j]] = FW_MEMBER_LIST;
+endfunction
+
+function automatic void fw_member_clear();
+  foreach (fw_member_bytes[m]) fw_member_bytes[m] = 0;
+endfunction
+
+task automatic fw_wait_timed(input int timeout);
+  longint unsigned start;
+  start = cycle;
+  while (fw_timed_open.size() != 0 && cycle - start < longint'(timeout)) @(posedge clk);
+  check(fw_timed_open.size() == 0, $sformatf("%0d timed commands still without a CQE",
+                                             fw_timed_open.size()));
+endtask
+
+// FT-01: TASKS THAT RELOAD THE PRP STATE BESIDE ANOTHER TENANT'S READS
+// Fast-path lookups must not wait for the list reads of a task. The specification gives no
+// figure for another tenant's Read, so we hold every Read to its worst time alone plus one host
+// round trip. A lookup stuck behind a list read waits up to one round trip, so a Read more than
+// half a round trip over its worst alone counts as held, and none may be.
+localparam int FT01_HOST_LATENCY = 1150;
+localparam int FT01_READ_GAP = 600;
+localparam int FT01_ALONE_READS = 40;
+localparam int FT01_KINDS = 2;  // 4 KB with PRP2, 16 KB with a list that chains at once
+
+bit fw_stream_on;
+bit fw_stream_running;
+
+task automatic fw_read_stream(input int sqid, input int count, input longint unsigned slba);
+  int issued;
+  fw_stream_running = 1'b1;
+  issued = 0;
+  while (fw_stream_on && (count == 0 || issued < count)) begin
+    if (issued % FT01_KINDS == 0)
+      fw_timed_io(sqid, OPC_READ, 4096, 'h100, 0, slba + 64'(64 * issued), 0);
+    else fw_timed_io(sqid, OPC_READ, 16384, 'h200, 2, slba + 64'(64 * issued), 1);
+    issued++;
+    repeat (FT01_READ_GAP / 2 + int'($urandom % FT01_READ_GAP)) @(posedge clk);
+  end
+  fw_stream_running = 1'b0;
+endtask
+
+task automatic test_fw_ft01_read_stream();
+  int cid;
+  int key;
+  int first_timed;
+  int first_log;
+  int reloads;
+  int held;
+  int held_reloading;
+  int over;
+  int worst_kind;
+  int latency;
+  bit beside_reload;
+  longint unsigned alone_worst[FT01_KINDS];
+  longint unsigned busy_worst[FT01_KINDS];
+  longint unsigned extra;
+  longint unsigned worst_extra;
+  longint unsigned start;
+  int done_before;
+
+  u_mem.fixed_mode = 1'b1;
+  u_mem.fixed_latency = FT01_HOST_LATENCY;
+  fw_bring_up(FW_SLOTS, 1);
+  u_drv.create_io_queue(2, 64, 2, 1);
+
+  // the other tenant alone
+  fw_stream_on = 1'b1;
+  first_timed  = fw_timed.size();
+  fw_read_stream(2, FT01_ALONE_READS, 64'd1_200_000);
+  fw_wait_timed(100000);
+  foreach (alone_worst[k]) alone_worst[k] = 0;
+  for (int i = first_timed; i < fw_timed.size(); i++) begin
+    latency = int'(fw_timed[i].finish - fw_timed[i].start);
+    if (longint'(latency) > alone_worst[fw_timed[i].kind])
+      alone_worst[fw_timed[i].kind] = longint'(latency);
+  end
+
+  // 128 KB Get Log Page from PRP1 offset 0x100, its list two entries before a page end, served
+  // as chunks 0 to 23, 28 to 31 and 24 to 27 at random spacing
+  u_fw.back_step = 4;
+  u_fw.keep_slot = 1'b1;
+  u_fw.task_gap_min = 200;
+  u_fw.task_gap_max = 3000;
+  first_log = u_fw.task_log.size();
+  done_before = u_fw.data_cmds_done;
+  fw_data_cmd(FW_OPC_GET_LOG_PAGE, 131072, 'h100, 2, .ring(1'b0), .cid(cid), .key(key));
+  fw_own_list(key);
+  fw_list_reads.delete();
+  fw_port_watch = 1'b1;
+  first_timed = fw_timed.size();
+  fork
+    fw_read_stream(2, 0, 64'd1_300_000);
+  join_none
+  repeat (2000) @(posedge clk);
+  u_drv.ring_sq(0);
+  start = cycle;
+  while (u_fw.data_cmds_done == done_before && cycle - start < 600000) @(posedge clk);
+  check(u_fw.data_cmds_done != done_before, "the Get Log Page did not finish its tasks");
+  repeat (2000) @(posedge clk);
+  fw_stream_on = 1'b0;
+  while (fw_stream_running) @(posedge clk);
+  fw_wait_timed(100000);
+  fw_port_watch = 1'b0;
+
+  // what the firmware did
+  reloads = 0;
+  for (int t = first_log; t < u_fw.task_log.size(); t++) if (u_fw.task_log[t].reload) reloads++;
+  check(u_fw.task_log.size() - first_log == 32, $sformatf(
+        "%0d tasks for the 128 KB Get Log Page, expected 32", u_fw.task_log.size() - first_log));
+  check(reloads == 2, $sformatf("%0d tasks reload the PRP state, expected 2", reloads));
+
+  // every Read of the tenant against its own worst time alone
+  foreach (busy_worst[k]) busy_worst[k] = 0;
+  held = 0;
+  held_reloading = 0;
+  over = 0;
+  worst_extra = 0;
+  worst_kind = 0;
+  for (int i = first_timed; i < fw_timed.size(); i++) begin
+    latency = int'(fw_timed[i].finish - fw_timed[i].start);
+    if (longint'(latency) > busy_worst[fw_timed[i].kind])
+      busy_worst[fw_timed[i].kind] = longint'(latency);
+    extra = longint'(latency) > alone_worst[fw_timed[i].kind] ?
+        longint'(latency) - alone_worst[fw_timed[i].kind] : 0;
+    if (extra > worst_extra) begin
+      worst_extra = extra;
+      worst_kind  = fw_timed[i].kind;
+    end
+    if (extra > longint'(FT01_HOST_LATENCY)) over++;
+    if (extra > longint'(FT01_HOST_LATENCY / 2)) begin
+      held++;
+      beside_reload = 1'b0;
+      for (int t = first_log; t < u_fw.task_log.size(); t++) begin
+        if (u_fw.task_log[t].reload && u_fw.task_log[t].posted <= fw_timed[i].finish &&
+            u_fw.task_log[t].done >= fw_timed[i].start)
+          beside_reload = 1'b1;
+      end
+      if (beside_reload) held_reloading++;
+      if (held <= 4)
+        $display(
+            "fw_ft01_read_stream: Read cid %0d (%0d KB) from cycle %0d to %0d, %0d cycles over its worst alone, %s",
+            fw_timed[i].cid, fw_timed[i].kind == 0 ? 4 : 16, fw_timed[i].start,
+            fw_timed[i].finish, extra,
+            beside_reload ? "beside a reloading task" : "with no reloading task in flight");
+    end
+  end
+  check(over == 0, $sformatf("%0d Reads took more than one host round trip over their worst alone",
+                             over));
+  check(held == 0, $sformatf(
+        "%0d Reads held more than half a host round trip over their worst alone, %0d of them beside a reloading task",
+        held,
+        held_reloading
+        ));
+  check(fw_timed.size() - first_timed >= 40, $sformatf(
+        "only %0d Reads ran beside the tasks", fw_timed.size() - first_timed));
+
+  $display("fw_ft01_read_stream: worst alone %0d (4 KB) and %0d (16 KB), beside the tasks %0d and %0d cycles",
+           alone_worst[0], alone_worst[1], busy_worst[0], busy_worst[1]);
+  $display("fw_ft01_read_stream: %0d Reads beside 32 tasks, %0d held over half a round trip, %0d list reads of the Get Log Page",
+           fw_timed.size() - first_timed, held, fw_list_reads.size());
+  for (int t = first_log; t < u_fw.task_log.size(); t++) begin
+    int list_reads;
+    list_reads = 0;
+    foreach (fw_list_reads[r]) begin
+      if (fw_list_reads[r] >= u_fw.task_log[t].posted && fw_list_reads[r] <= u_fw.task_log[t].done)
+        list_reads++;
+    end
+    $display("fw_ft01_read_stream: task at offset %0d%s from cycle %0d to %0d, %0d list reads",
+             u_fw.task_log[t].offset, u_fw.task_log[t].reload ? " (reloads)" : "",
+             u_fw.task_log[t].posted, u_fw.task_log[t].done, list_reads);
+  end
+  measure("fw_ft01_read_worst_over_alone", real'(worst_extra), "cycles",
+          real'(FT01_HOST_LATENCY), 1'b1);
+  u_fw.back_step = 0;
+  u_fw.keep_slot = 1'b0;
+  u_fw.task_gap_min = 0;
+  u_fw.task_gap_max = 0;
+  fw_end(200000);
+endtask
+
+// HOST-TO-DEVICE TASKS BEHIND A GROUP 0 WRITE BACKLOG
+// Group 0 keeps 128 KB Writes queued on SQ 1, groups 1 and 2 keep 128 KB Writes going on SQs 2
+// and 3, and group 3 sends single 4 KB Writes on SQ 4 as a tenant of the round. Firmware runs
+// one command at a time, so a task never finds another task waiting. Its turn then comes after
+// at most one turn of each busy group, as a Write of group 3 does, so no task may take longer
+// than that tenant's worst Write. A round has one turn per busy group and one for firmware, so
+// group 0's share of the host data reads may drop by at most one member's share.
+localparam int H2D_HOST_LATENCY = 1150;
+localparam int H2D_GROUP0_WRITES = 4;
+localparam int H2D_OTHER_WRITES = 2;
+localparam int H2D_ALONE_CYCLES = 40000;
+localparam int H2D_BUSY_CYCLES = 60000;
+localparam int H2D_MEMBERS = 5;  // groups 0 to 3 and firmware
+localparam int H2D_PROBE_KIND = 2;
+
+bit fw_feed_on;
+int fw_feeds_running;
+
+task automatic fw_write_feed(input int sqid, input int outstanding, input int member,
+                             input longint unsigned slba);
+  int issued;
+  fw_feeds_running++;
+  issued = 0;
+  while (fw_feed_on) begin
+    if (u_drv.outstanding_on(sqid) < outstanding) begin
+      fw_timed_io(sqid, OPC_WRITE, 131072, 0, 0, slba + 64'(256 * (issued % 64)), -1, member);
+      issued++;
+    end else begin
+      @(posedge clk);
+    end
+  end
+  fw_feeds_running--;
+endtask
+
+task automatic fw_probe_feed(input int sqid, input int member, input longint unsigned slba);
+  int issued;
+  fw_feeds_running++;
+  issued = 0;
+  while (fw_feed_on) begin
+    fw_timed_io(sqid, OPC_WRITE, 4096, 0, 0, slba + 64'(8 * (issued % 256)), H2D_PROBE_KIND,
+                member);
+    issued++;
+    while (u_drv.outstanding_on(sqid) != 0) @(posedge clk);
+    repeat ($urandom % 500) @(posedge clk);
+  end
+  fw_feeds_running--;
+endtask
+
+bit fw_h2d_on;
+bit fw_h2d_running;
+
+task automatic fw_h2d_feed();
+  int cid;
+  int key;
+  fw_h2d_running = 1'b1;
+  while (fw_h2d_on) begin
+    if (u_drv.outstanding_on(0) == 0) begin
+      fw_data_cmd(FW_OPC_IMAGE_DOWNLOAD, 16384, 'h100, .cid(cid), .key(key));
+      fw_own_pages(key, 16384, 'h100, FW_MEMBER_TASKS);
+    end else begin
+      @(posedge clk);
+    end
+  end
+  fw_h2d_running = 1'b0;
+endtask
+
+function automatic real fw_share(int member);
+  longint unsigned total;
+  total = 0;
+  for (int m = 0; m <= FW_MEMBER_TASKS; m++) total += fw_member_bytes[m];
+  return total == 0 ? 0.0 : real'(fw_member_bytes[member]) / real'(total);
+endfunction
+
+task automatic test_fw_h2d_write_backlog();
+  int first_timed;
+  int first_log;
+  int tasks;
+  longint unsigned probe_worst;
+  longint unsigned task_worst;
+  longint unsigned wait_cycles;
+  longint unsigned alone_bytes[FW_MEMBERS];
+  longint unsigned busy_bytes[FW_MEMBERS];
+  real alone_share;
+  real busy_share;
+  real alone_rate;
+  real busy_rate;
+
+  u_mem.fixed_mode = 1'b1;
+  u_mem.fixed_latency = H2D_HOST_LATENCY;
+  u_ftl.lat_min = 2;
+  u_ftl.lat_max = 2;
+  u_ftl.release_lat = 0;
+  fw_bring_up(FW_SLOTS, FW_SLOTS);
+  u_fw.check_rows = 8;
+  u_drv.create_io_queue(2, 64, 2, 1);
+  u_drv.create_io_queue(3, 64, 2, 2);
+  u_drv.create_io_queue(4, 64, 2, 3);
+
+  // Writes alone, SQ 1 in group 0 from the bring-up
+  fw_member_clear();
+  fw_port_watch = 1'b1;
+  fw_feed_on = 1'b1;
+  fork
+    fw_write_feed(1, H2D_GROUP0_WRITES, 0, 64'd100_000);
+    fw_write_feed(2, H2D_OTHER_WRITES, 1, 64'd200_000);
+    fw_write_feed(3, H2D_OTHER_WRITES, 2, 64'd300_000);
+  join_none
+  repeat (10000) @(posedge clk);
+  fork
+    fw_probe_feed(4, 3, 64'd400_000);
+  join_none
+  fw_member_clear();
+  first_timed = fw_timed.size();
+  repeat (H2D_ALONE_CYCLES) @(posedge clk);
+  foreach (alone_bytes[m]) alone_bytes[m] = fw_member_bytes[m];
+  alone_share = fw_share(0);
+  alone_rate  = real'(fw_member_bytes[0]) / real'(H2D_ALONE_CYCLES);
+
+  // the same with host-to-device tasks
+  first_log = u_fw.task_log.size();
+  fw_h2d_on = 1'b1;
+  fork
+    fw_h2d_feed();
+  join_none
+  fw_member_clear();
+  first_timed = fw_timed.size();
+  repeat (H2D_BUSY_CYCLES) @(posedge clk);
+  foreach (busy_bytes[m]) busy_bytes[m] = fw_member_bytes[m];
+  busy_share = fw_share(0);
+  busy_rate  = real'(fw_member_bytes[0]) / real'(H2D_BUSY_CYCLES);
+  fw_h2d_on  = 1'b0;
+  while (fw_h2d_running) @(posedge clk);
+  while (u_fw.workers_busy != 0 || u_fw.data_jobs.size() != 0 || u_drv.outstanding_on(0) != 0)
+    @(posedge clk);
+  fw_feed_on = 1'b0;
+  while (fw_feeds_running != 0) @(posedge clk);
+  fw_wait_timed(200000);
+  fw_port_watch = 1'b0;
+
+  // waits of the probe Writes and the tasks posted in the busy phase
+  probe_worst = 0;
+  for (int i = first_timed; i < fw_timed.size(); i++) begin
+    if (fw_timed[i].kind == H2D_PROBE_KIND && fw_timed[i].finish - fw_timed[i].start > probe_worst)
+      probe_worst = fw_timed[i].finish - fw_timed[i].start;
+  end
+  task_worst = 0;
+  tasks = 0;
+  for (int t = first_log; t < u_fw.task_log.size(); t++) begin
+    if (u_fw.task_log[t].to_host) continue;
+    tasks++;
+    wait_cycles = u_fw.task_log[t].done - u_fw.task_log[t].posted;
+    if (wait_cycles > task_worst) task_worst = wait_cycles;
+  end
+  $display("fw_h2d_write_backlog: group 0 share %0.3f alone, %0.3f with tasks (%0.2f and %0.2f bytes/cycle)",
+           alone_share, busy_share, alone_rate, busy_rate);
+  $display("fw_h2d_write_backlog: bytes read alone %0d %0d %0d %0d, with tasks %0d %0d %0d %0d tasks %0d",
+           alone_bytes[0], alone_bytes[1], alone_bytes[2], alone_bytes[3], busy_bytes[0],
+           busy_bytes[1], busy_bytes[2], busy_bytes[3], busy_bytes[FW_MEMBER_TASKS]);
+  $display("fw_h2d_write_backlog: %0d host-to-device tasks, worst post to done %0d cycles, worst 4 KB Write of group 3 %0d cycles",
+           tasks, task_worst, probe_worst);
+  check(tasks >= 8, $sformatf("only %0d host-to-device tasks in the busy phase", tasks));
+  measure("fw_h2d_task_worst", real'(task_worst), "cycles", real'(probe_worst), 1'b1);
+  measure("fw_h2d_group0_share", busy_share, "of host data reads",
+          alone_share - 1.0 / real'(H2D_MEMBERS), 1'b0);
+  fw_end(400000);
+  u_fw.check_rows = 64;
+endtask
+
+// EVERY FIRMWARE SLOT BUSY WITH TASKS DURING THE READS
+// Four 1 MB commands, two in each direction, each keep one slot for all their tasks, so
+// firmware holds FW_SLOT_LIMIT slots and posts the next task as soon as a done event is popped.
+localparam int BUSY_XFER = 1048576;
+localparam real BUSY_TASK_SHARE = 0.75;  // least mean share of the slots with a task in flight
+
+bit fw_busy_watch;
+longint unsigned fw_busy_cycles;
+longint unsigned fw_busy_task_sum;
+longint unsigned fw_busy_held_short;  // cycles with fewer than FW_SLOT_LIMIT slots held
+
+always @(posedge clk) begin
+  if (fw_busy_watch) begin
+    fw_busy_cycles++;
+    fw_busy_task_sum += longint'($countones(u_fw.task_slots));
+    if (u_fw.slots_held < u_fw.slot_limit) fw_busy_held_short++;
+  end
+end
+
+task automatic test_fw_slot_limit_tasks();
+  int cid;
+  int key;
+  int tasks_before;
+  real alone_rate;
+  real busy_rate;
+  real alone_media;
+  real busy_media;
+  real task_share;
+  longint unsigned start;
+  bit ok;
+  fw_bring_up(FW_SLOTS, FW_SLOTS);
+  for (int q = 2; q <= 4; q++) u_drv.create_io_queue(q, 64);
+
+  fw_read_phase(0, alone_rate, alone_media);
+  u_drv.wait_idle(100000, ok);
+
+  u_fw.keep_slot = 1'b1;
+  u_fw.check_rows = 1;
+  u_fw.post_cache = 1'b1;
+  u_fw.event_lat_min = 0;
+  u_fw.event_lat_max = 0;
+  u_fw.gap_max = 0;
+  u_fw.bready_pct = 100;
+  fw_data_cmd(FW_OPC_VENDOR_TO_HOST, BUSY_XFER, 0, .cid(cid), .key(key));
+  fw_data_cmd(FW_OPC_IMAGE_DOWNLOAD, BUSY_XFER, 'h100, .cid(cid), .key(key));
+  fw_data_cmd(FW_OPC_VENDOR_TO_HOST, BUSY_XFER, 'h40, 2, .cid(cid), .key(key));
+  fw_data_cmd(FW_OPC_IMAGE_DOWNLOAD, BUSY_XFER, 0, .cid(cid), .key(key));
+  start = cycle;
+  while ($countones(u_fw.task_slots) != FW_SLOTS && cycle - start < 100000) @(posedge clk);
+  check($countones(u_fw.task_slots) == FW_SLOTS, "firmware never had a task on every slot");
+
+  tasks_before = u_fw.tasks_posted;
+  fw_busy_cycles = 0;
+  fw_busy_task_sum = 0;
+  fw_busy_held_short = 0;
+  fw_busy_watch = 1'b1;
+  fw_read_phase(1, busy_rate, busy_media);
+  fw_busy_watch = 1'b0;
+  task_share = real'(fw_busy_task_sum) / real'(fw_busy_cycles * FW_SLOTS);
+
+  $display(
+      "fw_slot_limit_tasks: Reads %0.2f bytes/cycle alone, %0.2f with firmware, %0d tasks meanwhile, slots with a task %0.3f of the time",
+      alone_rate, busy_rate, u_fw.tasks_posted - tasks_before, task_share);
+  $display("fw_slot_limit_tasks: FTL media requests taken %0.3f alone, %0.3f with firmware",
+           alone_media, busy_media);
+  check(fw_busy_held_short == 0, $sformatf(
+        "firmware held fewer than %0d slots in %0d cycles of the Reads", FW_SLOTS,
+        fw_busy_held_short));
+  check(u_fw.workers_busy == FW_SLOTS, $sformatf(
+        "only %0d firmware commands still running when the Reads ended", u_fw.workers_busy));
+  measure("fw_slot_task_share", task_share, "of slot cycles", BUSY_TASK_SHARE, 1'b0);
+  measure("fw_ftl_read_rate_share_tasks", busy_rate / alone_rate, "of alone", 8.0 / 9.0, 1'b0);
+  measure("fw_ftl_media_share_tasks", busy_media / alone_media, "of alone", 8.0 / 9.0, 1'b0);
+  fw_end(1000000);
+  u_fw.keep_slot = 1'b0;
+  u_fw.check_rows = 64;
+  u_fw.post_cache = 1'b0;
+  u_fw.gap_max = 2;
+  u_fw.bready_pct = 80;
+endtask
+
 // TEST TABLE
 initial begin
   wait (test_go);
@@ -493,6 +1000,33 @@ initial begin
   if (test_name == "fw_dr07") begin
     test_known = 1'b1;
     test_fw_dr07();
+    test_done = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_go);
+  if (test_name == "fw_ft01_read_stream") begin
+    test_known = 1'b1;
+    test_fw_ft01_read_stream();
+    test_done = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_go);
+  if (test_name == "fw_h2d_write_backlog") begin
+    test_known = 1'b1;
+    test_fw_h2d_write_backlog();
+    test_done = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_go);
+  if (test_name == "fw_slot_limit_tasks") begin
+    test_known = 1'b1;
+    test_fw_slot_limit_tasks();
     test_done = 1'b1;
   end
 end

@@ -27,6 +27,7 @@ TOP_TESTS += $(TOP_TESTS_MODEL) $(TOP_TESTS_REVIEW) $(TOP_TESTS_REUSE)
 # Firmware data tasks and the slot window
 TOP_TESTS_FW := fw_identify fw_log_page_list fw_to_device fw_task_errors fw_cc_en_tasks \
 	fw_slot_limit_ftl fw_dr07
+TOP_TESTS_FW += fw_ft01_read_stream fw_h2d_write_backlog fw_slot_limit_tasks
 TOP_TESTS += $(TOP_TESTS_FW)
 
 TB_INCS := dv/tb/okn_tb_tests.sv dv/tb/okn_tb_tests_model.sv dv/tb/okn_tb_tests_review.sv \
