@@ -525,6 +525,47 @@ default), and SLOT_ALLOC is read again 1 to ``alloc_retry`` cycles after it
 returns zero. Workers share one mailbox master, so SLOT_ROW and the TASK_*
 registers are written under a lock held for a whole row or post.
 
+The tests of FT-01, of host-to-device tasks and of busy slots shape the tasks
+with the knobs below. A command takes the knobs that are set when firmware
+pops its tag, and the earlier tests leave them at their defaults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Knob
+     - Default
+     - Effect
+   * - ``back_step``
+     - 0
+     - the last ``back_step`` chunks run ahead of the ``back_step`` chunks
+       before them. A 32-chunk command with a step of 4 runs chunks 0 to
+       23, 28 to 31 and then 24 to 27, so its 29th task goes back in the
+       list
+   * - ``task_gap_min``, ``task_gap_max``
+     - 0, 0
+     - random wait in cycles before each TASK_POST
+   * - ``keep_slot``
+     - off
+     - one slot for the whole command, filled once with the data of chunk 0
+       and sent again by every task
+   * - ``check_rows``
+     - 64
+     - rows of a host-to-device slot read back after each task, the last
+       row always among them
+   * - ``post_cache``
+     - off
+     - TASK_XFER and TASK_LEN are written only when their value changes
+
+With ``keep_slot`` every page of a device-to-host command gets the same 4 KB.
+A task written to the wrong page still leaves the canary in its own page, so
+the reference model catches it as before.
+
+The model logs every task it posts with its tag, offset, direction, post
+cycle and the cycle its done event was popped. A task counts as reloading
+when it is the first of its command or its offset is not above that of the
+command's previous task, which is the rule of the specification for a task
+that does not continue the list position.
+
 The model counts the slots it holds under the mailbox lock, so each SLOT_ALLOC
 read knows whether it was made at FW_SLOT_LIMIT. A slot taken at the limit is
 always an error. A zero below the limit is an error once ``alloc_strict`` is
@@ -641,6 +682,35 @@ Tests
        CQ with vector 16 (AWID 0, as the admin CQ), with AW and W
        backpressure and B latency up to 200 cycles
      - 32 CQEs, each behind every byte of its data on its AWID
+   * - ``top_fw_ft01_read_stream``
+     - SQ 2 (group 1) sends 4 KB Reads from PRP1 offset 0x100 and 16 KB
+       Reads whose list chains after one entry, one every 300 to 900
+       cycles. The stream runs 40 Reads alone, then beside a 128 KB Get Log
+       Page from PRP1 offset 0x100 with its list two entries before a page
+       end, served by one worker as 32 tasks in the ``back_step`` 4 order,
+       200 to 3,000 cycles apart. Host memory is in fixed mode at 1,150
+       cycles
+     - 32 tasks of which 2 reload, no Read more than 1,150 cycles over its
+       worst time alone, and no Read held for more than 575 cycles unless
+       a reloading task was in flight
+   * - ``top_fw_h2d_write_backlog``
+     - SQ 1 (group 0) keeps four 128 KB Writes queued, SQs 2 and 3 (groups
+       1 and 2) two each, and SQ 4 (group 3) sends one 4 KB Write at a
+       time. After 40,000 cycles of Writes alone, firmware keeps two 16 KB
+       Firmware Image Download commands running for 60,000 cycles. Host
+       memory is in fixed mode at 1,150 cycles
+     - every host-to-device task done within the worst 4 KB Write of group
+       3 in the same phase, and group 0's share of the host data reads at
+       most one member's share (1/4) below its share alone
+   * - ``top_fw_slot_limit_tasks``
+     - the twelve 128 KB Reads of ``top_fw_slot_limit_ftl`` alone, then
+       beside two C6h and two Firmware Image Download commands of 1 MB that
+       keep one slot each at FW_SLOT_LIMIT 4 (``keep_slot``), read back one
+       row per host-to-device task and post the next task as soon as the
+       done event is popped
+     - FW_SLOT_LIMIT slots held in every cycle of the Reads and a task on
+       them at least 3/4 of the time, and the FTL keeps at least 8/9 of its
+       Read rate and of its media acceptance rate
 
 The FTL share comes from the mailbox specification, where a waiting window
 access takes an unused media cycle and goes ahead of the FTL only after 8 FTL
@@ -650,6 +720,37 @@ twelfth CQE. The media rate is the fraction of cycles with
 ``ftl_buf_req_valid`` high in which ``buf_ftl_req_ready`` was also high. Both
 phases run with FW_SLOT_LIMIT 4, so the reserved slots do not enter the
 comparison.
+
+Tasks beside other tenants
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three tests check that firmware's tasks add no more latency to another
+tenant than the specification allows, and they time everything at the ports.
+A command is timed from its submission, which the host driver makes just
+ahead of the doorbell, to the cycle the driver consumes its CQE. Host data
+reads are counted per owner from the AR address, because the test knows
+which command owns each data page.
+
+- ``top_fw_ft01_read_stream`` takes its bound from the task rules. The first
+  task of a list command and a task that reloads the PRP state can hold the
+  PRP engine, and the fast-path lookups behind it, for one list read. In
+  fixed mode a list read is one host round trip of 1,150 cycles, so no Read
+  of the other tenant may take more than 1,150 cycles over its worst time
+  alone, taken per Read size. A continuing task should find its entries
+  fetched ahead, so a Read held for more than half a round trip must
+  overlap a reloading task, counted from its post to the pop of its done
+  event.
+- ``top_fw_h2d_write_backlog`` holds a host-to-device task to the wait of a
+  tenant of the Write round, because the specification does not yet say
+  where such a task takes its turn. No task may take longer from post to
+  done event than the worst 4 KB Write of group 3 in the same phase, and
+  group 0's share of the host data reads may fall by at most one member's
+  share, 1/4 with three backlogged groups and the tasks. The Write is timed
+  from its doorbell and includes its SQE fetch and CQE, so this bound is
+  about one host round trip looser than the turn rule itself.
+- ``top_fw_slot_limit_tasks`` takes the 8/9 of ``top_fw_slot_limit_ftl`` as
+  the FTL's share, with every firmware slot busy with tasks instead of with
+  window accesses.
 
 Results
 ~~~~~~~

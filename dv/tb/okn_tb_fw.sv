@@ -851,7 +851,7 @@ module okn_tb_fw
     int chunks;
     int step;
     chunks = (job.xfer + PAGE_BYTES - 1) / PAGE_BYTES;
-    step = job.back_step;
+    step   = job.back_step;
     order.delete();
     if (step <= 0 || chunks < 2 * step + 1) begin
       for (int c = 0; c < chunks; c++) order.push_back(c);

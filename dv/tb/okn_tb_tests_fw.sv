@@ -459,8 +459,9 @@ int fw_ar_member;
 // driver consumes its CQE.
 always @(posedge clk) begin
   for (int i = fw_timed_open.size() - 1; i >= 0; i--) begin
-    if (!u_drv.cmds.exists(u_drv.cmd_key(fw_timed[fw_timed_open[i]].sqid,
-                                         fw_timed[fw_timed_open[i]].cid))) begin
+    if (!u_drv.cmds.exists(
+            u_drv.cmd_key(fw_timed[fw_timed_open[i]].sqid, fw_timed[fw_timed_open[i]].cid)
+        )) begin
       fw_timed[fw_timed_open[i]].finish = cycle;
       fw_timed_open.delete(i);
     end
@@ -490,8 +491,9 @@ task automatic fw_timed_io(input int sqid, input logic [7:0] opcode, input int b
                .cid(cid));
   key = u_drv.cmd_key(sqid, cid);
   if (member >= 0 && u_drv.cmds.exists(key)) begin
-    for (int i = 0; i < u_drv.cmds[key].pages; i++)
+    for (int i = 0; i < u_drv.cmds[key].pages; i++) begin
       fw_page_member[u_drv.cmd_page[longint'(key)*512+i]] = member;
+    end
   end
   if (kind < 0) return;
   entry.sqid = sqid;
@@ -504,13 +506,15 @@ task automatic fw_timed_io(input int sqid, input logic [7:0] opcode, input int b
 endtask
 
 function automatic void fw_own_pages(int key, int bytes, int offset, int member);
-  for (int i = 0; i < (offset + bytes + PAGE_BYTES - 1) / PAGE_BYTES; i++)
+  for (int i = 0; i < (offset + bytes + PAGE_BYTES - 1) / PAGE_BYTES; i++) begin
     fw_page_member[u_drv.cmd_page[longint'(key)*512+i]] = member;
+  end
 endfunction
 
 function automatic void fw_own_list(int key);
-  for (int j = 0; u_drv.cmd_list.exists(longint'(key) * 512 + j); j++)
+  for (int j = 0; u_drv.cmd_list.exists(longint'(key) * 512 + j); j++) begin
     fw_page_member[u_drv.cmd_list[longint'(key)*512+j]] = FW_MEMBER_LIST;
+  end
 endfunction
 
 function automatic void fw_member_clear();
@@ -521,8 +525,8 @@ task automatic fw_wait_timed(input int timeout);
   longint unsigned start;
   start = cycle;
   while (fw_timed_open.size() != 0 && cycle - start < longint'(timeout)) @(posedge clk);
-  check(fw_timed_open.size() == 0, $sformatf("%0d timed commands still without a CQE",
-                                             fw_timed_open.size()));
+  check(fw_timed_open.size() == 0, $sformatf(
+        "%0d timed commands still without a CQE", fw_timed_open.size()));
 endtask
 
 // FT-01: TASKS THAT RELOAD THE PRP STATE BESIDE ANOTHER TENANT'S READS
@@ -600,7 +604,7 @@ task automatic test_fw_ft01_read_stream();
   fw_own_list(key);
   fw_list_reads.delete();
   fw_port_watch = 1'b1;
-  first_timed = fw_timed.size();
+  first_timed   = fw_timed.size();
   fork
     fw_read_stream(2, 0, 64'd1_300_000);
   join_none
@@ -652,13 +656,17 @@ task automatic test_fw_ft01_read_stream();
       if (held <= 4)
         $display(
             "fw_ft01_read_stream: Read cid %0d (%0d KB) from cycle %0d to %0d, %0d cycles over its worst alone, %s",
-            fw_timed[i].cid, fw_timed[i].kind == 0 ? 4 : 16, fw_timed[i].start,
-            fw_timed[i].finish, extra,
-            beside_reload ? "beside a reloading task" : "with no reloading task in flight");
+            fw_timed[i].cid,
+            fw_timed[i].kind == 0 ? 4 : 16,
+            fw_timed[i].start,
+            fw_timed[i].finish,
+            extra,
+            beside_reload ? "beside a reloading task" : "with no reloading task in flight"
+        );
     end
   end
-  check(over == 0, $sformatf("%0d Reads took more than one host round trip over their worst alone",
-                             over));
+  check(over == 0, $sformatf(
+        "%0d Reads took more than one host round trip over their worst alone", over));
   check(held == 0, $sformatf(
         "%0d Reads held more than half a host round trip over their worst alone, %0d of them beside a reloading task",
         held,
@@ -667,10 +675,12 @@ task automatic test_fw_ft01_read_stream();
   check(fw_timed.size() - first_timed >= 40, $sformatf(
         "only %0d Reads ran beside the tasks", fw_timed.size() - first_timed));
 
-  $display("fw_ft01_read_stream: worst alone %0d (4 KB) and %0d (16 KB), beside the tasks %0d and %0d cycles",
-           alone_worst[0], alone_worst[1], busy_worst[0], busy_worst[1]);
-  $display("fw_ft01_read_stream: %0d Reads beside 32 tasks, %0d held over half a round trip, %0d list reads of the Get Log Page",
-           fw_timed.size() - first_timed, held, fw_list_reads.size());
+  $display(
+      "fw_ft01_read_stream: worst alone %0d (4 KB) and %0d (16 KB), beside the tasks %0d and %0d cycles",
+      alone_worst[0], alone_worst[1], busy_worst[0], busy_worst[1]);
+  $display(
+      "fw_ft01_read_stream: %0d Reads beside 32 tasks, %0d held over half a round trip, %0d list reads of the Get Log Page",
+      fw_timed.size() - first_timed, held, fw_list_reads.size());
   for (int t = first_log; t < u_fw.task_log.size(); t++) begin
     int list_reads;
     list_reads = 0;
@@ -682,8 +692,8 @@ task automatic test_fw_ft01_read_stream();
              u_fw.task_log[t].offset, u_fw.task_log[t].reload ? " (reloads)" : "",
              u_fw.task_log[t].posted, u_fw.task_log[t].done, list_reads);
   end
-  measure("fw_ft01_read_worst_over_alone", real'(worst_extra), "cycles",
-          real'(FT01_HOST_LATENCY), 1'b1);
+  measure("fw_ft01_read_worst_over_alone", real'(worst_extra), "cycles", real'(FT01_HOST_LATENCY),
+          1'b1);
   u_fw.back_step = 0;
   u_fw.keep_slot = 1'b0;
   u_fw.task_gap_min = 0;
@@ -757,6 +767,10 @@ task automatic fw_h2d_feed();
   fw_h2d_running = 1'b0;
 endtask
 
+function automatic bit fw_admin_idle();
+  return u_fw.workers_busy == 0 && u_fw.data_jobs.size() == 0 && u_drv.outstanding_on(0) == 0;
+endfunction
+
 function automatic real fw_share(int member);
   longint unsigned total;
   total = 0;
@@ -810,8 +824,8 @@ task automatic test_fw_h2d_write_backlog();
   alone_rate  = real'(fw_member_bytes[0]) / real'(H2D_ALONE_CYCLES);
 
   // the same with host-to-device tasks
-  first_log = u_fw.task_log.size();
-  fw_h2d_on = 1'b1;
+  first_log   = u_fw.task_log.size();
+  fw_h2d_on   = 1'b1;
   fork
     fw_h2d_feed();
   join_none
@@ -823,15 +837,14 @@ task automatic test_fw_h2d_write_backlog();
   busy_rate  = real'(fw_member_bytes[0]) / real'(H2D_BUSY_CYCLES);
   fw_h2d_on  = 1'b0;
   while (fw_h2d_running) @(posedge clk);
-  while (u_fw.workers_busy != 0 || u_fw.data_jobs.size() != 0 || u_drv.outstanding_on(0) != 0)
-    @(posedge clk);
+  while (!fw_admin_idle()) @(posedge clk);
   fw_feed_on = 1'b0;
   while (fw_feeds_running != 0) @(posedge clk);
   fw_wait_timed(200000);
   fw_port_watch = 1'b0;
 
   // waits of the probe Writes and the tasks posted in the busy phase
-  probe_worst = 0;
+  probe_worst   = 0;
   for (int i = first_timed; i < fw_timed.size(); i++) begin
     if (fw_timed[i].kind == H2D_PROBE_KIND && fw_timed[i].finish - fw_timed[i].start > probe_worst)
       probe_worst = fw_timed[i].finish - fw_timed[i].start;
@@ -844,17 +857,20 @@ task automatic test_fw_h2d_write_backlog();
     wait_cycles = u_fw.task_log[t].done - u_fw.task_log[t].posted;
     if (wait_cycles > task_worst) task_worst = wait_cycles;
   end
-  $display("fw_h2d_write_backlog: group 0 share %0.3f alone, %0.3f with tasks (%0.2f and %0.2f bytes/cycle)",
-           alone_share, busy_share, alone_rate, busy_rate);
-  $display("fw_h2d_write_backlog: bytes read alone %0d %0d %0d %0d, with tasks %0d %0d %0d %0d tasks %0d",
-           alone_bytes[0], alone_bytes[1], alone_bytes[2], alone_bytes[3], busy_bytes[0],
-           busy_bytes[1], busy_bytes[2], busy_bytes[3], busy_bytes[FW_MEMBER_TASKS]);
-  $display("fw_h2d_write_backlog: %0d host-to-device tasks, worst post to done %0d cycles, worst 4 KB Write of group 3 %0d cycles",
-           tasks, task_worst, probe_worst);
-  check(tasks >= 8, $sformatf("only %0d host-to-device tasks in the busy phase", tasks));
+  $display(
+      "fw_h2d_write_backlog: group 0 share %0.3f alone, %0.3f with tasks (%0.2f and %0.2f bytes/cycle)",
+      alone_share, busy_share, alone_rate, busy_rate);
+  $display(
+      "fw_h2d_write_backlog: bytes read alone %0d %0d %0d %0d, with tasks %0d %0d %0d %0d tasks %0d",
+      alone_bytes[0], alone_bytes[1], alone_bytes[2], alone_bytes[3], busy_bytes[0], busy_bytes[1],
+      busy_bytes[2], busy_bytes[3], busy_bytes[FW_MEMBER_TASKS]);
+  $display(
+      "fw_h2d_write_backlog: %0d host-to-device tasks, worst post to done %0d cycles, worst 4 KB Write of group 3 %0d cycles",
+      tasks, task_worst, probe_worst);
   measure("fw_h2d_task_worst", real'(task_worst), "cycles", real'(probe_worst), 1'b1);
   measure("fw_h2d_group0_share", busy_share, "of host data reads",
           alone_share - 1.0 / real'(H2D_MEMBERS), 1'b0);
+  check(tasks >= 8, $sformatf("only %0d host-to-device tasks in the busy phase", tasks));
   fw_end(400000);
   u_fw.check_rows = 64;
 endtask
@@ -892,6 +908,12 @@ task automatic test_fw_slot_limit_tasks();
   fw_bring_up(FW_SLOTS, FW_SLOTS);
   for (int q = 2; q <= 4; q++) u_drv.create_io_queue(q, 64);
 
+  // Slower host reads and write responses keep each task in flight several times longer than
+  // the post and done handling of the one mailbox master, in both phases.
+  u_mem.rd_lat_min = 300;
+  u_mem.rd_lat_max = 600;
+  u_mem.b_lat_min  = 300;
+  u_mem.b_lat_max  = 600;
   fw_read_phase(0, alone_rate, alone_media);
   u_drv.wait_idle(100000, ok);
 
@@ -924,9 +946,10 @@ task automatic test_fw_slot_limit_tasks();
       alone_rate, busy_rate, u_fw.tasks_posted - tasks_before, task_share);
   $display("fw_slot_limit_tasks: FTL media requests taken %0.3f alone, %0.3f with firmware",
            alone_media, busy_media);
-  check(fw_busy_held_short == 0, $sformatf(
-        "firmware held fewer than %0d slots in %0d cycles of the Reads", FW_SLOTS,
-        fw_busy_held_short));
+  check(
+      fw_busy_held_short == 0, $sformatf(
+      "firmware held fewer than %0d slots in %0d cycles of the Reads", FW_SLOTS, fw_busy_held_short
+      ));
   check(u_fw.workers_busy == FW_SLOTS, $sformatf(
         "only %0d firmware commands still running when the Reads ended", u_fw.workers_busy));
   measure("fw_slot_task_share", task_share, "of slot cycles", BUSY_TASK_SHARE, 1'b0);
