@@ -690,9 +690,8 @@ Tests
        end, served by one worker as 32 tasks in the ``back_step`` 4 order,
        200 to 3,000 cycles apart. Host memory is in fixed mode at 1,150
        cycles
-     - 32 tasks of which 2 reload, no Read more than 1,150 cycles over its
-       worst time alone, and no Read held for more than 575 cycles unless
-       a reloading task was in flight
+     - 32 tasks of which 2 reload, and no Read of SQ 2 more than 575 cycles
+       over its worst time alone
    * - ``top_fw_h2d_write_backlog``
      - SQ 1 (group 0) keeps four 128 KB Writes queued, SQs 2 and 3 (groups
        1 and 2) two each, and SQ 4 (group 3) sends one 4 KB Write at a
@@ -731,15 +730,15 @@ ahead of the doorbell, to the cycle the driver consumes its CQE. Host data
 reads are counted per owner from the AR address, because the test knows
 which command owns each data page.
 
-- ``top_fw_ft01_read_stream`` takes its bound from the task rules. The first
-  task of a list command and a task that reloads the PRP state can hold the
-  PRP engine, and the fast-path lookups behind it, for one list read. In
-  fixed mode a list read is one host round trip of 1,150 cycles, so no Read
-  of the other tenant may take more than 1,150 cycles over its worst time
-  alone, taken per Read size. A continuing task should find its entries
-  fetched ahead, so a Read held for more than half a round trip must
-  overlap a reloading task, counted from its post to the pop of its done
-  event.
+- ``top_fw_ft01_read_stream`` checks that fast-path lookups do not wait for
+  the list reads of a task. The specification gives no figure for another
+  tenant's Read, so every Read is held to its worst time alone, per Read
+  size, plus one host round trip (1,150 cycles in fixed mode). A lookup
+  stuck behind a list read waits up to one round trip, so a Read more than
+  half a round trip over its worst alone counts as held by a task, and the
+  test fails on any such Read. For each held Read the log says whether a
+  reloading task was in flight, and for each task how many reads of the
+  command's list pages the host saw between its post and its done event.
 - ``top_fw_h2d_write_backlog`` holds a host-to-device task to the wait of a
   tenant of the Write round, because the specification does not yet say
   where such a task takes its turn. No task may take longer from post to
@@ -826,7 +825,79 @@ only 4 or 5 tasks during the 52,000 cycles of the Reads, and its fifth
 worker met the limit once or twice. Seeds 2 and 3 gave the same ratios to two
 digits. The share is therefore measured with the window as busy as one
 mailbox master can keep it, not with a window access waiting in every media
-cycle.
+cycle. ``top_fw_slot_limit_tasks`` covers the other case, with a task on
+every firmware slot.
+
+The three tests of tasks beside other tenants were run on seed 1 with
+``make -f dv/top/run.mk top_fw_<name>``. They take 46, 97 and 102 seconds of
+CPU time (FT-01, host-to-device, slots), so they fit the 300-second limit of
+``dv/top/run.mk`` on an idle machine. The seven earlier firmware tests pass
+on the changed firmware model. The reference model found no mismatch and
+no assertion fired in any run, so every failure below is a missed bound,
+not wrong data.
+
+.. list-table:: Tasks beside other tenants (seed 1)
+   :header-rows: 1
+
+   * - Test
+     - Figure
+     - Limit
+     - Measured
+     - Verdict
+   * - ``top_fw_ft01_read_stream``
+     - Read of SQ 2 over its worst time alone (4,309 cycles for 4 KB, 5,002
+       for 16 KB)
+     - 575 cycles
+     - 11,619 cycles at worst. 44 of 198 Reads over 575 cycles, 36 of them
+       over 1,150
+     - fail
+   * - ``top_fw_h2d_write_backlog``, tasks on the list of group 0
+     - worst task from post to done, against the worst 4 KB Write of
+       group 3
+     - 5,580 cycles
+     - 67,739 cycles
+     - fail
+   * - same, firmware as the 65th member of the Write round robin
+     - same
+     - 4,136, 4,675 and 5,133 cycles on seeds 1 to 3
+     - 3,418, 3,419 and 3,415 cycles
+     - pass
+   * - same, both designs
+     - group 0 share of the host data reads, alone and with tasks
+     - share alone minus 1/5
+     - 0.317 alone, 0.315 and 0.304 with tasks
+     - pass
+   * - ``top_fw_slot_limit_tasks``
+     - FTL Read rate with a task on every firmware slot
+     - 8/9 of alone
+     - 0.30 (9.58 against 31.58 bytes/cycle)
+     - fail
+   * - same
+     - FTL media requests accepted per cycle waiting
+     - 8/9 of alone
+     - 1.19 (0.597 against 0.503)
+     - pass
+   * - same
+     - share of slot cycles with a task in flight (stimulus)
+     - 3/4
+     - 0.91, 398 tasks during the Reads
+     - pass
+
+In ``top_fw_ft01_read_stream`` the host saw 27 reads of the Get Log Page's
+list pages for its 32 tasks. Most tasks overlap one of them, which is the
+prefetch of the next window. The long holds fall on three tasks that each
+overlap three list reads: two continuing tasks (offsets 36,864 and 69,632)
+and the task that goes back (offset 98,304). Behind the latter, Reads were
+held for about 9,100 cycles each, well past its done event. So the hold is
+neither limited to the first and the reloading task nor to one list read.
+
+In ``top_fw_slot_limit_tasks`` the media port keeps its share, but the Read
+rate does not. Tasks and Read data share the host side of the buffer, the
+Read ring and the write port, and the specification gives firmware no share
+there beyond FW_SLOT_LIMIT. With the host model's default latencies (10 to
+60 cycles for reads, 2 to 20 for write responses) a task was on the slots
+only 0.76 of the time and the Read rate was 0.53 of alone, so the loss
+grows as the tasks hold their slots longer.
 
 Regulator behind the arbiter
 ----------------------------
