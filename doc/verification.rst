@@ -695,18 +695,21 @@ Tests
    * - ``top_fw_h2d_write_backlog``
      - SQ 1 (group 0) keeps four 128 KB Writes queued, SQs 2 and 3 (groups
        1 and 2) two each, and SQ 4 (group 3) sends one 4 KB Write at a
-       time. After 40,000 cycles of Writes alone, firmware keeps two 16 KB
-       Firmware Image Download commands running for 60,000 cycles. Host
-       memory is in fixed mode at 1,150 cycles
+       time. After 40,000 cycles of Writes alone, firmware runs 16 KB
+       Firmware Image Download commands one at a time for 60,000 cycles
+       and reads back eight rows of each task. Host memory is in fixed
+       mode at 1,150 cycles
      - every host-to-device task done within the worst 4 KB Write of group
-       3 in the same phase, and group 0's share of the host data reads at
-       most one member's share (1/4) below its share alone
+       3 in the same phase, group 0's share of the host data reads at most
+       one member's share (1/5) below its share alone, and at least eight
+       tasks
    * - ``top_fw_slot_limit_tasks``
      - the twelve 128 KB Reads of ``top_fw_slot_limit_ftl`` alone, then
        beside two C6h and two Firmware Image Download commands of 1 MB that
        keep one slot each at FW_SLOT_LIMIT 4 (``keep_slot``), read back one
        row per host-to-device task and post the next task as soon as the
-       done event is popped
+       done event is popped. Host reads and write responses take 300 to
+       600 cycles in both phases
      - FW_SLOT_LIMIT slots held in every cycle of the Reads and a task on
        them at least 3/4 of the time, and the FTL keeps at least 8/9 of its
        Read rate and of its media acceptance rate
@@ -739,12 +742,14 @@ which command owns each data page.
   test fails on any such Read. For each held Read the log says whether a
   reloading task was in flight, and for each task how many reads of the
   command's list pages the host saw between its post and its done event.
-- ``top_fw_h2d_write_backlog`` holds a host-to-device task to the wait of a
-  tenant of the Write round, because the specification does not yet say
-  where such a task takes its turn. No task may take longer from post to
-  done event than the worst 4 KB Write of group 3 in the same phase, and
-  group 0's share of the host data reads may fall by at most one member's
-  share, 1/4 with three backlogged groups and the tasks. The Write is timed
+- ``top_fw_h2d_write_backlog`` follows the turn rule of the Write path for
+  tasks. Firmware runs one command at a time, so a task never finds another
+  task waiting, and its turn comes after at most one turn of each group
+  with Writes waiting. A 4 KB Write of group 3 waits at least as long, so no
+  task may take longer from post to done event than the worst such Write
+  in the same phase. A round has one turn for each busy group and one for
+  firmware, so group 0's share of the host data reads may fall by at most
+  one member's share, 1/5 with four groups and firmware. The Write is timed
   from its doorbell and includes its SQE fetch and CQE, so this bound is
   about one host round trip looser than the turn rule itself.
 - ``top_fw_slot_limit_tasks`` takes the 8/9 of ``top_fw_slot_limit_ftl`` as
