@@ -856,6 +856,13 @@ not wrong data.
      - 11,619 cycles at worst. 44 of 198 Reads over 575 cycles, 36 of them
        over 1,150
      - fail
+   * - same, tasks waiting for their list windows in ``okn_prp`` before the
+       data mover takes them
+     - same
+     - 575 cycles
+     - 356 cycles at worst (4,665 and 5,156 cycles beside the tasks), no
+       Read over 575 cycles, on seed 1. 270 cycles on seed 2
+     - pass
    * - ``top_fw_h2d_write_backlog``, tasks on the list of group 0
      - worst task from post to done, against the worst 4 KB Write of
        group 3
@@ -887,6 +894,13 @@ not wrong data.
      - 3/4
      - 0.91, 398 tasks during the Reads
      - pass
+
+Seeds 2 and 3 were run on the same binaries by calling them directly. With
+tasks on the list of group 0 and the PRP engine held by task lookups,
+``top_fw_ft01_read_stream`` fails on both (17 and 10 Reads over a round
+trip, worst 3,002 and 2,468 cycles over alone), and
+``top_fw_slot_limit_tasks`` fails at 0.30 on both, with a task on the
+slots 0.92 of the time.
 
 In ``top_fw_ft01_read_stream`` the host saw 27 reads of the Get Log Page's
 list pages for its 32 tasks. Most tasks overlap one of them, which is the
