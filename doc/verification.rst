@@ -837,7 +837,7 @@ The three tests of tasks beside other tenants were run on seed 1 with
 ``make -f dv/top/run.mk top_fw_<name>``. They take 46, 97 and 102 seconds of
 CPU time (FT-01, host-to-device, slots), so they fit the 300-second limit of
 ``dv/top/run.mk`` on an idle machine. The seven earlier firmware tests pass
-on the changed firmware model. The reference model found no mismatch and
+on the changed firmware model, on seed 1. The reference model found no mismatch and
 no assertion fired in any run, so every failure below is a missed bound,
 not wrong data.
 
@@ -861,7 +861,8 @@ not wrong data.
      - same
      - 575 cycles
      - 356 cycles at worst (4,665 and 5,156 cycles beside the tasks), no
-       Read over 575 cycles, on seed 1. 270 cycles on seed 2
+       Read over 575 cycles, on seed 1. 270 and 155 cycles on seeds 2
+       and 3
      - pass
    * - ``top_fw_h2d_write_backlog``, tasks on the list of group 0
      - worst task from post to done, against the worst 4 KB Write of
@@ -903,8 +904,8 @@ trip, worst 3,002 and 2,468 cycles over alone), and
 slots 0.92 of the time.
 
 In ``top_fw_ft01_read_stream`` the host saw 27 reads of the Get Log Page's
-list pages for its 32 tasks. Most tasks overlap one of them, which is the
-prefetch of the next window. The long holds fall on three tasks that each
+list pages for its 32 tasks. Most tasks overlap one of them, as lookups
+fetch the next windows ahead. The long holds fall on three tasks that each
 overlap three list reads: two continuing tasks (offsets 36,864 and 69,632)
 and the task that goes back (offset 98,304). Behind the latter, Reads were
 held for about 9,100 cycles each, well past its done event. So the hold is
