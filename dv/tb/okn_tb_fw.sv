@@ -160,7 +160,7 @@ module okn_tb_fw
     int tag;
     int offset;
     bit to_host;
-    bit reload;  // first task of its command, or an offset below the one before
+    bit reload;  // first task of its command, or an offset not above the one before
     longint unsigned posted;
     longint unsigned done;  // cycle the done event was popped, 0 while in flight
   } task_log_t;
