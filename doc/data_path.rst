@@ -27,7 +27,7 @@ and the slot pool.
    * - okn_dm_write_post
      - Write chunk records, FTL posts, frees after a cancel
    * - okn_dm_write_sched
-     - waiting Writes per group, round robin over groups
+     - waiting Writes per group and firmware tasks, round robin over both
    * - okn_dm_land
      - R beat pairing and buffer writes of Write data
    * - okn_stage_buf
@@ -41,15 +41,129 @@ Per-tag state
 Every command with data gets a context at dispatch (``parse_all_xfer``).
 Each path keeps its own context RAM indexed by tag, holding the PRP1 offset
 and length (and the AWID for Reads), so the two paths never share a RAM
-port. The top keeps five bits per tag in flops: active, Read, cancelled,
-Data Transfer Error and Invalid PRP Offset. Dispatch writes all five, so a
-reused tag starts clean. The first error of a command wins, and the done
-status is read from these bits when the done is loaded into the output
-register.
+port. The top keeps six bits per tag in flops: active, task, Read,
+cancelled, Data Transfer Error and Invalid PRP Offset. Dispatch writes all
+six, so a reused tag starts clean. The first error of a command wins, and
+the done status is read from these bits when the done is loaded into the
+output register.
 
-A command is done exactly once. The active bit clears when its done is
-loaded, and a cancel for a tag that is no longer active is ignored. This
-covers a cancel that crosses the done on its way to okn_cpl.
+A command is done exactly once. The active bit clears when its done has
+been loaded, and a cancel for a tag that is no longer active is ignored.
+This covers a cancel that crosses the done on its way to okn_cpl.
+
+The dispatch is registered before it is decoded. A parse dispatch or a
+firmware task taken in cycle D is held in one dispatch register: tag,
+direction, length (the task end for a task), PRP1 offset, AWID, group, a
+task bit, and the task's first chunk and slot. In D+1 every write of the
+dispatch takes all of these from the register, never from the ports: the
+six bits, the context RAM of its direction, the group RAM of a Write, and
+the enqueue register of a host-to-device task. Error reports are
+registered the same way, and the active bit is cleared from the done
+output register while that register is valid. Every decode into the
+1,024-entry vectors therefore starts from flops, with no select in front
+of it.
+
+The error test ("unless one is set already") is made in the write cycle,
+against the bits as they are then. Two reports of one command in
+consecutive cycles therefore keep the first.
+
+The dispatch register, the three error registers and the enqueue register
+are reset by ``rst_n`` and cleared by ``ctrl_all_clear``. Whatever they hold
+in the clear cycle is not written. Parse and the mailbox dispatch nothing
+under ``ctrl_all_quiesce``, so nothing is lost in practice.
+
+The timing below rests on one rule of ``okn_parse``. Its ``nvme_ftl_cmd``
+and ``parse_dm_write`` of a tag must leave at least one cycle after
+``parse_all_xfer`` of that tag. The bound checker asserts that no FTL post
+or Write enqueue of a tag comes in its dispatch cycle, and that no context
+read addresses the tag in the dispatch register in the cycle it writes. A
+group RAM read in that cycle takes the bypass.
+
+.. list-table:: Per-tag writes
+   :header-rows: 1
+
+   * - Event (cycle it is raised)
+     - Writes (cycle)
+   * - dispatch or task taken (D)
+     - six bits, context RAM, group RAM (D+1)
+   * - PRP error of a Read chunk, PRP error or read error of a Write chunk (E)
+     - error bit, unless one is set already (E+1)
+   * - done loaded into the output register (L)
+     - active bit cleared (L+1)
+   * - ``cpl_dm_cancel`` taken (C)
+     - cancel bit (C)
+
+Every reader of this state comes late enough to see the write, with one
+bypass:
+
+.. list-table:: Readers after a write
+   :header-rows: 1
+
+   * - Write
+     - Reader
+     - Earliest read
+     - Why no update is lost
+   * - dispatch, Read context
+     - planner of the first chunk
+     - D+2
+     - The FTL sees the command at D+1 at the earliest (``nvme_ftl_cmd``
+       leaves parse a cycle after dispatch), so its post enters the ring
+       at D+1 and the context is read at D+2. A device-to-host task enters
+       the ring from its own post register at D+1. The RAM returns data
+       written in the cycle before the read.
+   * - dispatch, group RAM
+     - Write enqueue (``parse_dm_write``)
+     - D+1
+     - A read in D+1 takes the group from the dispatch register (bypass).
+       Parse sends the tag at D+3 today.
+   * - dispatch, Write context
+     - turn load
+     - D+4
+     - The tag has to be enqueued and picked first.
+   * - dispatch, active and Read bits
+     - cancel
+     - D+3
+     - The FTL completes at D+1 at the earliest, and okn_cpl raises the
+       cancel two cycles after it takes the completion.
+   * - dispatch, cancel and error bits
+     - planner (PLAN_CALC), turn (CALC, DECIDE), post pick
+     - D+4
+     - Each comes at least two cycles after the context read above.
+   * - dispatch, task bit
+     - done output register, Write post port
+     - after the chunk has moved
+     -
+   * - error bit
+     - done load of the command
+     - E+3
+     - A Read PRP error reaches the done through the drop descriptor and
+       its FIFO. A Write's done follows its final post.
+   * - error bit
+     - ``error`` of the Write post of the same chunk
+     - E+3
+     - The record turns postable a cycle after its mark or its last land,
+       and the post pick is registered.
+   * - error bit
+     - next chunk of the same command
+     - E+4
+     - The planner and the turn engine read the bits two cycles after
+       they start a chunk.
+   * - done, active bit
+     - cancel of the same tag
+     - L+1
+     - A cancel in L that matches the tag being loaded, or in L+1 that
+       matches the tag in the output register while it is valid, is
+       ignored (bypass).
+   * - cancel bit
+     - planner, turn, post pick
+     - C+1
+     - Read from flops.
+
+Two writes to one tag in one cycle are resolved as follows. A dispatch
+wins over every other write, because the tag's previous command has
+finished. Two error reports of one Write in one cycle set both bits, and
+Invalid PRP Offset is then reported. A cancel and the active bit cleared
+for the same tag cannot both take effect, because the cancel is ignored.
 
 Read direction
 --------------
@@ -86,9 +200,12 @@ Write direction
 ---------------
 
 New Write tags from ``parse_dm_write`` are put on the list of their group
-(tenant). Each group has head and tail flops, and a next-pointer RAM indexed
-by tag links the list. The turn engine takes the head of the next group
-that has waiting Writes, round robin, and handles one chunk of it:
+(tenant), and host-to-device firmware tasks on a list of their own. The
+scheduler therefore has 65 members, the 64 groups and the task list, which
+comes after group 63 in the round robin order. Each member has head and
+tail flops, and a next-pointer RAM indexed by tag links the lists. The turn
+engine takes the head of the next member that has work waiting, round
+robin, and handles one chunk of it:
 
 #. Read the context and the Write's progress (next chunk, carried slot,
    slot of the previous chunk) from two RAMs.
@@ -102,9 +219,12 @@ that has waiting Writes, round robin, and handles one chunk of it:
 #. Write the progress back and return the Write to the head of its group,
    or retire it after its last chunk.
 
-A Write keeps the head of its group until its last chunk, and groups take
+A Write keeps the head of its group until its last chunk, and members take
 turns. A 4 KB Write of one tenant therefore waits for at most one chunk of
-each other active tenant. Serving the Writes of one tenant in order, rather
+each other active tenant, and for at most one task. A task is a single
+chunk, so the task list gives up its head after every turn, and tasks are
+served one per round in the order they were taken. While a task waits, a
+round has one turn per busy group and one for firmware. Serving the Writes of one tenant in order, rather
 than rotating them, keeps the number of carried slots to one per active
 tenant. Rotating them held one idle slot per waiting Write, and with eight
 Writes queued the write slots ran out.
@@ -124,18 +244,26 @@ up to three rounds that way. Carried slots are taken with
 ``dm_buf_alloc_cont`` = 1 and are never held back by a claim.
 
 The pick is made a cycle ahead of the turn. Each cycle the scheduler
-searches the busy groups at or after the round robin pointer, and all busy
-groups for the wrap. Each search finds the first busy group in every block
-of eight and then the first block. The picked group and the head tag of
+searches the busy members at or after the round robin pointer, and all busy
+members for the wrap. Each search finds the first busy member in every block
+of eight and then the first block. The 65 members fill nine blocks, the
+last holding the task list alone. The picked member and the head tag of
 its list are registered, so the RAM reads of a turn are addressed from
 flops. Two cases need care:
 
 - A requeued Write belongs to the group served last, which the pointer has
-  just passed. Its group is picked only when no other group waits, and the
-  requeued tag becomes the registered head.
-- An enqueue that makes a group busy can land anywhere in the order, and a
+  just passed. Its group is picked only when no other member waits, and the
+  requeued tag becomes the registered head. A waiting task is such a
+  member, so it goes before the requeued Write.
+- An enqueue that makes a member busy can land anywhere in the order, and a
   pop updates its list a cycle late. The registered pick is not used in the
   cycle after such an enqueue, nor in the two cycles after a pop.
+
+The member index is seven bits wide, and the scheduler returns a task
+flag with every pop. The turn engine keeps the flag and uses the group of a
+task turn nowhere. A task turn never sets or waits for the slot claim,
+because it brings its own slot. A task is never requeued, since its chunk is the last of its
+transfer and it never gives up its turn for lack of a slot.
 
 A turn lasts at least five cycles, so the unused cycles cost no throughput.
 A Write that arrives at an idle scheduler starts one cycle later than it
@@ -213,6 +341,184 @@ adds two. Four choices in the pipeline keep it at 575 MHz:
   the cycle before are kept out of the choice. An allocation that would
   take the window the lookup hits in the current cycle waits one cycle.
 
+Task windows
+~~~~~~~~~~~~
+
+A firmware task asks for pages k and k + 1 of its command, where k is the
+task's chunk, and asks for k + 1 only when PRP1 offset + bytes > 4096. The
+data mover and ``okn_prp`` must both use exactly this test. A task's first
+lookup can land anywhere in the list, so the windows it needs are often
+not in the cache. ``okn_prp`` therefore takes every task before the data mover does,
+finds the windows of pages k and k + 1, and answers once both are present.
+The data mover's lookups of the task then hit.
+
+.. list-table:: Task ports of okn_prp
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``mbx_prp_task_valid``, ``mbx_prp_task``
+     - in
+     - a task (``fw_task_t``); tag, ``prp_reload``, ``xfer_len``, PRP1,
+       PRP2, chunk and bytes are used
+   * - ``prp_mbx_task_ready``
+     - out
+     - a task entry is free, ``parse_all_xfer_valid`` is low, and the unit
+       has left reset (low in the first cycle after it)
+   * - ``prp_mbx_window_valid``, ``prp_mbx_window_tag``
+     - out
+     - one cycle, the windows of the task with this tag are present
+   * - ``dm_prp_task_done_valid``, ``dm_prp_task_done_tag``
+     - in
+     - a task's done from the data mover, which frees its entry if it is
+       still held
+
+``okn_prp`` keeps two task entries in flops. Each holds the tag, the first
+page index (k), the last (k or k + 1), which of the two is being looked
+for, whether the entry has answered, and what it waits for. An entry runs
+through these steps:
+
+#. Accept. The entry is written at the edge after the handshake. A task
+   with ``prp_reload`` set also loads the dispatch register with the
+   command's transfer length and PRP1 and PRP2, exactly as a parse dispatch
+   does, but with offers off. The cursor is written and the tag's windows
+   invalidated in the next cycle.
+#. Probe. A probe is a request that enters stage A like a data mover
+   request, with a probe bit, the entry number and a move bit. It asks for
+   page k first, then for the last page.
+#. Stage B. A probe is located and looked up like any request, and never
+   reaches stage C. It enters stage B behind any request waiting there,
+   such as a fast-path miss. It waits in stage B only while a hop write
+   holds the cursor write port, and otherwise ends in the cycle of its
+   lookup with one of the outcomes below.
+#. Answer. When the last page is present the entry raises
+   ``prp_mbx_window_valid`` with its tag in the next cycle.
+#. Release. The entry is freed, and its windows released, in the cycle a
+   data mover request of its tag and its last page is answered in stage B
+   (``b_done``). A hop of that request is not its answer. Its task's done
+   on ``dm_prp_task_done`` frees it as well, should that come first.
+
+.. list-table:: Probe outcomes in stage B
+   :header-rows: 1
+
+   * - Lookup
+     - Outcome
+   * - answered without a list entry (index 0, PRP2 as a page, or a
+       cursor already marked bad)
+     - present
+   * - entry window filled, with or without a read error
+     - present, and the window is held for the entry
+   * - entry window allocated but not filled
+     - parked on that window, which is held for the entry
+   * - entry window missing and a victim found
+     - the window is allocated, held for the entry and the probe parks
+       on it
+   * - entry window missing and no victim
+     - parked for seven cycles, then probed again
+   * - list page hop, chain window filled
+     - the hop is taken as for a request, and the probe is located again
+       on the next list page in the following cycle
+   * - list page hop, chain window missing or not filled
+     - parked on the chain window (allocated if missing), which is held
+       for the entry
+
+Pages are looked for one at a time, so a task waits for at most three list
+reads in a row: the chain window when page k is on a later list page, the
+window of page k, and the window of page k + 1. Each read takes one host
+round trip, and the unit test measures the wait.
+
+A parked entry is probed again after the cache reports the last R beat of
+the window it waits on (``fill``). That report covers a read that
+completes, fails, or is dropped because its window was invalidated or its
+beats were discarded. A window dropped this way loses its hold, and the
+next probe misses and allocates again. A fill reported in the very cycle
+that the probe parks on that window counts, so the entry is not parked.
+
+Cursor moves
+  A hop taken for page k writes the cursor back as a request's hop does.
+  A hop taken for the last page, with k on the earlier list page, is kept
+  in stage B's own cursor register only. The cursor must still cover page
+  k for the task's first lookup. That case arises only when k is the last
+  entry before the chain entry, so page k's window holds the chain entry as
+  well and is already held. The data mover's lookup of the last page then
+  takes the same hop from a held window. When k is 0 (answered from PRP1),
+  the hop for page 1 is written back.
+
+Stage A turns
+  An entry that wants to probe sets a turn flop. While it is set the
+  cursor RAM is read at the entry's tag instead of the request port, and
+  ``prp_dm_req_ready`` is low. The probe enters stage A in the first cycle
+  with the flop set and stage A free, and the flop then clears for at
+  least one cycle. The RAM address is thus chosen from flops, and a data
+  mover request waits at most one free stage A cycle for each probe.
+
+Held windows
+  A window held for an entry is never a victim. The hold is set when a
+  probe's lookup hits the window or allocates it, for an entry or for a
+  hop, and cleared when its entry is released, when the window is dropped,
+  and by ``ctrl_all_clear``. The chain window is held as well because an
+  ages sweep during its read would otherwise make it the next victim once
+  it fills, and the probe could lose it over and over. The window keeps its
+  other flags, so its ahead mark clears on the probe's lookup and its use
+  bit ages as usual. A window
+  holds for one entry only, because windows are keyed by tag and a tag has
+  at most one task in flight.
+
+Bounds
+  An entry holds at most three windows (the chain window and the windows
+  of its two pages), so at most six of the sixteen windows are held and
+  ten stay with the fast path and the prefetches. An entry has at most one
+  list read out at a time. A probe occupies stage B for one cycle per
+  attempt, and the data mover's requests and every other entry's probes go
+  ahead while an entry is parked. A demand miss of the fast path always finds a victim among the
+  windows that are not held, once their reads have returned, so holds can
+  never deadlock with eviction. A task needs no window to be freed by
+  another task, and entries never wait for each other.
+
+With both entries in use, further tasks wait in ``okn_fw_task`` in state
+PREP. An entry is held until its task's lookups are made, which for a
+host-to-device task waiting for its Write turn can be long.
+
+A probe sets the started bit of its tag as a request does, after the
+reload dispatch has cleared it. Offers that the tag's previous command left
+in the ahead queue are therefore dropped as stale once a task of the tag
+has probed.
+
+Under ``ctrl_all_quiesce`` no list read is issued, so probes of missing
+windows stay parked. ``ctrl_all_clear`` empties both entries, the turn
+flop, the answer register and every hold. The tasks that were waiting are
+reported discarded by ``okn_fw_task``.
+
+A list read that fails fills its window with the error flag. The probe
+finds it present, the task is dispatched, and its lookup is answered with
+``PRP_XFER_ERROR`` from the held window. The task's done event then
+carries result 1. A chain entry with a nonzero offset marks the cursor
+bad at the hop, and the task's lookups are answered with
+``PRP_INVALID_OFFS``, result 2.
+
+.. list-table:: Where task probes meet other requests
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - a task and a parse dispatch in one cycle
+     - the parse dispatch goes first, the task waits a cycle
+   * - a probe and a data mover request both waiting for stage A
+     - the probe goes when its turn flop is set, and the request takes the
+       next free cycle
+   * - a probe allocation and a prefetch or chain-follow allocation in one
+       cycle
+     - the probe goes first, as a demand miss does
+   * - a release and a hold set by the other entry in one cycle
+     - both apply, on different windows
+   * - a fast-path demand miss while six windows are held
+     - it takes a victim from the other ten and waits only for a read
+       in flight
+   * - a task reload of a tag whose windows are still being read
+     - those reads become stale as for a reused tag, and the probe that
+       parks on one is probed again after it is dropped
+
 Errors and cancel
 -----------------
 
@@ -250,40 +556,77 @@ Firmware data tasks
 
 A firmware task enters the data path as a dispatch and one chunk, so it
 runs through the same planner, turn engine, PRP lookups, read tags and
-write port as a fast-path chunk. The mailbox sends ``mbx_all_task``
-(``fw_task_t``: tag, direction, command transfer length, task end, PRP1,
-PRP2, chunk, slot, bytes). The top gives ``parse_all_xfer`` priority, so
-``all_mbx_task_ready`` is low in a cycle with a fast-path dispatch and
-while the data mover still holds the previous task (``dm_mbx_task_ready``).
+write port as a fast-path chunk. Before that, ``okn_prp`` fetches the list
+windows the task will look up and holds them in its window cache, so the
+task's lookups never miss and never hold the PRP engine for a list read.
 
-- ``okn_prp`` gets the task as a dispatch with the command's transfer
-  length, so PRP2 means a page or a list exactly as it would for the whole
-  command. The top sends it with direction ``DIR_NONE``, which parse never
-  uses, and ``okn_prp`` then writes the cursor but offers no windows. A
-  task's first lookup can land anywhere in the list, so windows offered for
-  the list start would mostly stay marked as fetched ahead. A task that
-  continues its command's list position (``mbx_all_task.prp_reload`` = 0)
-  sends no PRP dispatch at all.
-- The data mover gets the dispatch with the length replaced by the task end
-  (offset plus length) and the AWID of the command's CQ. The task's chunk
-  is then always the transfer's last, so no read crosses into a next chunk
-  and the done comes after that chunk.
-- A sixth per-tag bit, ``tag_task_q``, is written at every dispatch. The
-  done register carries it, and a task's done leaves on ``dm_mbx_task_done``
-  instead of ``dm_cpl_done``. The status rules are those of a command.
+A task passes through four states in its ``okn_fw_task`` entry:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Left when
+   * - PREP
+     - ``okn_prp`` takes the task on ``mbx_prp_task``
+   * - WAIT
+     - ``prp_mbx_window_valid`` names the task's tag
+   * - READY
+     - the data mover takes the task on ``mbx_all_task``
+   * - RUN
+     - its done event leaves the event register
+
+The post pipeline writes the entry in PREP and answers TASK_POST in the
+same cycle, so firmware never waits for list reads. A task with bad PRPs,
+or one posted under ``ctrl_all_quiesce``, is written already done and
+never leaves PREP. Two registers serve the table. Each takes the next live
+entry in its state after the one it loaded last, round the eight entries,
+while ``ctrl_all_quiesce`` is low, so a task waits for at most seven
+loads of each register:
+
+- The prep register drives ``mbx_prp_task`` (``fw_task_t``) until
+  ``prp_mbx_task_ready``. ``prp_reload`` asks ``okn_prp`` to reload the
+  command's PRP state, as described under `Task windows`_.
+- The dispatch register drives ``mbx_all_task`` until
+  ``all_mbx_task_ready``. The top gives ``parse_all_xfer`` priority, so
+  the ready is low in a cycle with a fast-path dispatch and while the data
+  mover still holds the previous task (``dm_mbx_task_ready``).
+
+A raised register keeps its valid through quiesce until its handshake.
+``ctrl_all_clear`` marks every busy entry discarded, whatever its state,
+and a discarded entry is not live, so neither register loads it again and
+no window report matches it. Both valids are low in the clear cycle, so
+the clear wins over a handshake there, and the registers are empty after
+it. A task caught in either register has not reached the unit behind it
+and is reported with result 3 like every other entry. Tasks leave the
+registers round the table, not in post order, which the specification
+allows because the order between tasks is free.
+
+The data mover gets the dispatch with the length replaced by the task end
+(offset plus length) and the AWID of the command's CQ. The task's chunk is
+then always the transfer's last, so no read crosses into a next chunk and
+the done comes after that chunk. A sixth per-tag bit, ``tag_task_q``, is
+written at every dispatch. The done register carries it, and a task's done
+leaves on ``dm_mbx_task_done`` instead of ``dm_cpl_done``. The status rules
+are those of a command.
 
 Device to host
   The dispatch cycle loads a one-entry post register with {tag, chunk,
   slot, bytes}. From the next cycle it is offered to the Read ring ahead of
   ``ftl_nvme_rd_post``, which is held not ready while it waits. The planner
-  reads the context two or more cycles after the dispatch wrote it, so no
-  bypass is needed. The beat generator frees the slot as usual, and the
+  reads the context in D+2 at the earliest, a cycle after the dispatch
+  register wrote it, so no bypass is needed. The beat generator frees the slot as usual, and the
   pool ignores the free because firmware owns the slot.
 
 Host to device
-  The dispatch cycle loads a one-entry enqueue register with the tag. The
-  enqueue stage takes it ahead of ``parse_dm_write`` (which waits a cycle)
-  and puts it on the list of group 0 without a group RAM read. The write
+  The dispatch register loads a one-entry enqueue register with the tag in
+  D+1, and no further task is taken while either holds one. The enqueue
+  stage takes it ahead of ``parse_dm_write`` (which waits a cycle) and puts
+  it on the task list without a group RAM read. The turn of a task that
+  finds the list empty comes after at most one turn of each group with
+  Writes waiting, the turn in progress aside. A turn given up for lack of
+  a slot counts as one. The task's reads then wait for read tags like any
+  Write. The write
   context RAM has three more fields, written at every dispatch: task,
   first chunk and slot. When a task's first turn loads its state it starts
   from the first chunk instead of chunk 0, and in the allocation stage it
@@ -296,8 +639,9 @@ Host to device
   follows that handshake as for a Write.
 
 A task is never cancelled, since ``okn_cpl`` cancels only fast-path tags.
-Under ``ctrl_all_quiesce`` the mailbox posts nothing, and a task already in
-the data path stops like a chunk and is cleared by ``ctrl_all_clear``.
+Under ``ctrl_all_quiesce`` the mailbox starts no prep and no dispatch, and
+a task already in the data path stops like a chunk and is cleared by
+``ctrl_all_clear``.
 
 Staging buffer
 --------------
@@ -400,6 +744,31 @@ in four tasks, host-to-device tasks at a PRP1 offset of 1FCh, tasks of a
 list read error, a list entry with an offset, and a host read error. It
 checks each task's status and data, that no task chunk reaches the FTL or
 ``dm_cpl_done``, and that every firmware slot is back at the end.
+
+The ``task_turns`` scenario queues four 128 KB Writes in group 0 and posts
+one host-to-device task beside them. It then queues Writes in groups 5, 21
+and 63 and posts the tasks of three commands at once. A monitor counts,
+for each task, the turns of every group from the cycle the task is taken
+to its own turn, and allows one plus one for each task waiting ahead. It
+also checks that no group sees more than one task turn between two of its
+own, and that every Write turn is in the group the Write was dispatched
+in.
+
+The ``dispatch_next`` scenario makes each event that reads a tag's state as
+soon after the dispatch as its port allows:
+
+- Write enqueues in D+1, on tags last used in another group
+- one-chunk Read posts in D+1, half of them cancelled in D+3
+- Write cancels in D+3
+- a cancel in the cycle a done is loaded, and in the cycle it is sent
+- a cancel of a reused tag whose earlier done was the last one loaded
+- a task taken in the cycle after a fast-path dispatch, and a dispatch in
+  the cycle after a task, in both directions
+
+Counters at the ports check that every case was reached in its cycle.
+The ``error_order`` scenario forces two error reports of one Write onto the
+report nets in consecutive cycles and checks that the first decides the
+status.
 For the Write stream the FTL releases slots without reading them, and the
 host returns reads oldest first.
 
@@ -424,6 +793,12 @@ host returns reads oldest first.
    * - other tenant's turns ahead of a 4 KB Write
      - 0
      - at most 1
+   * - group 0 turns ahead of a task, group 0 backlogged
+     - 0
+     - at most 1
+   * - turns of one group ahead of a task, three tasks posted at once
+     - at most 3
+     - 1 plus the tasks waiting ahead
    * - buffer accesses, both sides always asking
      - 2001 host and 2000 media in 4000 cycles
      - one per side every second cycle
@@ -431,8 +806,9 @@ host returns reads oldest first.
      - 3556 FTL and 445 window in 4000 cycles
      - at least 8 of 9 for the FTL
 
-The data mover figures were run again with the firmware tasks in place, on
-seed 11 only, and did not change. The stream rates run from the first data
+The data mover figures were run again on seeds 1 to 5 after the tasks got
+their own Write member and the dispatch was registered, and did not
+change. The stream rates run from the first data
 beat to the last. At the top level
 the FTL's own media reads share the buffer with Write landing, and the two
 together need the whole buffer.
@@ -471,6 +847,17 @@ page hops. A second run (``prp_ahead_after_finish``) first runs lists that
 start on a chain entry and short lists that finish before their offers
 reach the cache, and then the paced list.
 
+A third run (``prp_tasks``) sends firmware tasks on the task port and asks
+for their pages only after the window report, as the data mover does. Its
+cases are the first task of list commands at chunks in the first window,
+on both sides of a chain entry and at the end of 1 MB lists, tasks that go
+back in the list, go on from it and jump ahead, tasks freed by their done
+without lookups, tasks beside a paced fast-path list, list read errors on a
+page window and on a chain window, a chain entry with an offset, a clear
+with two tasks waiting followed at once by new tasks, the page k + 1 test
+at the page end, and random tasks of long lists. Every task lookup must be
+answered within 6 cycles, and the checker asserts that none misses.
+
 .. list-table:: Measured in the PRP testbench (seeds 1 to 7)
    :header-rows: 1
 
@@ -484,6 +871,15 @@ reach the cache, and then the paced list.
    * - 16 cached entries asked back to back
      - 20 cycles
      - 21
+   * - longest fast-path wait, a 1 MB list asked one page every 41 cycles
+       at 400 cycles of host latency, beside tasks waiting for their
+       windows (``prp_tasks``, seed 7)
+     - 4 cycles
+     - 6
+   * - longest task wait for its windows at 300 cycles of host latency,
+       pages in two windows behind a chain (``prp_tasks``, seed 7)
+     - 933 cycles
+     - three list reads
 
 Known limits
 ------------
@@ -497,7 +893,16 @@ Known limits
 - A command that stops asking for pages before it looks up a window
   fetched ahead for it, such as a cancelled Read or a command with a bad
   list entry, leaves that window marked until its tag is dispatched again.
+- A fast-path command whose dispatch offers still wait in the ahead queue
+  when it finishes leaves them live if its tag is dispatched again by a
+  fast-path command that sends no request before they reach the head.
+  They then take windows marked ahead that no lookup reads until the tag
+  is dispatched once more.
 - Before placement at the slow corner ``okn_data_mover`` meets 1739 ps with
-  172 ps of slack (``syn/run_flow.sh unit okn_data_mover``). The worst
-  path runs from ``rd_dm_req_ready`` through the read issue to the pending
-  read counts of the chunk records. No layout of the unit has been run.
+  157 ps of slack, in 135,537 cells and 45 register file macros
+  (``syn/run_flow.sh unit okn_data_mover``). The worst path runs from
+  ``rd_dm_req_ready`` through the read issue to the pending read counts of
+  the chunk records. The worst paths into the per-tag vectors have 720 to
+  850 ps of slack, except the cancel bit, still decoded in the cycle of
+  ``cpl_dm_cancel``, with 330 ps (OpenSTA on the same netlist). No layout
+  of the unit has been run.

@@ -289,17 +289,13 @@ faults below were fixed in the specification first.
        every tenant, for a host round trip. The unused offers stayed marked
        as fetched ahead and closed the cache to dispatch offers.
      - high
-     - Partly fixed. A task that continues its command's list position
-       sends no PRP dispatch and finds its entries fetched ahead by the
-       previous task's lookups. Task dispatches offer no windows. The first
-       task of a list command, and a task that goes back in the list, can
-       still hold the engine for one list read, which the specification
-       states. Holding the data mover dispatch until the task's windows
-       have landed would remove that too, but needs a fill report from the
-       window cache and is not built.
-     - unit_prp (task_lookups), unit_fw_mailbox (list positions),
-       unit_data_mover (tasks); the top-level case beside a Read stream is
-       not written yet
+     - A task that continues its command's list position keeps it, and
+       task dispatches offer no windows. Every task now goes to ``okn_prp``
+       before the data mover, which fetches and holds the windows of its
+       pages without holding stage B, and the data mover takes the task
+       only once they are present (`Firmware task windows`_).
+     - unit_prp_tasks, unit_fw_mailbox (list positions, tasks wait for the
+       window report), unit_data_mover (tasks)
    * - FT-02
      - Device-to-host task writes carried AWID 0. A vendor command on an
        I/O queue whose CQ has another vector has its CQE on a different ID
@@ -348,6 +344,98 @@ faults below were fixed in the specification first.
        limit gets the extra slots as the FTL returns grants.
      - unit_slot_boot (the FTL takes every grant and holds it, firmware
        writes FW_SLOT_LIMIT 4 and allocates four slots)
+
+Firmware task windows
+---------------------
+
+The change that makes a firmware task wait for its PRP list windows in
+``okn_prp``, instead of missing in the engine's pipeline, was reviewed
+before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TW-01
+     - Tasks in PREP and READY at a controller reset keep their state. The
+       registers load them after the clear, so ``okn_prp`` holds an entry
+       that is never released, and the data mover runs a discarded task on
+       a slot the clear returned to the pool.
+     - high
+     - Discarded entries are not live, and the registers and the window
+       report consider live entries only. Both valids are low in the clear
+       cycle.
+     - unit_fw_mailbox (one task in each of PREP, WAIT and READY at the
+       clear, a new task right after it), unit_prp_tasks (clear with two
+       tasks waiting, new tasks at once)
+   * - TW-02
+     - A task whose pages are in two windows, or behind a chain, waits two
+       or three host round trips, not the one stated.
+     - medium
+     - None in the RTL. Other tenants are not held, so we state the bound
+       of three list reads in a row and measure it.
+     - unit_prp_tasks (933 cycles at a 300-cycle host latency)
+   * - TW-03
+     - The chain window a probe parks on is not held. After an ages sweep
+       it is the next victim when it fills, and under a steady miss load
+       the probe can lose it every time.
+     - medium
+     - The chain window is held as well. An entry holds at most three
+       windows and ten stay with the fast path.
+     - unit_prp_tasks (tasks beside a paced fast-path list, with
+       ``a_held_windows_bounded``)
+   * - TW-04
+     - The registers take the lowest entry in their state, so a task in a
+       high entry can wait as long as lower entries keep filling.
+     - medium
+     - Both registers pick round the table from the entry after the one
+       loaded last. A task waits for at most seven loads of each.
+     - unit_fw_mailbox (every task case, with random ready on both
+       ports). No test forces a long run of lower entries.
+   * - TW-05
+     - If the entry were released at the hop of the data mover's request
+       for the last page, the window behind the hop could be taken in the
+       cycle before its lookup.
+     - low
+     - The release is made at ``b_done`` of that request only. The checker
+       asserts that a lookup of a task between its window report and its
+       done never misses (``a_task_lookup_never_misses``), whichever pages
+       the data mover asks for.
+     - unit_prp_tasks (pages on both sides of a chain), unit_prp
+   * - TW-06
+     - If ``okn_prp`` and the data mover disagree on the page k + 1 test at
+       the page end, a page is held and never looked up, or looked up
+       unheld.
+     - low
+     - The test is stated once as PRP1 offset + bytes > 4096.
+     - unit_prp_tasks (offset 200h with E00h and E04h bytes)
+   * - TW-07
+     - A probe can wait in stage B for the cursor write port, and behind a
+       fast-path miss in stage B, which the note did not say.
+     - low
+     - The note says so.
+     - unit_prp_tasks (tasks beside fast-path traffic and hops)
+   * - TW-08
+     - ``prp_mbx_task_ready`` could be high in the first cycle after reset.
+     - low
+     - The ready includes the unit's live flop
+       (``a_task_ready_after_reset``).
+     - unit_prp, unit_prp_tasks
+   * - TW-09
+     - A reload dispatch clears the started bit of its tag, so offers of
+       the tag's previous fast-path command that still wait in the ahead
+       queue can allocate windows that no lookup reads.
+     - low
+     - A probe sets the started bit after the reload clears it, so a
+       task's probes make the old offers stale. The same case with a
+       fast-path command reusing the tag is a known limit of the data
+       path note.
+     - none forces the case
 
 Regulator reopening
 -------------------
@@ -452,3 +540,153 @@ fetch cross the SQ page end was reviewed before its RTL was written.
        final clear, and the queue fetches normally after re-enable.
      - model_queue_msg_split. In unit_fetch_parse reset_drain the case can
        occur but is not forced.
+
+Regulator background pick
+-------------------------
+
+The background pick of the regulator was restructured to meet timing under
+the area script, and the new pick was reviewed before its RTL was written.
+The reviewer found the pick equivalent to the one before in every cycle
+without a controller clear, with the same outcome in a clear cycle, and
+reported the points below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - BP-01
+     - A held pick in a clear cycle. The note said both that the held pick
+       does not issue and that the pipeline drops the issue, which are
+       different designs. The row for a clear with operations in flight
+       said nothing is written, but a state word can be written in the
+       clear cycle.
+     - low
+     - The note says that ``issue_valid`` is gated by the clear, and that a
+       state word written in the clear cycle is never used because the
+       clear marks every group's state as cleared.
+     - unit_regulator (controller reset), top_cc_en_toggle,
+       top_reset_mid_traffic
+   * - BP-02
+     - The exclusion of the held pick from the candidates waited for the
+       reduce of its ready flag and the admission valid, ahead of the
+       seven-level search.
+     - low
+     - The candidates leave out the held pick bit by bit (ready, one-hot,
+       valid and no admission), and the reduce is used only for the
+       issue.
+     - ``ABC_AREA=1 syn/run_flow.sh unit okn_regulator`` and the speed
+       script run (see the implementation note)
+   * - BP-03
+     - An admission of another group in the cycle the held pick would
+       issue. Leaving the held pick out of the candidates in that cycle
+       would cost its operation a cycle.
+     - low
+     - The held pick stays a candidate in that cycle, as stated in the
+       note.
+     - unit_regulator (held pick case: an admission forced in each cycle
+       from a parameter write to six cycles after it delays the refresh
+       by exactly one cycle once)
+   * - BP-04
+     - Reset values of the new flops and the rotation after group 63 were
+       not given.
+     - low
+     - The start mask resets to all ones and is kept through the clear,
+       the held pick resets to invalid, and an empty mask after group 63
+       starts the search at group 0.
+     - unit_regulator (64 groups, background operations wrap past group
+       63), make gate (reset check)
+
+Write turns for tasks and registered dispatch
+---------------------------------------------
+
+Two changes to the data mover were reviewed together before their RTL was
+written. Host-to-device tasks got a member of their own in the Write round
+robin, where they had been queued as group 0, and the dispatch into the
+per-tag bits and context RAMs was registered to meet 1739 ps. The reviewer
+checked every row of the readers table against the surrounding units and
+found the stated cycles correct. The faults below were fixed in the notes
+first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DM-01
+     - The note did not say what the dispatch register holds. A context
+       write in D+1 that took the task fields from the port would see no
+       task, so a host-to-device task of chunk 3 would run as chunk 0 of a
+       fast-path Write, fill no part of its slot and still report success.
+     - high
+     - The register holds every field of the dispatch, the task bit, first
+       chunk and slot included, and every write in D+1 takes them from it.
+     - unit_data_mover (tasks, and dispatch_next with a task taken right
+       before and right after a parse dispatch)
+   * - DM-02
+     - The active-bit clear and the cancel bypass named the done output
+       register's tag without its valid. That tag stays after the valid
+       drops, so a cancel of a later command on the same tag would be
+       ignored and the command would never complete.
+     - medium
+     - Both rules apply only while the output register is valid.
+     - unit_data_mover (dispatch_next, cancel of a reused tag whose done
+       was the last one loaded, and cancels in the cycles a done is loaded
+       and sent)
+   * - DM-03
+     - The D+1 write needs ``nvme_ftl_cmd`` and ``parse_dm_write`` of a tag
+       to leave parse at least a cycle after its dispatch, which nothing
+       stated. An FTL post in the dispatch cycle would be planned with the
+       previous command's context.
+     - medium
+     - The rule is stated as a requirement on ``okn_parse``, and the bound
+       checker asserts that no context or group read meets the write of
+       the dispatch register, except the bypassed group read.
+     - unit_data_mover (dispatch_next, Read posts and Write enqueues in
+       D+1), and the checker's a_rd_post_after_dispatch,
+       a_write_enq_after_dispatch, a_ctx_read_after_dispatch and
+       a_dev_ctx_read_after_dispatch in every data mover and top-level run
+   * - DM-04
+     - The first-error rule did not say when the test is made. Tested as a
+       report is raised, a second report a cycle after the first would set
+       both bits, and the later Invalid PRP Offset would win.
+     - low
+     - The test is made in the write cycle against the bits then.
+     - unit_data_mover (error_order, two reports of one Write forced onto
+       the report nets in consecutive cycles)
+   * - DM-05
+     - The note did not say whether the new registers are cleared. A
+       dispatch register loaded in the clear cycle could start a turn
+       after the clear in a slot the clear had returned.
+     - low
+     - The dispatch, error and enqueue registers are reset by ``rst_n``,
+       cleared by ``ctrl_all_clear``, and write nothing from the clear
+       cycle.
+     - unit_data_mover (quiesce, reset). A dispatch in the clear cycle is
+       not forced, since none is sent under quiesce.
+   * - DM-06
+     - The task member is number 64, and a group is six bits wide. Passed
+       on as group 0, a task turn would compare equal to group 0 in the
+       claim logic.
+     - low
+     - The member index is seven bits, the scheduler returns a task flag
+       with every pop, and the group of a task turn is used nowhere.
+     - unit_data_mover (task_turns, every pop checked against the
+       dispatched group), a_turn_order over 65 members
+   * - DM-07
+     - The specification bounded a task's reads by chunks of other groups,
+       while the scheduler bounds turns. Reads also wait for read tags.
+     - low
+     - The rule is stated in turns, a given-up turn counts as one, and a
+       round with a task waiting has one turn per busy group and one for
+       firmware.
+     - unit_data_mover (task_turns, turns ahead of each task and task
+       turns between two turns of a group)

@@ -131,6 +131,54 @@ closest is the MSI-X send FIFO (129 x 8), which takes two 128 x 64 macros of
      - deeper
      - ``fakeregfile_128x64``
 
+The flow runs ABC once per kept module and never buffers a net that
+leaves the module that drives it. The wrappers therefore buffer their own
+pins with platform cells (``BUFx4_ASAP7_75t_R``) instantiated with
+``keep``, because Yosys would otherwise remove or merge them:
+
+- Every input of a wrapper enters through one buffer
+  (``syn/asap7/okn_buf_asap7.sv``), so the driver in the parent sees one
+  pin per wrapper. This also holds when the wrapper is kept as a module of
+  its own, as the larger ones now are.
+- A net from an input buffer or a row enable to more than two macro pins
+  goes through leaf buffers of at most eight pins each
+  (``syn/asap7/okn_fanout_asap7.sv``). The read address of the 64
+  command-table macros thus passes the input buffer and one of eight leaf
+  buffers, and a write data bit of that table one leaf buffer to its eight
+  rows.
+
+``config.mk.in`` adds both files to the sources. Without the buffers the
+read address of the command table was one cell output with 64 pins
+(320 fF), which missed 1739 ps by 495 ps in the third whole-block run. With
+them, the read address meets timing in both runs that contain it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Command-table macros
+     - Read address path
+     - Arrival (ps)
+     - Slack (ps)
+     - Worst slack of the run (ps)
+   * - ``make gate`` (``okn_top``, gate sizes, 302,686 cells)
+     - 8
+     - mailbox flop, inverter, input buffer, leaf buffer of 8 pins
+     - 226
+     - 1,413
+     - 301, no failing endpoint
+   * - ``NUM_CORES=1 ABC_AREA=1 syn/run_flow.sh unit okn_parse``
+     - 64
+     - input port (522 ps), input buffer to 8 leaves, leaf buffer of 8 pins
+     - 660
+     - 979
+     - 563, no failing endpoint
+
+A ``make gate`` run with the pin buffers but without the input buffers
+failed by 746 ps on 48 endpoints, because an enable of the 16
+staging buffer lanes, each a wrapper kept as a module, was one NAND2 to 64
+pins in those modules.
+
 The fakeregfile macros are the only two-port memories in the PDK and are
 64 bits wide, so a narrow 1024-deep array such as a 15-bit status RAM takes
 eight of them and leaves most bits unused. This inflates the macro count and
@@ -434,10 +482,10 @@ does not change them.
      - 0
      - area
    * - ``okn_regulator``
-     - 86,239
-     - 14,565
+     - 91,833
+     - 15,134
      - 9
-     - 71
+     - 178
      - 0
      - speed
    * - ``okn_sqe_fetch``
@@ -448,10 +496,10 @@ does not change them.
      - 0
      - speed
    * - ``okn_parse``
-     - 53,419
-     - 37,981
+     - 55,169
+     - 38,128
      - 112
-     - 345
+     - 563
      - 0
      - area
    * - ``okn_prp``
@@ -537,10 +585,11 @@ The second attempts changed these paths:
   and the built bit is set from the registered tag. The worst path left runs
   from the join FIFO pointer through the read-ahead compare.
 
-A read address that drives a tiled RAM reaches every macro of the tile
-(up to 24 pins). Before placement that net is unbuffered, so a path that
-ends on a macro address pin is pessimistic by up to several hundred
-picoseconds. The logic depth ahead of the net is real.
+Most runs in this table were made before the wrappers buffered their
+macro pins. A read address that drove a tiled RAM then reached every macro
+of the tile unbuffered, so a path that ends on a macro address pin was
+pessimistic by up to several hundred picoseconds. The logic depth ahead of
+the net is real.
 
 ``okn_intr`` met timing by 18 ps with 64 levels, from ``timer_q`` through
 the expiry compare and a priority chain over 129 vectors to the MSI-X table
@@ -612,6 +661,43 @@ into the parameter RAM address failed by 446 ps in the whole-block run
 below, is now registered a cycle ahead, and an admission drives the RAM
 address from the port.
 
+In the second whole-block run the pick itself failed by 343 ps under the
+area script, from the controller clear through the issue one-hot and two
+chained 64-way priority searches to ``pick_group_q`` (48 levels). The pick
+is now held one-hot with its start as a mask, its candidates leave out the
+clear and the reduce of the held pick's ready flag, and it is found by one
+tree over 128 entries (see ``doc/regulator.rst``). No cycle of the
+regulator changed. Synthesized alone at release sizes, the unit meets
+timing under both scripts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Cells
+     - Area (um2)
+     - Worst slack (ps)
+     - Slack into ``pick_group_q`` (ps)
+     - Failing endpoints
+   * - ``NUM_CORES=1 ABC_AREA=1 syn/run_flow.sh unit okn_regulator``
+     - 104,046
+     - 15,965
+     - 304
+     - 509
+     - 0
+   * - ``NUM_CORES=1 ABC_AREA=0 syn/run_flow.sh unit okn_regulator``
+     - 91,833
+     - 15,134
+     - 178
+     - 443
+     - 0
+
+The worst path of both runs is the one above, from ``arb_reg_admit_valid``
+to ``cancel_group_q`` (19 and 21 levels), and the path into the pick now
+starts at the ``arb_reg_admit`` input. OpenSTA finds no path from
+``ctrl_all_clear`` to ``pick_group_q``. Both runs were made with the macro
+pin buffers but before the wrappers buffered their inputs.
+
 
 Whole block
 -----------
@@ -622,7 +708,10 @@ the sources after the queue state, regulator, completion, interrupt and
 RAM wrapper changes and the firmware data tasks, but before the split of
 the mailbox. The second run took 57 min of wall time on two cores of the
 shared machine. Cells count every instance of the unit, macros included,
-and flops count every flop cell (``synth_stat.txt`` of each run).
+and flops count every flop cell (``synth_stat.txt`` of each run). A third
+run, on the sources after the split of the mailbox and before the pin
+buffers of the wrappers and the regulator pick change, had 727,532 cells
+and took 73 min.
 
 .. list-table::
    :header-rows: 1
@@ -762,7 +851,8 @@ a time, and the area script for the whole block.
 Before placement (OpenSTA at the slow corner on the ``make synth``
 netlist, ``syn/asap7/sta_report.tcl``) the first run missed 1739 ps by
 902 ps with 2,528 failing endpoints, and the second misses it by 641 ps
-with 5,899 failing endpoints. Three units have failing endpoints in each.
+with 5,899 failing endpoints. The third misses it by 495 ps with 5,873
+failing endpoints. Three units have failing endpoints in each run.
 
 .. list-table::
    :header-rows: 1
@@ -816,20 +906,44 @@ with 5,899 failing endpoints. Three units have failing endpoints in each.
      - 48
      - -343
      - 87
+   * - third
+     - ``okn_parse``
+     - ``u_fw_mailbox/u_read.mbx_parse_win_tag``
+     - command table macros
+     - 3
+     - -495
+     - 448
+   * - third
+     - ``okn_data_mover``
+     - ``u_parse/tag_s4``
+     - ``tag_task_q``
+     - 15
+     - -422
+     - 5,364
+   * - third
+     - ``okn_regulator``
+     - ``u_ctrl_fsm/ctrl_all_clear``
+     - ``pick_group_q``
+     - 51
+     - -298
+     - 61
 
 The command table paths are the window read address of the mailbox, which
 reaches the 64 command table macros through one unbuffered net. The
 -902 ps path of the first run, a hold loop on the window tag flop, is gone
-in the second. The mailbox split that followed the second run drives the
-address from a flop of its own, loaded with the next cycle's tag, and
-leaves the unbuffered fanout to placement. The ``okn_data_mover`` path is
+in the second. In the third the address leaves a flop of the mailbox with
+no logic after it, but one inverter of that flop still drives all 64
+macro pins (320 fF, 2,057 ps). The wrappers now buffer their inputs and
+macro pins (see RAM macros), which removes this net and any like it on
+the other wide macro arrays. The ``okn_data_mover`` path is
 new with the firmware data tasks. The parse dispatch decodes its tag
 straight into the per-tag task vector of the data mover, and registering
 the dispatch in the data mover first would remove it. The
 ``okn_regulator`` path is the background group pick with the controller
-clear, which met timing by 71 ps when the unit was mapped alone with the
-speed script. The current sources have not been synthesized as a whole
-block after these runs.
+clear, now restructured (see Regulator size). ``okn_queue_arb``,
+``okn_cpl``, ``okn_intr``, ``okn_sqe_fetch`` and ``okn_fw_mailbox`` have
+no failing endpoint in the third run. The sources with the pin buffers and
+the new pick have not been synthesized as a whole block.
 
 The paths of an earlier whole-block run that these units no longer show
 are gone since the second timing attempts. This includes the path from

@@ -135,10 +135,11 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 
 Timing at the slow corner is in `doc/implementation.rst`. Synthesized alone
 before placement (`syn/run_flow.sh unit NAME`), `okn_queue_arb` meets
-1739 ps by 98 ps, `okn_regulator` by 71 ps, `okn_cpl` by 147 ps,
-`okn_intr` by 527 ps and `okn_fw_mailbox` by 277 ps. `okn_prp` (278 ps)
-and `okn_data_mover` (67 ps) were last synthesized alone before the
-firmware data tasks were added to them. The whole block at release sizes (`make synth`) has
+1739 ps by 98 ps, `okn_regulator` by 178 ps (304 ps with the area script), `okn_cpl` by 147 ps,
+`okn_intr` by 527 ps, `okn_fw_mailbox` by 380 ps and `okn_prp` by 25 ps,
+both with the task windows, and `okn_data_mover` by 157 ps (135,537 cells
+and 45 register file macros, with the firmware tasks and the registered
+dispatch). The whole block at release sizes (`make synth`) has
 729,817 cells and 336 macros, against 888,108 cells before its queue state
 and per-unit arrays moved to RAM. The block is laid out unit by unit at
 release sizes (`make pnr`), because even at reduced sizes it is far past
@@ -155,15 +156,17 @@ output known (`make gate`).
 Failing tests are named in `dv/known_issues.txt`. Every missed target and
 missing feature is listed here with its reason.
 
-- The whole block at release sizes (`make synth`, 729,817 cells) misses
-  1739 ps before placement by 641 ps, with 5,899 failing endpoints in three
-  units. The command table's read address reaches its 64 macros through
-  one unbuffered net (-641 ps), the parse dispatch decodes its tag straight
-  into the data mover's per-tag task vector (-422 ps), and the regulator's
-  background group pick with the controller clear misses by 343 ps under
-  the area script. That run predates the split of the mailbox, and the
-  current sources have not been synthesized as a whole. Two whole-block
-  runs have been made, and the paths are listed in `doc/implementation.rst`.
+- The whole block at release sizes (`make synth`) was last synthesized
+  before the RAM wrappers buffered their macro pins and before the
+  regulator pick change. That run (727,532 cells) misses 1739 ps before
+  placement by 495 ps, with 5,873 failing endpoints in three units. The
+  command table's read address reaches its 64 macros through one inverter
+  (-495 ps), and the wrapper buffers now remove that net. The regulator's
+  background pick with the controller clear misses by 298 ps, and the unit
+  now meets timing alone under both scripts. The parse dispatch decodes its
+  tag straight into the data mover's per-tag task vector (-422 ps), and
+  the data mover now registers the dispatch first. The
+  paths are listed in `doc/implementation.rst`.
 - Only four units are laid out. `okn_axi_wr_mux` passes clock tree
   synthesis with 23 hold buffers under the current SDC but was stopped in
   detailed routing. The other units have not been run under the current
@@ -178,11 +181,10 @@ missing feature is listed here with its reason.
 - The per-tag join flags of `okn_cpl` (6,144 flops) and the tag vectors of
   `okn_data_mover` stay in flops. Each is set by up to three events in one
   cycle, two of them without a ready, and a wrapped RAM has one write port.
-- The first firmware task of a command with a PRP list, or a task that goes
-  back in the list, can hold the PRP engine, and the fast-path lookups of
-  every tenant behind it, for one host round trip (FT-01 in
-  `doc/design_review.rst`). Host-to-device tasks take their turns in the
-  Write scheduler as group 0, so they wait behind the Writes of that group.
+- A firmware task whose PRP list entries are not cached waits for up to
+  three list reads in a row before it moves data, and at most two tasks
+  wait for or hold list windows in `okn_prp` at a time (TW-02 in
+  `doc/design_review.rst`). Fast-path lookups no longer wait behind them.
   The FTL share test reaches only four or five firmware tasks during the
   Reads, so it does not saturate the window.
 - One queue with a 2 us host latency gets at most eight commands per fetch
@@ -215,9 +217,6 @@ missing feature is listed here with its reason.
 - QS-03 (a first count write in the cycle of a Q_INFLIGHT read) and QS-05
   (CC.EN cleared between the two reads of a split fetch) are covered by the
   Murphi models but not forced by any test.
-- A command tag release in the same cycle as the DELETE of a reserved SQ
-  loses one tag. Firmware deletes an SQ only after Q_INFLIGHT reads zero,
-  so this needs a firmware that breaks that rule.
 - The BAR0 WREADY depends on AWVALID in the same cycle, which is a path
   from an input to an output of the block. A register there would add a
   cycle to the doorbell path, whose idle latency is at its limit.
