@@ -295,7 +295,7 @@ faults below were fixed in the specification first.
        pages without holding stage B, and the data mover takes the task
        only once they are present (`Firmware task windows`_).
      - unit_prp_tasks, unit_fw_mailbox (list positions, tasks wait for the
-       window report), unit_data_mover (tasks)
+       window report), unit_data_mover (tasks), top_fw_ft01_read_stream
    * - FT-02
      - Device-to-host task writes carried AWID 0. A vendor command on an
        I/O queue whose CQ has another vector has its CQE on a different ID
