@@ -704,7 +704,8 @@ endtask
 // HOST-TO-DEVICE TASKS BEHIND A GROUP 0 WRITE BACKLOG
 // Group 0 keeps 128 KB Writes queued on SQ 1, groups 1 and 2 keep 128 KB Writes going on SQs 2
 // and 3, and group 3 sends single 4 KB Writes on SQ 4 as a tenant of the round. Firmware runs
-// one command at a time, so a task never finds another task waiting. Its turn then comes after
+// one command at a time, so a task never finds another task waiting, and each command of 8 KB
+// from a page start has PRP1 and PRP2 only, so no task waits for list reads. Its turn comes after
 // at most one turn of each busy group, as a Write of group 3 does, so no task may take longer
 // than that tenant's worst Write. A round has one turn per busy group and one for firmware, so
 // group 0's share of the host data reads may drop by at most one member's share.
@@ -758,8 +759,8 @@ task automatic fw_h2d_feed();
   fw_h2d_running = 1'b1;
   while (fw_h2d_on) begin
     if (u_drv.outstanding_on(0) == 0) begin
-      fw_data_cmd(FW_OPC_IMAGE_DOWNLOAD, 16384, 'h100, .cid(cid), .key(key));
-      fw_own_pages(key, 16384, 'h100, FW_MEMBER_TASKS);
+      fw_data_cmd(FW_OPC_IMAGE_DOWNLOAD, 8192, 0, .cid(cid), .key(key));
+      fw_own_pages(key, 8192, 0, FW_MEMBER_TASKS);
     end else begin
       @(posedge clk);
     end
