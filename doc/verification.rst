@@ -624,6 +624,47 @@ default), and SLOT_ALLOC is read again 1 to ``alloc_retry`` cycles after it
 returns zero. Workers share one mailbox master, so SLOT_ROW and the TASK_*
 registers are written under a lock held for a whole row or post.
 
+The tests of FT-01, of host-to-device tasks and of busy slots shape the tasks
+with the knobs below. A command takes the knobs that are set when firmware
+pops its tag, and the earlier tests leave them at their defaults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Knob
+     - Default
+     - Effect
+   * - ``back_step``
+     - 0
+     - the last ``back_step`` chunks run ahead of the ``back_step`` chunks
+       before them. A 32-chunk command with a step of 4 runs chunks 0 to
+       23, 28 to 31 and then 24 to 27, so its 29th task goes back in the
+       list
+   * - ``task_gap_min``, ``task_gap_max``
+     - 0, 0
+     - random wait in cycles before each TASK_POST
+   * - ``keep_slot``
+     - off
+     - one slot for the whole command, filled once with the data of chunk 0
+       and sent again by every task
+   * - ``check_rows``
+     - 64
+     - rows of a host-to-device slot read back after each task, the last
+       row always among them
+   * - ``post_cache``
+     - off
+     - TASK_XFER and TASK_LEN are written only when their value changes
+
+With ``keep_slot`` every page of a device-to-host command gets the same 4 KB.
+A task written to the wrong page still leaves the canary in its own page, so
+the reference model catches it as before.
+
+The model logs every task it posts with its tag, offset, direction, post
+cycle and the cycle its done event was popped. A task counts as reloading
+when it is the first of its command or its offset is not above that of the
+command's previous task, which is the rule of the specification for a task
+that does not continue the list position.
+
 The model counts the slots it holds under the mailbox lock, so each SLOT_ALLOC
 read knows whether it was made at FW_SLOT_LIMIT. A slot taken at the limit is
 always an error. A zero below the limit is an error once ``alloc_strict`` is
@@ -740,6 +781,38 @@ Tests
        CQ with vector 16 (AWID 0, as the admin CQ), with AW and W
        backpressure and B latency up to 200 cycles
      - 32 CQEs, each behind every byte of its data on its AWID
+   * - ``top_fw_ft01_read_stream``
+     - SQ 2 (group 1) sends 4 KB Reads from PRP1 offset 0x100 and 16 KB
+       Reads whose list chains after one entry, one every 300 to 900
+       cycles. The stream runs 40 Reads alone, then beside a 128 KB Get Log
+       Page from PRP1 offset 0x100 with its list two entries before a page
+       end, served by one worker as 32 tasks in the ``back_step`` 4 order,
+       200 to 3,000 cycles apart. Host memory is in fixed mode at 1,150
+       cycles
+     - 32 tasks of which 2 reload, and no Read of SQ 2 more than 575 cycles
+       over its worst time alone
+   * - ``top_fw_h2d_write_backlog``
+     - SQ 1 (group 0) keeps four 128 KB Writes queued, SQs 2 and 3 (groups
+       1 and 2) two each, and SQ 4 (group 3) sends one 4 KB Write at a
+       time. After 40,000 cycles of Writes alone, firmware runs 8 KB
+       Firmware Image Download commands from a page start (PRP1 and PRP2)
+       one at a time for 60,000 cycles and reads back eight rows of each
+       task. Host memory is in fixed
+       mode at 1,150 cycles
+     - every host-to-device task done within the worst 4 KB Write of group
+       3 in the same phase, group 0's share of the host data reads at most
+       one member's share (1/5) below its share alone, and at least eight
+       tasks
+   * - ``top_fw_slot_limit_tasks``
+     - the twelve 128 KB Reads of ``top_fw_slot_limit_ftl`` alone, then
+       beside two C6h and two Firmware Image Download commands of 1 MB that
+       keep one slot each at FW_SLOT_LIMIT 4 (``keep_slot``), read back one
+       row per host-to-device task and post the next task as soon as the
+       done event is popped. Host reads and write responses take 300 to
+       600 cycles in both phases
+     - FW_SLOT_LIMIT slots held in every cycle of the Reads and a task on
+       them at least 3/4 of the time, and the FTL keeps at least 8/9 of its
+       Read rate and of its media acceptance rate
 
 The FTL share comes from the mailbox specification, where a waiting window
 access takes an unused media cycle and goes ahead of the FTL only after 8 FTL
@@ -749,6 +822,39 @@ twelfth CQE. The media rate is the fraction of cycles with
 ``ftl_buf_req_valid`` high in which ``buf_ftl_req_ready`` was also high. Both
 phases run with FW_SLOT_LIMIT 4, so the reserved slots do not enter the
 comparison.
+
+Tasks beside other tenants
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three tests check that firmware's tasks add no more latency to another
+tenant than the specification allows, and they time everything at the ports.
+A command is timed from its submission, which the host driver makes just
+ahead of the doorbell, to the cycle the driver consumes its CQE. Host data
+reads are counted per owner from the AR address, because the test knows
+which command owns each data page.
+
+- ``top_fw_ft01_read_stream`` checks that fast-path lookups do not wait for
+  the list reads of a task. The specification gives no figure for another
+  tenant's Read, so every Read is held to its worst time alone, per Read
+  size, plus one host round trip (1,150 cycles in fixed mode). A lookup
+  stuck behind a list read waits up to one round trip, so a Read more than
+  half a round trip over its worst alone counts as held by a task, and the
+  test fails on any such Read. For each held Read the log says whether a
+  reloading task was in flight, and for each task how many reads of the
+  command's list pages the host saw between its post and its done event.
+- ``top_fw_h2d_write_backlog`` follows the turn rule of the Write path for
+  tasks. Firmware runs one command at a time, so a task never finds another
+  task waiting, and its turn comes after at most one turn of each group
+  with Writes waiting. A 4 KB Write of group 3 waits at least as long, so no
+  task may take longer from post to done event than the worst such Write
+  in the same phase. A round has one turn for each busy group and one for
+  firmware, so group 0's share of the host data reads may fall by at most
+  one member's share, 1/5 with four groups and firmware. The Write is timed
+  from its doorbell and includes its SQE fetch and CQE, so this bound is
+  about one host round trip looser than the turn rule itself.
+- ``top_fw_slot_limit_tasks`` takes the 8/9 of ``top_fw_slot_limit_ftl`` as
+  the FTL's share, with every firmware slot busy with tasks instead of with
+  window accesses.
 
 Results
 ~~~~~~~
@@ -824,7 +930,77 @@ only 4 or 5 tasks during the 52,000 cycles of the Reads, and its fifth
 worker met the limit once or twice. Seeds 2 and 3 gave the same ratios to two
 digits. The share is therefore measured with the window as busy as one
 mailbox master can keep it, not with a window access waiting in every media
-cycle.
+cycle. ``top_fw_slot_limit_tasks`` covers the other case, with a task on
+every firmware slot.
+
+The three tests of tasks beside other tenants were run on seeds 1 and 2,
+and the first two also on seed 3, by calling the top-level binary with the
+plusargs of ``dv/top/run.mk``. They take 45 to 105 seconds of CPU time each,
+so they fit the 300-second limit of ``dv/top/run.mk`` on an idle machine.
+The seven earlier firmware tests pass on the changed firmware model, on
+seed 1. The reference model found no mismatch and no assertion fired in any
+run.
+
+.. list-table:: Tasks beside other tenants
+   :header-rows: 1
+
+   * - Test
+     - Figure
+     - Limit
+     - Measured
+     - Verdict
+   * - ``top_fw_ft01_read_stream``
+     - Read of SQ 2 over its worst time alone (4,309 cycles for 4 KB and
+       5,002 for 16 KB on seed 1)
+     - 575 cycles
+     - 356, 270 and 155 cycles at worst on seeds 1 to 3, no Read over
+       575 cycles
+     - pass
+   * - ``top_fw_h2d_write_backlog``
+     - worst task from post to done event
+     - worst 4 KB Write of group 3 in the phase
+     - 2,848, 2,698 and 2,861 cycles against 3,639, 3,906 and 3,653 on
+       seeds 1 to 3
+     - pass
+   * - same
+     - group 0 share of the host data reads, alone and with tasks
+     - share alone minus 1/5
+     - 0.317 alone, 0.302 with tasks on seed 1
+     - pass
+   * - ``top_fw_slot_limit_tasks``
+     - FTL Read rate with a task on every firmware slot
+     - 8/9 of alone
+     - 0.67 and 0.69 on seeds 1 and 2 (21.04 against 31.58 bytes/cycle on
+       seed 1)
+     - fail
+   * - same
+     - FTL media requests accepted per cycle waiting
+     - 8/9 of alone
+     - 0.99 (0.498 against 0.503) on seed 1
+     - pass
+   * - same
+     - share of slot cycles with a task in flight (stimulus)
+     - 3/4
+     - 0.89 on seed 1, 201 tasks during the Reads
+     - pass
+
+The first two tests failed before two design changes. With a task's
+lookups in the PRP engine's own pipeline, the worst Read of
+``top_fw_ft01_read_stream`` was 11,619 cycles over its worst alone on seed 1,
+and 44 of 198 Reads were held over 575 cycles. The host saw 27 reads of the
+Get Log Page's list pages for its 32 tasks, and the long holds fell on two
+continuing tasks as well as on the task that goes back, so the hold was
+neither limited to the first and the reloading task nor to one list read.
+Tasks now wait for their list windows in ``okn_prp`` before the data mover
+takes them. With host-to-device tasks on the list of group 0, a task of a
+16 KB command took 67,739 cycles from post to done against 5,580 for the
+4 KB Write. Tasks now have a member of their own in the Write round robin.
+
+In ``top_fw_slot_limit_tasks`` the media port keeps its share, but the Read
+rate does not. A device-to-host task goes ahead of the FTL's Read posts
+into the Read ring, and the specification gives firmware no share of the
+host write path beyond FW_SLOT_LIMIT. Before the two changes above the rate
+was 0.30 of alone on seeds 1 to 3.
 
 Regulator behind the arbiter
 ----------------------------
