@@ -117,6 +117,9 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | 128 KB Reads, PRP1 offsets 0 and 0x100 | at least 27.4 bytes/cycle | 31.4 | `make test` (top_bw_read) |
 | 128 KB Writes, PRP1 offsets 0 and 0x100 | at least 27.4 bytes/cycle | 27.6 | `make test` (top_bw_write) |
 | FTL Read rate while firmware runs data tasks at its slot limit | at least 8/9 of the rate alone | 0.95 of it (30.33 against 31.89 bytes/cycle) | `make test` (top_fw_slot_limit_ftl) |
+| Read of another tenant beside a 128 KB Get Log Page served as 32 tasks, list reads included | no Read held one host round trip (1,150 cycles) past its worst time alone | worst 356, 270, 155 cycles past it on seeds 1 to 3 | `make test` (top_fw_ft01_read_stream) |
+| host-to-device task behind a group 0 Write backlog | no longer than the worst 4 KB Write of another group | 2,848 against 3,639 cycles; group 0 share 0.317 alone, 0.302 with tasks | `make test` (top_fw_h2d_write_backlog) |
+| whole block at release sizes, slow corner before placement | 1739 ps | met by 92 ps, 748,433 cells, no failing endpoint | `make synth` |
 | admitted rate, three backlogged dual contracts, behind the real arbiter | within 0.5% of sustained | 1.00000, 1.00000, 1.00000 of contract over 20,000 commands each | `make test` (reg_arb_rate) |
 | admitted rate, one backlogged group with tau_s = 0 at a time, T_s 14, 16, 20 and 24 | within 0.5% of sustained | 0.99996, 1.00000, 0.99710, 0.99972 over 20,000 commands each | `make test` (reg_arb_rate_tau0_short) |
 | same, three groups at once, T_s 33.3, 40.5 and 47 | within 0.5% of sustained | 0.99688, 0.99750, 0.99688 of the whole-cycle rate over 20,000 commands each | `make test` (reg_arb_rate_tau0) |
@@ -128,7 +131,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | same, one command per 144 cycles | within 0.5% of contract | 2.14% off over 400 commands | `make test` (top_single_queue_contract_144, known issue) |
 | byte contracts, mixed lengths | byte bound plus one 1 MB transfer per queue | within it | `make test` (reg_arb_bytes) |
 | group idle past 2^39 cycles | conforms | first admission 4 cycles after the doorbell, then at contract | `make test` (reg_arb_idle) |
-| top-level tests over seeds, final RTL | pass | seeds 1 to 12 pass every test but the listed 144-cycle case, with a 1,800 s wall-clock limit on seeds 7 to 12; the three offset sweeps, run on seeds 1 to 3 and 7 to 12 only, pass but for the listed tag loss | `make test` (seeds 1 to 3), `make seeds` (4 to 12) |
+| top-level tests over seeds, final RTL | pass | seeds 1 to 12 pass every test but the listed 144-cycle case, with a 1,800 s wall-clock limit on seeds 7 to 12; the three offset sweeps ran on seeds 1 to 3 and 7 to 12 only, and the tag loss they found is fixed (seed 1 rerun). The firmware tests beside other tenants ran on seeds 1 to 3, before the Read ring share | `make test` (seeds 1 to 3), `make seeds` (4 to 12) |
 | line and branch coverage of rtl/units and rtl/common | 90% each | 99.3% lines, 98.8% branches, 12 of 12 cover points | `make coverage` |
 | formal proofs at two queues and eight tags | pass | 10 of 10 tasks pass (bounded, depth 11 to 16, the CQ room proof with controller reset included; the tag free list proved unbounded) | `make formal` |
 | one-line RTL mutants | 30, at most two waived | 26 killed, 4 proved equivalent by eqy, none waived | `make mutants` |
@@ -140,8 +143,10 @@ before placement (`syn/run_flow.sh unit NAME`), `okn_queue_arb` meets
 both with the task windows, and `okn_data_mover` by 157 ps (135,537 cells
 and 45 register file macros, with the firmware tasks and the registered
 dispatch). The whole block at release sizes (`make synth`) has
-729,817 cells and 336 macros, against 888,108 cells before its queue state
-and per-unit arrays moved to RAM.
+748,433 cells and 336 macros, against 888,108 cells before its queue state
+and per-unit arrays moved to RAM, and meets 1739 ps at the slow corner
+before placement by 92 ps with no failing endpoint. Its worst path runs
+from the admission valid of `okn_queue_arb` to its group state flops.
 The block is laid out unit by unit (`make pnr`), because even at reduced
 sizes it is far past 40,000 cells. A unit of more than 40,000 cells at
 release sizes is laid out at its row of `syn/asap7/pnr_params.txt`
@@ -160,17 +165,6 @@ output known (`make gate`).
 Failing tests are named in `dv/known_issues.txt`. Every missed target and
 missing feature is listed here with its reason.
 
-- The whole block at release sizes (`make synth`) was last synthesized
-  before the RAM wrappers buffered their macro pins and before the
-  regulator pick change. That run (727,532 cells) misses 1739 ps before
-  placement by 495 ps, with 5,873 failing endpoints in three units. The
-  command table's read address reaches its 64 macros through one inverter
-  (-495 ps), and the wrapper buffers now remove that net. The regulator's
-  background pick with the controller clear misses by 298 ps, and the unit
-  now meets timing alone under both scripts. The parse dispatch decodes its
-  tag straight into the data mover's per-tag task vector (-422 ps), and
-  the data mover now registers the dispatch first. The
-  paths are listed in `doc/implementation.rst`.
 - Three of the 14 units of `okn_top` are laid out, and `make pnr` has not
   been run as a whole. `okn_stage_buf` stops at clock tree synthesis,
   because its FTL, mailbox and data mover requests reach the lane RAM
@@ -226,6 +220,12 @@ missing feature is listed here with its reason.
   SQ of two entries it can never have more than one command in flight. The
   slot reuse tests reach 30 held commands on an SQ of three entries and 70
   on an SQ of 16 instead.
+- Two firmware errors upset the count of shared command tags, and neither
+  is fixed or tested. A DELETE of a reserved SQ in the same cycle as an
+  admission to it returns too many tags to the shared pool, and a CREATE of
+  an SQ that is already enabled as reserved takes its own tags from the
+  pool a second time. Firmware stops an SQ and waits for Q_INFLIGHT to read
+  zero before it deletes it, and creates only a deleted SQ.
 - The BAR0 WREADY depends on AWVALID in the same cycle, which is a path
   from an input to an output of the block. A register there would add a
   cycle to the doorbell path, whose idle latency is at its limit.
