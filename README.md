@@ -191,8 +191,14 @@ missing feature is listed here with its reason.
   three list reads in a row before it moves data, and at most two tasks
   wait for or hold list windows in `okn_prp` at a time (TW-02 in
   `doc/design_review.rst`). Fast-path lookups no longer wait behind them.
-  The FTL share test reaches only four or five firmware tasks during the
-  Reads, so it does not saturate the window.
+- With a task on every firmware slot, the FTL's 128 KB Reads run at 0.67
+  of their rate alone (top_fw_slot_limit_tasks, against 8/9). A
+  device-to-host task goes into the Read ring ahead of the FTL's posts, and
+  host-to-device task data takes the staging buffer's host port as Write
+  data does. The specification states a share for the media port only,
+  which holds (0.99). A ring share of 8 FTL posts to one task raises the
+  figure to 0.81 but lengthens the task phase enough that a Read beside the
+  FT-01 test waits past its bound, so it is not in the block.
 - One queue with a 2 us host latency gets at most eight commands per fetch
   round trip, and the round trip is longer than 8 x 144 cycles, so a
   contract of one command per 144 cycles is 2.14% slow
