@@ -336,6 +336,15 @@ Tests
      - SQ of 16 entries in reuse mode on a CQ of 64, host taking one CQE
        every 40 cycles with pauses of 2,000 cycles, more than 16 commands
        in flight
+   * - ``top_inflight_first_admit``
+     - Q_INFLIGHT read of a recreated SQ swept from 4 cycles before to 16
+       cycles after the SQ tail doorbell (QS-03)
+   * - ``top_split_fetch_cc_en``
+     - CC.EN cleared 2 to 16 cycles after a doorbell whose batch crosses the
+       SQ page end (QS-05), then every fetch tag in use at once
+   * - ``top_delete_tag_release``
+     - firmware deletes an urgent SQ without waiting for Q_INFLIGHT, swept
+       around the CQE B of its only command, then all 1,024 command tags
    * - ``top_lat_*``, ``top_bw_*``
      - the latency and bandwidth targets, host memory in fixed mode
 
@@ -385,6 +394,81 @@ the last CQE had arrived.
 Cases where the design and the specification disagree are kept in
 ``dv/tests/cases/failures.txt`` with their stimulus, expected and seen
 behaviour, and the failing tests stay in the suite.
+
+Offset sweeps
+~~~~~~~~~~~~~
+
+Two cases of the design review (QS-03 and QS-05) and the tag release against
+the DELETE of a reserved SQ happen only when two requests meet in one cycle,
+which random traffic rarely reaches. Each of these tests moves one request
+against the other one cycle at a time, over a window wide enough to hold the
+cycle where they meet, and checks the outcome of every point.
+
+The unit ports that the bound checkers see show where each point landed:
+``arb_fetch_admit`` of ``okn_queue_arb_chk``, ``cpl_all_release`` and
+``ctrl_all_qcfg`` of ``okn_top_chk``, and ``ctrl_all_quiesce`` of
+``okn_sqe_fetch_chk``. The tests print these cycles beside each point and
+never use them as expected values. ``+CLOSURE_TRACE`` also prints every BAR0
+and fetch handshake of a point.
+
+- ``top_inflight_first_admit`` (QS-03). SQ 1 is created again after a
+  controller reset that dropped 20 of its commands in flight, so its count
+  word last held 20. Three Flushes are written, and the AR of a Q_INFLIGHT
+  read is accepted from 4 cycles before to 16 cycles after the W of the
+  doorbell that rings them. Each read must lie between zero and the number
+  of commands that the reference model has rung and not completed. Once the
+  FTL holds the three, Q_INFLIGHT must read 3, and after the next CREATE it
+  must read 0.
+- ``top_split_fetch_cc_en`` (QS-05). SQ 1 of 128 entries is moved on to entry
+  60, and eight entries are rung, so the batch goes out as entries 60 to 63
+  and 64 to 67 on one ID. CC.EN is cleared 2 to 16 cycles after the doorbell.
+  Each point is classed by the fetch ARs on the host port as no fetch, the
+  first read only, or both reads, and the controller reset must end with no
+  read outstanding. Afterwards the queue must run 76 random commands past
+  its page end, and with 64 I/O SQs and the admin SQ rung and their fetch
+  reads held by the host, 64 reads must be outstanding.
+- ``top_delete_tag_release``. Firmware stops urgent SQ 2 and deletes it
+  without waiting for Q_INFLIGHT to read zero, with the mailbox W of the
+  DELETE 0 to 26 cycles after the AW of the CQE of its only command. B
+  responses take exactly 12 cycles. The sweep must cover at least 4 cycles
+  on either side of the release on the checker ports. Afterwards SQ 1 must
+  have 1,016 Flushes in the FTL and firmware 8 AERs, all 1,024 command tags.
+  ``+DELETE_DELAY=<n>`` runs one point of the sweep.
+
+The results below come from ``make -f dv/top/run.mk top_<name>`` on seed 1.
+
+.. list-table:: Offset sweeps, seed 1
+   :header-rows: 1
+
+   * - Test
+     - Points
+     - Where the requests met
+     - Result
+   * - ``top_inflight_first_admit``
+     - 21
+     - Q_INFLIGHT read 0 with its AR in the cycle of the first admission
+       and 3 with its AR one cycle later, so one of the two reads was made in
+       the cycle of the first count write
+     - pass
+   * - ``top_split_fetch_cc_en``
+     - 15
+     - at a gap of 6 cycles ``ctrl_all_quiesce`` rose in the cycle of the
+       first read, and the second read was never issued. Gaps 2 to 5 gave
+       no fetch and gaps 7 to 16 both reads.
+     - pass, 64 fetch reads outstanding afterwards
+   * - ``top_delete_tag_release``
+     - 27
+     - DELETE from 10 cycles before to 15 cycles after the release on the
+       checker ports
+     - pass, 1,024 of 1,024 tags (1,023 before the release in the DELETE
+       cycle was counted)
+
+The QS-03 test can only fail if the word still holds the old count when the
+read meets the first write, and the ports do not show that. Run alone, the
+DELETE point at ``+DELETE_DELAY=12`` loses the tag. There the mailbox W
+comes in the cycle of the CQE's B, and ``ctrl_all_qcfg`` carries the DELETE
+one cycle after ``cpl_all_release``. The points at 10 and 11 lose none. That was before the fix, and seed 1
+now loses no tag at any point.
 
 Seeds
 ~~~~~
@@ -461,8 +545,23 @@ to 3 and ``make seeds SEEDS="4 5 6 7 8 9 10"`` was started with two runs at
 a time. Seeds 4, 5 and 6 finished, 51 tests each, and every test passed but
 ``top_single_queue_contract_144``, which is a listed known issue on every
 seed. Seed 7 had run 34 tests, all passing, when the sweep was stopped to
-free the machine for CI. Seeds 8 to 10 have not been run on the merged
-sources.
+free the machine for CI.
+
+Seeds 7 to 12 were then run on the same sources with ``make seeds`` and
+``JOBS=3`` at a load of 27 to 31, 51 tests each. Two runs were stopped by
+the 300 s wall-clock limit of ``dv/top/run.mk`` (``top_fw_slot_limit_ftl``
+on seed 7 took 103 s of CPU time and 636 s of wall time alone), so the rest
+of the sweep and those two ran again with ``TEST_TIMEOUT=1800``. On every
+seed 50 tests passed and ``top_single_queue_contract_144`` failed as listed,
+and no assertion fired. A run stopped by the limit is now reported as such
+rather than as a run without a verdict, and the limit is now 1,200 s so
+that a loaded or 2-core machine does not stop a passing run. The three offset sweeps were added
+after this sweep and ran on seeds 1 to 3 and 7 to 12 on their own:
+``top_inflight_first_admit`` and ``top_split_fetch_cc_en`` passed on all
+nine seeds, with the same meeting points as on seed 1, and
+``top_delete_tag_release`` failed on all nine with 1,023 of 1,024 tags.
+After the release in the DELETE cycle was added to the returned count, it
+passes on seed 1 with all 1,024 tags.
 
 Firmware data tasks
 -------------------
@@ -524,6 +623,47 @@ cycles, BREADY and RREADY follow ``bready_pct``, a done event is acted on
 default), and SLOT_ALLOC is read again 1 to ``alloc_retry`` cycles after it
 returns zero. Workers share one mailbox master, so SLOT_ROW and the TASK_*
 registers are written under a lock held for a whole row or post.
+
+The tests of FT-01, of host-to-device tasks and of busy slots shape the tasks
+with the knobs below. A command takes the knobs that are set when firmware
+pops its tag, and the earlier tests leave them at their defaults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Knob
+     - Default
+     - Effect
+   * - ``back_step``
+     - 0
+     - the last ``back_step`` chunks run ahead of the ``back_step`` chunks
+       before them. A 32-chunk command with a step of 4 runs chunks 0 to
+       23, 28 to 31 and then 24 to 27, so its 29th task goes back in the
+       list
+   * - ``task_gap_min``, ``task_gap_max``
+     - 0, 0
+     - random wait in cycles before each TASK_POST
+   * - ``keep_slot``
+     - off
+     - one slot for the whole command, filled once with the data of chunk 0
+       and sent again by every task
+   * - ``check_rows``
+     - 64
+     - rows of a host-to-device slot read back after each task, the last
+       row always among them
+   * - ``post_cache``
+     - off
+     - TASK_XFER and TASK_LEN are written only when their value changes
+
+With ``keep_slot`` every page of a device-to-host command gets the same 4 KB.
+A task written to the wrong page still leaves the canary in its own page, so
+the reference model catches it as before.
+
+The model logs every task it posts with its tag, offset, direction, post
+cycle and the cycle its done event was popped. A task counts as reloading
+when it is the first of its command or its offset is not above that of the
+command's previous task, which is the rule of the specification for a task
+that does not continue the list position.
 
 The model counts the slots it holds under the mailbox lock, so each SLOT_ALLOC
 read knows whether it was made at FW_SLOT_LIMIT. A slot taken at the limit is
@@ -641,6 +781,38 @@ Tests
        CQ with vector 16 (AWID 0, as the admin CQ), with AW and W
        backpressure and B latency up to 200 cycles
      - 32 CQEs, each behind every byte of its data on its AWID
+   * - ``top_fw_ft01_read_stream``
+     - SQ 2 (group 1) sends 4 KB Reads from PRP1 offset 0x100 and 16 KB
+       Reads whose list chains after one entry, one every 300 to 900
+       cycles. The stream runs 40 Reads alone, then beside a 128 KB Get Log
+       Page from PRP1 offset 0x100 with its list two entries before a page
+       end, served by one worker as 32 tasks in the ``back_step`` 4 order,
+       200 to 3,000 cycles apart. Host memory is in fixed mode at 1,150
+       cycles
+     - 32 tasks of which 2 reload, and no Read of SQ 2 more than 575 cycles
+       over its worst time alone
+   * - ``top_fw_h2d_write_backlog``
+     - SQ 1 (group 0) keeps four 128 KB Writes queued, SQs 2 and 3 (groups
+       1 and 2) two each, and SQ 4 (group 3) sends one 4 KB Write at a
+       time. After 40,000 cycles of Writes alone, firmware runs 8 KB
+       Firmware Image Download commands from a page start (PRP1 and PRP2)
+       one at a time for 60,000 cycles and reads back eight rows of each
+       task. Host memory is in fixed
+       mode at 1,150 cycles
+     - every host-to-device task done within the worst 4 KB Write of group
+       3 in the same phase, group 0's share of the host data reads at most
+       one member's share (1/5) below its share alone, and at least eight
+       tasks
+   * - ``top_fw_slot_limit_tasks``
+     - the twelve 128 KB Reads of ``top_fw_slot_limit_ftl`` alone, then
+       beside two C6h and two Firmware Image Download commands of 1 MB that
+       keep one slot each at FW_SLOT_LIMIT 4 (``keep_slot``), read back one
+       row per host-to-device task and post the next task as soon as the
+       done event is popped. Host reads and write responses take 300 to
+       600 cycles in both phases
+     - FW_SLOT_LIMIT slots held in every cycle of the Reads and a task on
+       them at least 3/4 of the time, and the FTL keeps at least 8/9 of its
+       Read rate and of its media acceptance rate
 
 The FTL share comes from the mailbox specification, where a waiting window
 access takes an unused media cycle and goes ahead of the FTL only after 8 FTL
@@ -650,6 +822,39 @@ twelfth CQE. The media rate is the fraction of cycles with
 ``ftl_buf_req_valid`` high in which ``buf_ftl_req_ready`` was also high. Both
 phases run with FW_SLOT_LIMIT 4, so the reserved slots do not enter the
 comparison.
+
+Tasks beside other tenants
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three tests check that firmware's tasks add no more latency to another
+tenant than the specification allows, and they time everything at the ports.
+A command is timed from its submission, which the host driver makes just
+ahead of the doorbell, to the cycle the driver consumes its CQE. Host data
+reads are counted per owner from the AR address, because the test knows
+which command owns each data page.
+
+- ``top_fw_ft01_read_stream`` checks that fast-path lookups do not wait for
+  the list reads of a task. The specification gives no figure for another
+  tenant's Read, so every Read is held to its worst time alone, per Read
+  size, plus one host round trip (1,150 cycles in fixed mode). A lookup
+  stuck behind a list read waits up to one round trip, so a Read more than
+  half a round trip over its worst alone counts as held by a task, and the
+  test fails on any such Read. For each held Read the log says whether a
+  reloading task was in flight, and for each task how many reads of the
+  command's list pages the host saw between its post and its done event.
+- ``top_fw_h2d_write_backlog`` follows the turn rule of the Write path for
+  tasks. Firmware runs one command at a time, so a task never finds another
+  task waiting, and its turn comes after at most one turn of each group
+  with Writes waiting. A 4 KB Write of group 3 waits at least as long, so no
+  task may take longer from post to done event than the worst such Write
+  in the same phase. A round has one turn for each busy group and one for
+  firmware, so group 0's share of the host data reads may fall by at most
+  one member's share, 1/5 with four groups and firmware. The Write is timed
+  from its doorbell and includes its SQE fetch and CQE, so this bound is
+  about one host round trip looser than the turn rule itself.
+- ``top_fw_slot_limit_tasks`` takes the 8/9 of ``top_fw_slot_limit_ftl`` as
+  the FTL's share, with every firmware slot busy with tasks instead of with
+  window accesses.
 
 Results
 ~~~~~~~
@@ -725,7 +930,77 @@ only 4 or 5 tasks during the 52,000 cycles of the Reads, and its fifth
 worker met the limit once or twice. Seeds 2 and 3 gave the same ratios to two
 digits. The share is therefore measured with the window as busy as one
 mailbox master can keep it, not with a window access waiting in every media
-cycle.
+cycle. ``top_fw_slot_limit_tasks`` covers the other case, with a task on
+every firmware slot.
+
+The three tests of tasks beside other tenants were run on seeds 1 and 2,
+and the first two also on seed 3, by calling the top-level binary with the
+plusargs of ``dv/top/run.mk``. They take 45 to 105 seconds of CPU time each,
+so they fit the 300-second limit of ``dv/top/run.mk`` on an idle machine.
+The seven earlier firmware tests pass on the changed firmware model, on
+seed 1. The reference model found no mismatch and no assertion fired in any
+run.
+
+.. list-table:: Tasks beside other tenants
+   :header-rows: 1
+
+   * - Test
+     - Figure
+     - Limit
+     - Measured
+     - Verdict
+   * - ``top_fw_ft01_read_stream``
+     - Read of SQ 2 over its worst time alone (4,309 cycles for 4 KB and
+       5,002 for 16 KB on seed 1)
+     - 575 cycles
+     - 356, 270 and 155 cycles at worst on seeds 1 to 3, no Read over
+       575 cycles
+     - pass
+   * - ``top_fw_h2d_write_backlog``
+     - worst task from post to done event
+     - worst 4 KB Write of group 3 in the phase
+     - 2,848, 2,698 and 2,861 cycles against 3,639, 3,906 and 3,653 on
+       seeds 1 to 3
+     - pass
+   * - same
+     - group 0 share of the host data reads, alone and with tasks
+     - share alone minus 1/5
+     - 0.317 alone, 0.302 with tasks on seed 1
+     - pass
+   * - ``top_fw_slot_limit_tasks``
+     - FTL Read rate with a task on every firmware slot
+     - 8/9 of alone
+     - 0.67 and 0.69 on seeds 1 and 2 (21.04 against 31.58 bytes/cycle on
+       seed 1)
+     - fail
+   * - same
+     - FTL media requests accepted per cycle waiting
+     - 8/9 of alone
+     - 0.99 (0.498 against 0.503) on seed 1
+     - pass
+   * - same
+     - share of slot cycles with a task in flight (stimulus)
+     - 3/4
+     - 0.89 on seed 1, 201 tasks during the Reads
+     - pass
+
+The first two tests failed before two design changes. With a task's
+lookups in the PRP engine's own pipeline, the worst Read of
+``top_fw_ft01_read_stream`` was 11,619 cycles over its worst alone on seed 1,
+and 44 of 198 Reads were held over 575 cycles. The host saw 27 reads of the
+Get Log Page's list pages for its 32 tasks, and the long holds fell on two
+continuing tasks as well as on the task that goes back, so the hold was
+neither limited to the first and the reloading task nor to one list read.
+Tasks now wait for their list windows in ``okn_prp`` before the data mover
+takes them. With host-to-device tasks on the list of group 0, a task of a
+16 KB command took 67,739 cycles from post to done against 5,580 for the
+4 KB Write. Tasks now have a member of their own in the Write round robin.
+
+In ``top_fw_slot_limit_tasks`` the media port keeps its share, but the Read
+rate does not. A device-to-host task goes ahead of the FTL's Read posts
+into the Read ring, and the specification gives firmware no share of the
+host write path beyond FW_SLOT_LIMIT. Before the two changes above the rate
+was 0.30 of alone on seeds 1 to 3.
 
 Regulator behind the arbiter
 ----------------------------

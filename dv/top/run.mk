@@ -5,7 +5,7 @@ BUILD ?= build
 VERILATOR ?= verilator
 SEED ?= 1
 JOBS ?= $(shell nproc)
-TEST_TIMEOUT ?= 300
+TEST_TIMEOUT ?= 1200
 
 TOP_OUT := $(BUILD)/top
 TOP_BIN := $(TOP_OUT)/obj/Vokn_tb_top
@@ -27,10 +27,15 @@ TOP_TESTS += $(TOP_TESTS_MODEL) $(TOP_TESTS_REVIEW) $(TOP_TESTS_REUSE)
 # Firmware data tasks and the slot window
 TOP_TESTS_FW := fw_identify fw_log_page_list fw_to_device fw_task_errors fw_cc_en_tasks \
 	fw_slot_limit_ftl fw_dr07
+TOP_TESTS_FW += fw_ft01_read_stream fw_h2d_write_backlog fw_slot_limit_tasks
 TOP_TESTS += $(TOP_TESTS_FW)
 
+# Cycle offset sweeps of requests that meet on one queue
+TOP_TESTS_CLOSURE := inflight_first_admit split_fetch_cc_en delete_tag_release
+TOP_TESTS += $(TOP_TESTS_CLOSURE)
+
 TB_INCS := dv/tb/okn_tb_tests.sv dv/tb/okn_tb_tests_model.sv dv/tb/okn_tb_tests_review.sv \
-	dv/tb/okn_tb_tests_reuse.sv dv/tb/okn_tb_tests_fw.sv
+	dv/tb/okn_tb_tests_reuse.sv dv/tb/okn_tb_tests_fw.sv dv/tb/okn_tb_tests_closure.sv
 
 TB_SRCS := dv/tb/okn_ref_model.sv dv/tb/okn_tb_host_mem.sv dv/tb/okn_tb_host_drv.sv \
 	dv/tb/okn_tb_ftl.sv dv/tb/okn_tb_fw.sv dv/tb/okn_tb_top.sv
@@ -65,7 +70,7 @@ $(TOP_BIN): $(TB_SRCS) $(TB_INCS) $(wildcard rtl/*.f rtl/*.sv rtl/common/*.sv rt
 
 force:
 
-# Verdict of one run from its log in $$log, with $$name the test as reported
+# Verdict of one run from its log in $$log and exit code in $$rc, with $$name the test as reported
 define verdict
 	grep -E '^MEASURE ' $$log; \
 	asserts=$$(grep -c 'Assertion failed' $$log); \
@@ -75,6 +80,8 @@ define verdict
 		echo "TEST FAIL $$name: $$asserts assertion failures, first $$first; testbench checks $${own:-none}"; \
 	elif grep -qE '^TEST (PASS|FAIL) ' $$log; then \
 		grep -m1 -E '^TEST (PASS|FAIL) ' $$log | sed -E "s/^TEST (PASS|FAIL) [^: ]+/TEST \1 $$name/"; \
+	elif [ "$$rc" -eq 124 ]; then \
+		echo "TEST FAIL $$name: stopped at the wall-clock limit of $(TEST_TIMEOUT) s, see $$log"; \
 	else \
 		echo "TEST FAIL $$name: no verdict, see $$log"; \
 	fi
@@ -82,7 +89,7 @@ endef
 
 top_%: $(TOP_BIN) force
 	@log=$(TOP_OUT)/$*.log; name=top_$*; \
-	timeout $(TEST_TIMEOUT) $(TOP_BIN) +TEST=$* +SEED=$(SEED) $(RUN_FLAGS) >$$log 2>&1; \
+	timeout $(TEST_TIMEOUT) $(TOP_BIN) +TEST=$* +SEED=$(SEED) $(RUN_FLAGS) >$$log 2>&1; rc=$$?; \
 	$(verdict)
 
 seeds:
@@ -100,5 +107,5 @@ seed_%: $(TOP_BIN) force
 	@seed=$(firstword $(subst _, ,$*)); test=$(patsubst $(firstword $(subst _, ,$*))_%,%,$*); \
 	mkdir -p $(TOP_OUT)/seed$$seed; log=$(TOP_OUT)/seed$$seed/$$test.log; name="top_$$test seed $$seed"; \
 	timeout $(TEST_TIMEOUT) $(TOP_BIN) +TEST=$$test +SEED=$$seed +verilator+rand+reset+2 \
-		+verilator+seed+$$seed +verilator+error+limit+1000000 $(SEED_RUN_EXTRA) >$$log 2>&1; \
+		+verilator+seed+$$seed +verilator+error+limit+1000000 $(SEED_RUN_EXTRA) >$$log 2>&1; rc=$$?; \
 	$(verdict)
