@@ -1092,11 +1092,13 @@ The tables give what ``syn/flow_figures.py`` reads from each run. The
 script fails a unit whose summary, die size, commit, sizes, step logs or
 any of their lines are missing, or whose timing was read on placement
 parasitics. Slack is in ps, and the flow time is the sum of the wall times
-of the flow steps with ``NUM_CORES=2``, on a machine whose load average
-stood between 17 and 38. Cells are the placed standard cells after timing
+of the flow steps with ``NUM_CORES=2``, on a shared machine whose load
+average reached 38. Cells are the placed standard cells after timing
 repair, without fill and tap cells. A run passes when every signal net has
 a wire, the detailed router ended with no violation, and no setup or hold
-check fails at either corner.
+check fails at either corner. Every unit laid out so far kept the 30 %
+utilization, so the branch of the script that lowers it has not been
+exercised by a run.
 
 .. list-table::
    :header-rows: 1
