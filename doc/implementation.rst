@@ -1148,6 +1148,15 @@ exercised by a run.
      - 45.4 x 45.4
      - 30.0 %
      - 72 min
+   * - ``okn_intr``
+     - reduced
+     - 2c362fa
+     - 550
+     - 12,157
+     - 0
+     - 78.7 x 78.7
+     - 30.0 %
+     - 90 min
 
 .. list-table::
    :header-rows: 1
@@ -1192,6 +1201,14 @@ exercised by a run.
      - 526.1
      - 11.6
      - pass
+   * - ``okn_intr``
+     - 0
+     - 0
+     - 345.7
+     - 30.7
+     - 765.0
+     - 11.9
+     - pass
 
 The ``okn_axi_rd_mux`` row comes from a run made before the commit and
 sizes were recorded, from sources whose ``okn_axi_rd_mux.sv`` and SDC are
@@ -1214,6 +1231,11 @@ after its first pass, then 187, 67, 3, 3 and none, and took 108 of the
 second pass, so its 1,139 violations were not a final count. The worst
 setup path at WC (55.5 ps) runs from the ``intr_wr_req`` port through the
 source pick to the write address of the record RAM macros.
+
+``okn_intr`` at NUM_VECTORS 9 keeps its MSI-X table and PBA in flops, so
+it has no macros. Hold repair after clock tree synthesis fixed 60
+endpoints with 23 buffers, and the detailed router went from 2,489
+violations after its first pass to 215, 87 and none.
 
 ``okn_gcra``, a submodule of ``okn_regulator``, was laid out alone under
 the earlier SDC (fixed minimum port delays of 80 ps in and -70 ps out, no
@@ -1378,6 +1400,10 @@ then every control output stayed unknown and the test failed.
      - 13
      - 5 of 5
      - pass
+   * - ``okn_intr``, routed at NUM_VECTORS 9
+     - 6
+     - 2 of 2
+     - fail
    * - ``okn_top``, ``make synth`` at release sizes
      - 25
      - 5 of 11
@@ -1392,6 +1418,12 @@ qualified by a valid that is known. In the gate-size run they are
 ``dma_host_aw``, ``dma_host_w``, ``dma_host_ar``, ``nvme_ftl_cmd`` and
 ``buf_ftl_rdata``. The release
 ``okn_top`` run takes 11 min for 885,400 cells. The ``okn_ctrl_fsm``,
-``okn_bar_regs`` and ``okn_axi_wr_mux`` rows come from the layouts of the
-unit layout tables, and the ``okn_gcra`` row from its layout under the
-earlier SDC.
+``okn_bar_regs``, ``okn_axi_wr_mux`` and ``okn_intr`` rows come from the
+layouts of the unit layout tables, and the ``okn_gcra`` row from its
+layout under the earlier SDC.
+
+The ``okn_intr`` check fails because the harness takes ``intr_wr_req`` for
+a control output by its name, and that port stays unknown. It is the
+payload of the MSI-X write, and ``intr_wr_req_valid`` travels with it. The
+valid and the other control outputs are known from the last reset cycle
+on. The harness has not been changed.

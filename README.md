@@ -151,11 +151,12 @@ The block is laid out unit by unit (`make pnr`), because even at reduced
 sizes it is far past 40,000 cells. A unit of more than 40,000 cells at
 release sizes is laid out at its row of `syn/asap7/pnr_params.txt`
 (the reduced sizes, or the gate sizes for `okn_cpl`), and every other
-unit at release sizes. Four units are laid out at release sizes and
-routed with no DRC violation and positive setup and hold slack at both
-corners under the current SDC (`make unitpnr UNIT=NAME`): `okn_ctrl_fsm`,
-`okn_bar_regs`, `okn_axi_rd_mux` and `okn_axi_wr_mux`. The sizes and
-figures of each layout are in `doc/implementation.rst`.
+unit at release sizes. Five units are laid out and routed with no DRC
+violation and positive setup and hold slack at both corners under the
+current SDC (`make unitpnr UNIT=NAME`): `okn_ctrl_fsm`, `okn_bar_regs`,
+`okn_axi_rd_mux` and `okn_axi_wr_mux` at release sizes, and `okn_intr`
+at its reduced sizes. The sizes and figures of each layout are in
+`doc/implementation.rst`.
 The synthesized netlist of `okn_top` at small sizes completes a PRP1-only Read with its
 data, CQE and MSI-X message in Icarus, and leaves reset with every control
 output known (`make gate`).
@@ -165,21 +166,24 @@ output known (`make gate`).
 Failing tests are named in `dv/known_issues.txt`. Every missed target and
 missing feature is listed here with its reason.
 
-- Four of the 14 units of `okn_top` are laid out, and `make pnr` has not
+- Five of the 14 units of `okn_top` are laid out, and `make pnr` has not
   been run as a whole. `okn_stage_buf` stops at clock tree synthesis,
   because its FTL, mailbox and data mover requests reach the lane RAM
   macros with no register between. After placement the path from
   `ftl_buf_req_valid` to the lane RAM write data misses by 1,214 ps, and
-  hold repair on the same pins gives up at the flow's buffer limit. No
-  unit has been laid out at reduced sizes, and `okn_fw_mailbox`,
-  `okn_intr`, `okn_sqe_fetch`, `okn_cpl`, `okn_queue_arb`, `okn_parse`,
-  `okn_prp`, `okn_data_mover` and `okn_regulator` have not been run.
-  `okn_data_mover` (74,126 cells), `okn_regulator` (54,561) and `okn_prp`
-  (33,653) stay past about 30,000 cells at their reduced sizes, because
-  their wide FIFOs, GCRA stages and PRP list cache do not shrink with the
-  parameters. The SDC takes the port delays from one flop of the unit, so
-  the skew to a neighbouring unit's flops is covered only by the hold
-  uncertainty.
+  hold repair on the same pins gives up at the flow's buffer limit.
+  `okn_fw_mailbox`, `okn_sqe_fetch`, `okn_cpl`, `okn_queue_arb`,
+  `okn_parse`, `okn_prp`, `okn_data_mover` and `okn_regulator` have no
+  finished layout. `okn_data_mover` (74,126 cells), `okn_regulator`
+  (54,561) and `okn_prp` (33,653) stay past about 30,000 cells at their
+  reduced sizes, because their wide FIFOs, GCRA stages and PRP list cache
+  do not shrink with the parameters. The SDC takes the port delays from
+  one flop of the unit, so the skew to a neighbouring unit's flops is
+  covered only by the hold uncertainty.
+- The gate-level reset check of the routed `okn_intr` fails, because the
+  harness takes the MSI-X write payload `intr_wr_req` for a control output
+  by its name. Its valid and every other control output are known after
+  reset.
 - The gate-level Read runs at one I/O queue and 16 command tags only.
 - The fakeregfile macros are the only two-port memories in the PDK, so
   narrow two-port RAMs take several 64-bit macros each.
