@@ -1257,12 +1257,12 @@ buffers. The FTL, mailbox and data mover requests reach the macro pins with
 no register between. A request stage in front of the lane RAMs would take
 the ports off these paths, and the unit has not been run again.
 
-``okn_sqe_fetch`` at its reduced sizes (1f9e2d2) and ``okn_cpl`` at the
-gate sizes (37c8cf9) have no routed result yet. In ``okn_sqe_fetch`` hold
-repair after clock tree synthesis fixed 313 endpoints with 587 buffers,
-and after global routing, with no overflow, the worst setup slack at WC
-was 97.7 ps on global-route parasitics. In ``okn_cpl`` the same hold
-repair fixed 93 endpoints with 86 buffers.
+``okn_sqe_fetch`` at its reduced sizes (1f9e2d2) has no routed result yet.
+Hold repair after clock tree synthesis fixed 313 endpoints with 587
+buffers, and after global routing, with no overflow, the worst setup slack
+at WC was 97.7 ps on global-route parasitics. ``okn_cpl`` at the gate sizes
+(37c8cf9) was stopped in global routing, after the same hold repair had
+fixed 93 endpoints with 86 buffers.
 
 ``okn_fw_mailbox``, ``okn_queue_arb``, ``okn_parse``, ``okn_prp``,
 ``okn_data_mover`` and ``okn_regulator`` have not been laid out under the
