@@ -15,11 +15,15 @@ HALF_PERIOD_NS = 5
 
 # Outputs checked as control: ports named as handshakes, enables, counts or
 # state, and every other one-bit port unless a valid travels with it (a port
-# named after its own prefix, as out_valid for out_conform).
+# named after its own prefix, as out_valid for out_conform). A payload with a
+# valid of its own name beside it (intr_wr_req with intr_wr_req_valid) is data
+# whatever its name says.
 CONTROL_NAME = re.compile(r"(valid|ready|_en$|_enable|_req|_ack|_done|_irq|_count|_last|_state|_busy|_stop)")
 
 
 def is_control(name, width, outputs):
+    if f"{name}_valid" in outputs:
+        return False
     if CONTROL_NAME.search(name):
         return True
     if width != 1:
