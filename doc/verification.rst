@@ -424,7 +424,11 @@ and fetch handshake of a point.
   and 64 to 67 on one ID. CC.EN is cleared 2 to 16 cycles after the doorbell.
   Each point is classed by the fetch ARs on the host port as no fetch, the
   first read only, or both reads, and the controller reset must end with no
-  read outstanding. Afterwards the queue must run 76 random commands past
+  read outstanding. A doorbell that meets the verdict write of a background
+  operation applying the last Flush charges is admitted with an allowance of
+  1 (see the rate regulator note), so entry 60 can also be fetched alone.
+  Such a point is reported but not counted as a split, and any other set of
+  reads fails. Afterwards the queue must run 76 random commands past
   its page end, and with 64 I/O SQs and the admin SQ rung and their fetch
   reads held by the host, 64 reads must be outstanding.
 - ``top_delete_tag_release``. Firmware stops urgent SQ 2 and deletes it

@@ -316,6 +316,7 @@ localparam int CLOSURE_SPLIT_LAST = 16;
 
 typedef enum int {
   SPLIT_NO_FETCH,
+  SPLIT_ONE_ADMITTED,
   SPLIT_FIRST_ONLY,
   SPLIT_BOTH,
   SPLIT_OTHER
@@ -344,6 +345,11 @@ function automatic closure_split_e closure_split_kind(int q, output string detai
   if (closure_fetch_ar.size() == 0) return SPLIT_NO_FETCH;
   start = int'((closure_fetch_ar[0].addr - u_drv.sq_base[q]) >> 6);
   count = (int'(closure_fetch_ar[0].len) + 1) / 2;
+
+  // The doorbell can meet the verdict write of the background operation that applies the last
+  // Flush charges. The admission then sees an allowance of 1, and entry 60 is fetched alone.
+  if (start == CLOSURE_SPLIT_HEAD && count == 1 && closure_fetch_ar.size() == 1)
+    return SPLIT_ONE_ADMITTED;
   if (start != CLOSURE_SPLIT_HEAD || start + count != page_end) return SPLIT_OTHER;
   if (closure_fetch_ar.size() == 1) return SPLIT_FIRST_ONLY;
   if (closure_fetch_ar.size() == 2 && closure_fetch_ar[1].id == closure_fetch_ar[0].id &&
@@ -393,6 +399,7 @@ task automatic test_split_fetch_cc_en();
   int hits;
   int first_hit;
   int last_hit;
+  int singles;
   bit ok;
   string detail;
   string quiesce;
@@ -407,6 +414,7 @@ task automatic test_split_fetch_cc_en();
   closure_sq = 1;
   closure_cq = 1;
   hits = 0;
+  singles = 0;
   first_hit = -1;
   last_hit = -1;
 
@@ -439,6 +447,7 @@ task automatic test_split_fetch_cc_en();
              kind.name(), quiesce, detail);
     check(kind != SPLIT_OTHER, $sformatf(
           "gap %0d: the batch was not fetched as one split read pair:%s", gap, detail));
+    if (kind == SPLIT_ONE_ADMITTED) singles++;
     if (kind == SPLIT_FIRST_ONLY) begin
       hits++;
       if (first_hit < 0) first_hit = gap;
@@ -451,6 +460,7 @@ task automatic test_split_fetch_cc_en();
 
   $display("split_fetch_cc_en: CC.EN cleared between the two reads at %0d gaps, %0d to %0d", hits,
            first_hit, last_hit);
+  $display("split_fetch_cc_en: entry %0d admitted alone at %0d gaps", CLOSURE_SPLIT_HEAD, singles);
   check(hits != 0, "no gap cleared CC.EN between the two reads of the split fetch");
 
   // every fetch tag is back, and the queue fetches across its page end again
