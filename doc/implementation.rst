@@ -1410,9 +1410,9 @@ then every control output stayed unknown and the test failed.
      - 5 of 5
      - pass
    * - ``okn_intr``, routed at NUM_VECTORS 9
-     - 6
-     - 2 of 2
-     - fail
+     - 5
+     - 3 of 3
+     - pass
    * - ``okn_top``, ``make synth`` at release sizes
      - 25
      - 5 of 11
@@ -1431,8 +1431,9 @@ qualified by a valid that is known. In the gate-size run they are
 layouts of the unit layout tables, and the ``okn_gcra`` row from its
 layout under the earlier SDC.
 
-The ``okn_intr`` check fails because the harness takes ``intr_wr_req`` for
-a control output by its name, and that port stays unknown. It is the
-payload of the MSI-X write, and ``intr_wr_req_valid`` travels with it. The
-valid and the other control outputs are known from the last reset cycle
-on. The harness has not been changed.
+The ``okn_intr`` check first failed because the harness took
+``intr_wr_req`` for a control output by its name. It is the payload of the
+MSI-X write, and ``intr_wr_req_valid`` travels with it. The harness now
+takes a port with a valid of its own name beside it as data, and the check
+passes, with the valid and the other control outputs known from the last
+reset cycle on.

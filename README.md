@@ -180,10 +180,6 @@ missing feature is listed here with its reason.
   do not shrink with the parameters. The SDC takes the port delays from
   one flop of the unit, so the skew to a neighbouring unit's flops is
   covered only by the hold uncertainty.
-- The gate-level reset check of the routed `okn_intr` fails, because the
-  harness takes the MSI-X write payload `intr_wr_req` for a control output
-  by its name. Its valid and every other control output are known after
-  reset.
 - The gate-level Read runs at one I/O queue and 16 command tags only.
 - The fakeregfile macros are the only two-port memories in the PDK, so
   narrow two-port RAMs take several 64-bit macros each.
