@@ -436,6 +436,17 @@ before its RTL was written.
        fast-path command reusing the tag is a known limit of the data
        path note.
      - none forces the case
+   * - TW-10
+     - In top_fw_cc_en_tasks the drain is over before firmware acknowledges
+       the reset, so the abort request falls 5 cycles after the acknowledge
+       write starts, while its B response takes 3 to 5 cycles with random
+       BREADY. The testbench looked for the request only after the B
+       response, so on seed 3 it missed the fall and held the mailbox for
+       400,000 cycles, and the done events of the discarded tasks timed out.
+     - low
+     - Testbench only. The fall is watched from the start of the write and
+       the slot is read on the read channel meanwhile. The RTL is unchanged.
+     - top_fw_cc_en_tasks (seeds 1 to 5)
 
 Regulator reopening
 -------------------

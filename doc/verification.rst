@@ -766,7 +766,8 @@ Tests
        itself and reads a held slot with no task before its acknowledge and
        again on the first edge after ``nvme_ftl_abort_req`` falls. Then the
        controller is enabled again and new tasks run
-     - OKAY before the acknowledge, SLVERR with zero data after the clear,
+     - abort request high at the acknowledge, OKAY before the acknowledge,
+       SLVERR with zero data after the clear,
        SLOT_HELD zero, TASK_BUSY back to zero, one done event per task and
        at least one result 3
    * - ``top_fw_slot_limit_ftl``

@@ -976,6 +976,8 @@ module okn_tb_fw
     logic [1:0] access_resp;
     logic [31:0] value;
     longint unsigned start;
+    longint unsigned fall;
+    longint unsigned ack_done;
     data_lock();
     mbx_lock();
     mbx_read_unlocked(MBX_SLOT_HELD, 0, held_before, access_resp);
@@ -990,16 +992,37 @@ module okn_tb_fw
       if (!value[31]) break;
       take_event(value);
     end
-    mbx_write_unlocked(MBX_CTRL_ACK, 32'h1, 0, access_resp);
+
+    // The request is high from the reset event on. With the drain already done it falls a few
+    // cycles after the acknowledge is written, often before its B response, so the fall is
+    // watched from the write on and the slot is read on the read channel meanwhile.
+    armed = okn_tb_top.nvme_ftl_abort_req;
+    resp  = AXI_RESP_OKAY;
+    data  = '0;
+    start = cycle;
+    fall  = cycle;
+    fork
+      begin
+        mbx_write_unlocked(MBX_CTRL_ACK, 32'h1, 0, access_resp);
+        ack_done = cycle;
+      end
+      if (armed) begin
+        while (okn_tb_top.nvme_ftl_abort_req && cycle - start < longint'(task_timeout))
+          @(posedge clk);
+        fall = cycle;
+        if (okn_tb_top.nvme_ftl_abort_req)
+          okn_tb_top.tb_error($sformatf(
+                              "the FTL abort request stayed high %0d cycles after the acknowledge",
+                              task_timeout
+                              ));
+        else mbx_read_unlocked(MBX_SLOT_DATA, 0, data, resp);
+      end
+    join
     reset_ack_owed = 1'b0;
     acks_sent++;
-
-    start = cycle;
-    while (!okn_tb_top.nvme_ftl_abort_req && cycle - start < longint'(task_timeout))
-      @(posedge clk);
-    armed = okn_tb_top.nvme_ftl_abort_req;
-    while (okn_tb_top.nvme_ftl_abort_req) @(posedge clk);
-    mbx_read_unlocked(MBX_SLOT_DATA, 0, data, resp);
+    if (armed)
+      $display("FW RESET abort request fell %0d cycles after the acknowledge write began, B at %0d",
+               fall - start, ack_done - start);
     mbx_busy  = 1'b0;
     data_busy = 1'b0;
   endtask

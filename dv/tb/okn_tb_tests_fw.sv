@@ -294,7 +294,7 @@ task automatic test_fw_cc_en_tasks();
   check(slot >= 0, $sformatf("no held slot without a task, held %h", held_before));
   check(resp_before == AXI_RESP_OKAY, $sformatf(
         "SLOT_DATA of held slot %0d during the reset answered %0d", slot, resp_before));
-  check(armed, "the FTL abort request never rose after firmware acknowledged");
+  check(armed, "the FTL abort request was low when firmware acknowledged");
   check(resp == AXI_RESP_SLVERR && data == 0, $sformatf(
         "SLOT_DATA of slot %0d right after the clear answered %0d with %h", slot, resp, data));
   u_fw.config_read(FW_MBX_SLOT_HELD, value);
