@@ -234,14 +234,13 @@ missing feature is listed here with its reason.
 - The BAR0 WREADY depends on AWVALID in the same cycle, which is a path
   from an input to an output of the block. A register there would add a
   cycle to the doorbell path, whose idle latency is at its limit.
-- `.ci/run` took 47 minutes on the 8-core machine (lint 22 s, test 17.5 min,
-  elab 43 s, mutants 19 min, formal 3 min, coverage 7 min), against an aim
-  of half an hour. A whole-block synthesis on two cores and a seed sweep on
-  two cores ran beside the test and mutant stages, so the figure is high,
-  but no run on an idle machine has been made. The coverage stage reuses
-  the top-level build and runs of the test stage, and the regulator rate
-  cases run on 20,000 commands in CI and on 101,000 in `make rate`. A
-  2-core machine has not been tried.
+- `.ci/run` took 47 minutes on the 8-core machine (lint 20 s, test 16.5 min,
+  elab 39 s, mutants 18 min, formal 3 min, coverage 9 min), against an aim
+  of half an hour. Unit layouts and other engineers' builds ran beside it
+  for part of the run. The coverage stage reuses the top-level build and
+  runs of the test stage, and the regulator rate cases run on 20,000
+  commands in CI and on 101,000 in `make rate`. A 2-core machine has not
+  been tried.
 - Verilator counts branches inside procedural blocks only, and the top-level
   coverage build has no toggle coverage. Expression and FSM coverage are not
   measured.
