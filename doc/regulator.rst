@@ -209,6 +209,7 @@ an admission never waits. The older operation is then cancelled:
    * - at stages 9 to 14
      - the verdict write of stage 9 stands, the allowance write is
        dropped, so the allowance stays 1 until the admission's own
+       allowance write
    * - at stage 15
      - the allowance is written, but the gate hides it and the admission's
        verdict write sets it back to 1
@@ -292,10 +293,22 @@ one 32-bit add or compare. Each 48-bit add is split at bit 24 over two
 stages, every product is a carry-save chain followed by a split add, and
 each 40-bit compare is split at bit 20 with the upper half taken both ways.
 
-Each operation carries a cancel bit, which is set when an operation of the
+Each operation carries a cancel bit, which is set when an admission of the
 same group issues behind it. The state write at stage 6 also counts an
 issue of the same group in that cycle, because that read returns the old
 data.
+
+A background operation never cancels an older one. It cannot issue before
+the verdict write of the older operation at stage 9, so the older one is at
+stage 10 or later, and its allowance write at stage 15 lands before the
+newer verdict write sets the allowance back to 1. The
+allowance written is the older operation's, which the charges of the newer
+one have not yet reached. This is the same state an admission would have
+seen had those charges come a few cycles later, and the gate of every
+admission still waits for its own verdict write. Cancelling the older
+allowance write instead would keep a group whose charge follows each
+admission at an allowance of 1 until the allowance write of the charge's
+own operation.
 
 .. list-table:: Where two requests meet
    :header-rows: 1
