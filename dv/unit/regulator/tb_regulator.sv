@@ -539,6 +539,7 @@ module tb_regulator;
     idle_restart(6);
     tightened_limit(5);
     held_pick_admission(20, 21);
+    allowance_after_charge(22);
 
     // controller reset: parameters stay, state starts again
     wait_cycles(200);
@@ -694,6 +695,74 @@ module tb_regulator;
       if (delay == alone + 1) delayed++;
     end
     check(delayed == 1, $sformatf("%0d admissions delayed the background refresh", delayed));
+  endtask
+
+  // One admission of group h, and with offset >= 0 a byte charge of h that many cycles after
+  // it. Returns the cycles from the admission until the port shows an allowance above 1.
+  task automatic allowance_return(input int unsigned h, input int offset, output longint back);
+    longint admitted;
+    bit     seen_low;
+
+    wait_cycles(300);
+    while (int'(u_dut.scrub_timer_q) > (1 << $bits(u_dut.scrub_timer_q)) - 400) @(negedge clk);
+
+    @(negedge clk);
+    force arb_reg_admit_valid = 1'b1;
+    force arb_reg_admit = '{group: group_t'(h), count: admit_cnt_t'(1)};
+    admitted = longint'(reg_all_time);
+    seen_low = 1'b0;
+    back = -1;
+    while (back < 0 && longint'(reg_all_time) < admitted + 100) begin
+      if (offset >= 0 && longint'(reg_all_time) == admitted + offset) begin
+        force arb_reg_charge_valid = 1'b1;
+        force arb_reg_charge = '{group: group_t'(h), length_units: units_t'(1)};
+      end
+      @(negedge clk);
+      release arb_reg_admit_valid;
+      release arb_reg_admit;
+      if (offset < 0 || longint'(reg_all_time) > admitted + offset) begin
+        release arb_reg_charge_valid;
+        release arb_reg_charge;
+      end
+      if (reg_arb_allow[h] <= admit_cnt_t'(1)) seen_low = 1'b1;
+      if (seen_low && reg_arb_allow[h] > admit_cnt_t'(1)) back = longint'(reg_all_time) - admitted;
+    end
+    check(back > 0, $sformatf("group %0d allowance did not return after one admission", h));
+  endtask
+
+  // A charge that follows an admission starts a background operation behind it. The
+  // admission's own allowance write must still land, so the full allowance returns as soon
+  // as with no charge at all.
+  task automatic allowance_after_charge(input int unsigned h);
+    longint alone;
+    longint back;
+    contract_t c;
+
+    c = '{
+        t_p: 0,
+        tau_p: 0,
+        t_s: 20 * ONE_CYCLE,
+        tau_s: 140 * ONE_CYCLE,
+        t_b: 1,
+        tau_b: 100_000 * ONE_CYCLE,
+        charge: 0,
+        delay_min: 0,
+        delay_max: 0,
+        units_mix: 0
+    };
+    set_contract(h, c);
+    allowance_return(h, -1, alone);
+    for (int offset = 0; offset <= 14; offset++) begin
+      allowance_return(h, offset, back);
+      $display("MEASURE regulator_allowance_after_charge offset=%0d back=%0d alone=%0d", offset,
+               back, alone);
+      check(back == alone, $sformatf(
+            "charge %0d cycles after the admission moved the allowance return from %0d to %0d",
+            offset,
+            alone,
+            back
+            ));
+    end
   endtask
 
   // every configured group closes, then reopens from its kept parameters
