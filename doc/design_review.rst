@@ -704,3 +704,43 @@ first.
        firmware.
      - unit_data_mover (task_turns, turns ahead of each task and task
        turns between two turns of a group)
+
+Regulator allowance after a charge
+----------------------------------
+
+A background operation used to cancel the allowance write of the older
+operation of its group, so a group whose charge followed each admission
+showed an allowance of 1 for 28 cycles after the admission instead of 17.
+Only an admission now cancels. The reviewer worked the ordering of the
+older allowance write against the newer verdict write, two background
+operations of one group, a parameter write in flight, the sweep, an
+admission behind the newer operation at every stage, ``ctrl_all_clear``,
+the byte overshoot bound and MBS, and found no fault. Two points of
+wording were fixed in the note.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RA-01
+     - An admission sampled from the older allowance, written after a
+       charge was taken but before that charge's verdict write. The note
+       did not say why the older allowance is still safe.
+     - low
+     - The note says that a charge can only raise the byte allowance at a
+       given time of use, that the sweep changes no verdict, and that a
+       parameter refresh gates the group until its own verdict write.
+     - unit_regulator (allowance after a charge, burst and rate checks of
+       every other case)
+   * - RA-02
+     - The cancel table still read as if a background issue cancelled.
+     - low
+     - The note says above the table that only an admission cancels, and
+       when a background operation can issue.
+     - unit_regulator (allowance after a charge: a charge 0 to 14 cycles
+       after an admission leaves the allowance return at 17 cycles)

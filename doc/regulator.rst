@@ -189,7 +189,8 @@ verdict write of the newest operation of the group.
 
 Operations of one group are serialized except in one case: an admission
 may issue while a background operation of its group is in flight, because
-an admission never waits. The older operation is then cancelled:
+an admission never waits. Only an admission cancels, and the older
+operation is then cancelled as follows:
 
 .. list-table::
    :header-rows: 1
@@ -298,17 +299,20 @@ same group issues behind it. The state write at stage 6 also counts an
 issue of the same group in that cycle, because that read returns the old
 data.
 
-A background operation never cancels an older one. It cannot issue before
-the verdict write of the older operation at stage 9, so the older one is at
-stage 10 or later, and its allowance write at stage 15 lands before the
-newer verdict write sets the allowance back to 1. The
-allowance written is the older operation's, which the charges of the newer
-one have not yet reached. This is the same state an admission would have
-seen had those charges come a few cycles later, and the gate of every
-admission still waits for its own verdict write. Cancelling the older
-allowance write instead would keep a group whose charge follows each
-admission at an allowance of 1 until the allowance write of the charge's
-own operation.
+A background operation never cancels an older one. It issues no earlier
+than stage 10 of the older operation, because the in-flight bit clears at
+the older verdict write, so the older allowance write at stage 15 lands
+before the newer verdict write at its own stage 9 sets the allowance back
+to 1. That allowance was computed without the newer operation's charges.
+It is still safe, because a charge replaces the units reserved for an
+uncharged command by its real count, which can only raise the byte
+allowance at a given time of use, and the sweep moves TATs only up to the
+current time, which changes no verdict. A parameter refresh, the only
+background work that can lower an allowance, gates the group until its own
+verdict write. Cancelling the older allowance write instead would keep a
+group whose charge follows each admission at an allowance of 1 until the
+allowance write of the charge's own operation (28 cycles after the
+admission instead of 17 in the regulator unit test).
 
 .. list-table:: Where two requests meet
    :header-rows: 1

@@ -551,6 +551,7 @@ module okn_regulator_pipe
       .rst_n          (rst_n),
       .flush          (flush),
       .issue_valid    (issue_valid),
+      .issue_admit    (issue_admit),
       .issue_group    (issue_group),
       .time_ahead_8   (time_ahead_8),
       .time_ahead_6   (time_ahead_6),

@@ -10,8 +10,9 @@ module okn_regulator_verdict
     input logic rst_n,
     input logic flush,
 
-    // ISSUE, WHICH CANCELS OLDER OPERATIONS OF ITS GROUP
+    // ISSUE, AN ADMISSION CANCELS OLDER OPERATIONS OF ITS GROUP
     input logic                     issue_valid,
+    input logic                     issue_admit,
     input logic      [GROUP_AW-1:0] issue_group,
     input okn_time_t                time_ahead_8,
     input okn_time_t                time_ahead_6,
@@ -111,7 +112,7 @@ module okn_regulator_verdict
   function automatic verdict_side_t advance(verdict_side_t side);
     verdict_side_t result;
     result = side;
-    result.cancel = side.cancel || (issue_valid && (issue_group == side.group));
+    result.cancel = side.cancel || (issue_valid && issue_admit && (issue_group == side.group));
     return result;
   endfunction
 
