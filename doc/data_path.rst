@@ -647,24 +647,146 @@ Staging buffer
 --------------
 
 The buffer is 16 dword lanes, each an ``okn_ram_1p`` of NUM_SLOTS x 64
-words of 32 bits. Lane l of slot s, row r is word {s, r}. One access is made
-per cycle. The host port owns even cycles and the media port odd cycles,
-and a side with nothing to do leaves its cycle to the other.
+words of 32 bits. Lane l of slot s, row r is word {s, r}. One access is
+accepted per cycle. The host port owns even cycles and the media port odd
+cycles, and a side with nothing to do leaves its cycle to the other.
 
 A host request names a 64-byte window by its first dword in ``slot_first``.
 Window dword i sits in lane (dword + i) mod 16, in row dword[9:4] or the row
 after it for the lanes that wrap. Past row 63 the window continues in row 0
 of ``slot_next``. Write data is rotated to the lanes, and read data is
-rotated back and returned two cycles after acceptance. Media requests are
-whole rows and return three cycles after acceptance. Both return in order.
+rotated back. Media requests are whole rows.
 
 The media side serves the FTL and firmware's slot window. A waiting window
 request takes a media cycle the FTL does not use. A 4-bit age counts the
 FTL accesses made while the window waits, and at 8 the window is picked
-ahead of the FTL. Window reads return through the same three-stage pipe
-with a bit that routes the data to ``buf_mbx_win_rdata``. That bit and its
-valid are reset by ``rst_n`` only, so a window read made just before a
+ahead of the FTL.
+
+Request register
+~~~~~~~~~~~~~~~~
+
+The accepted access is not sent to the lane RAMs in the cycle it is
+accepted. It is loaded into a request register of 16 lanes, each holding a
+chip enable, a write enable, an 11-bit address and 32 bits of write data,
+and the RAMs are driven from that register in the next cycle. No logic lies
+between the register and the macro pins. We added it because the ports'
+input delay, the media pick and the spread of 512 data bits over 16 macros
+did not fit one cycle after placement.
+
+.. list-table:: Pipeline of one access accepted in cycle t
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - t
+     - accept
+     - pick from the three valids, the phase flop and the window age, host
+       data rotated to the lanes, lane addresses formed, the request
+       register loaded, phase and age updated
+   * - t + 1
+     - RAM
+     - the request register drives the lane RAMs, a write is done at the
+       end of the cycle
+   * - t + 2
+     - data
+     - lane read data out of the RAMs, host data rotated back, and the
+       row loaded into the host or the media return register
+   * - t + 3
+     - return
+     - ``buf_dm_rdata_valid``, ``buf_ftl_rdata_valid`` or
+       ``buf_mbx_win_rdata_valid`` is asserted with the row
+
+Read data therefore returns exactly three cycles after acceptance on all
+three ports. This is one cycle more than before on the host port. The media
+port keeps its three cycles, because its return path lost the second of its
+two registers when the request register was added. Both the host and the
+media side return in order.
+
+The host latency must stay at three. The data mover keeps a return FIFO of
+four entries that is pushed when a host read is accepted and popped when
+its data returns, and its push is not held back by the FIFO. Host reads on
+consecutive cycles leave at most three in it at latency 3, and four at
+latency 4, which would overflow it.
+
+Handshakes
+~~~~~~~~~~
+
+The register is emptied into the RAMs in every cycle and never stalls, so an
+accepted access always has room and the ports need no skid. The readies are
+made as follows, where "odd" is the registered phase:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ready
+     - Asserted when
+   * - ``buf_dm_req_ready``
+     - even cycle, or neither ``ftl_buf_req_valid`` nor
+       ``mbx_buf_win_req_valid``
+   * - ``buf_ftl_req_ready``
+     - odd cycle or no ``dm_buf_req_valid``, and not (window valid and age
+       at 8)
+   * - ``buf_mbx_win_req_ready``
+     - odd cycle or no ``dm_buf_req_valid``, and (no ``ftl_buf_req_valid``
+       or age at 8)
+
+No ready depends on the valid of its own port. A ready does depend on the
+valids of the other side in the same cycle, because a side leaves its cycle
+to the other only when it has nothing to do in that cycle. A ready taken
+from flops alone would have to guess whether the other side will ask, and
+every wrong guess would waste an access. ``buf_ftl_req_ready`` depends on no
+FTL input, so the block has no path from ``ftl_buf_req_valid`` to
+``buf_ftl_req_ready``. The earlier pick had one through the window test.
+
+Where accesses meet
+~~~~~~~~~~~~~~~~~~~
+
+Accesses are made on the RAMs in the order they are accepted, one per
+cycle, each one cycle after its acceptance. A read therefore returns the
+row with every write accepted in an earlier cycle and no write accepted in
+a later one, whichever ports made them. No bypass is needed, because the
+register delays every access by the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests on one row
+     - Outcome
+   * - host and media both asking in one cycle
+     - the side that owns the cycle is accepted, and the other is accepted
+       in its own cycle and made after it
+   * - a write accepted in cycle t and a read from another port accepted in
+       t + 1
+     - the write is done at the end of t + 1 and the read is made in
+       t + 2, so it returns the new data
+   * - a read accepted in t and a write from another port accepted in
+       t + 1
+     - the read returns the old data
+   * - FTL and window in one odd cycle
+     - the FTL is accepted unless the window has waited through 8 FTL
+       accesses, and the other is made in a later media cycle
+   * - a host window that wraps into the next row or into ``slot_next``
+     - each lane is addressed once, so the two rows never meet within the
+       access
+
+Clear and reset
+~~~~~~~~~~~~~~~
+
+``ctrl_all_clear`` does not empty the request register, so a write accepted
+before or in the clear cycle is still made. Host and FTL reads in flight at
+the clear return nothing, as before. Window reads and their valids are
+reset by ``rst_n`` only, so a window read made just before a
 ``ctrl_all_clear`` still returns and the mailbox never waits forever.
+
+``rst_n`` resets the enables of the request register. A write accepted in
+the last cycle before ``rst_n`` falls may then never reach its RAM. This
+loses nothing, because a reset returns every slot to the pool and no owner
+keeps a slot, or its contents, across it. The first access after the reset
+is accepted and made as any other.
+
+Slot pool
+~~~~~~~~~
 
 The pool keeps a free vector and registered candidates: the lowest free
 slot for the data mover and the highest for the FTL grant register.
@@ -720,7 +842,11 @@ Both units have a testbench of their own under ``dv/unit``. Each is run with
 The staging buffer test drives random host windows and media rows against a
 dword model, checks the read latency to the cycle, drives the pool from a
 model of who holds each slot, and ends with a clear and a reset in
-traffic. The slot window joins the random traffic, and a run with both the
+traffic. The model applies each access at its acceptance, in acceptance
+order. A directed ``meet`` phase puts the host side, the FTL and the window
+on one row, in the same cycle and in adjacent cycles in both orders, as
+writes and reads, with windows that wrap into that row, and checks each read
+against the model. The slot window joins the random traffic, and a run with both the
 window and the FTL always asking measures the FTL's share. The pool model
 covers firmware allocations and frees, ignored returns of firmware slots by
 the data path, FW_SLOT_LIMIT raised while the FTL holds all its grants,

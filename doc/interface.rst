@@ -249,7 +249,15 @@ Staging buffer media port
 Each request reads or writes one 64-byte row (row 0 to 63) of a slot.
 Dword k of the row is data[32k+31:32k] and is written when dword_en[k] is
 set. Read data returns exactly three cycles after the request is accepted,
-in request order. The FTL must accept it.
+in request order. The FTL must accept it. ``buf_ftl_req_ready`` does not
+depend on ``ftl_buf_req_valid`` in the same cycle.
+
+The buffer makes one access per cycle for the FTL, the slot window and the
+block's own data path together, in the order it accepts them. A read
+returns the row with every write accepted in an earlier cycle, from any of
+them, and with no write accepted later. A write accepted in the last cycle
+before ``rst_n`` falls may be lost, which does not matter because the FTL
+forgets every slot at the reset.
 
 Firmware's slot window (`Firmware data`_) makes its accesses on the same
 media side. The FTL goes first. A window access that is waiting takes a
@@ -693,7 +701,7 @@ Slot window
   SLOT_ROW selects a slot and a row. A read of SLOT_DATA k reads dword k of
   that row from the staging buffer, and a write of SLOT_DATA k writes that
   dword alone, whatever the write strobes. Each access is one media access
-  of the buffer, and its response comes after the access has been made, so
+  of the buffer, and its response comes after the buffer has accepted it, so
   a read issued after a write's B response sees the written value. A read
   and a write that wait at once are made in the order they asked, the write
   first when both asked in the same cycle. An access
@@ -1002,7 +1010,13 @@ Where requests meet
      - the FTL's request is made first, unless the window access has
        already waited through 8 FTL accesses; one access per cycle, so the
        two never mix within a dword, and a read returns the row as it was
-       when that read was made
+       when that read was accepted
+   * - an FTL write and a data path read of the same row (a Read chunk
+       filled and posted), or a data path write and an FTL read (a Write
+       chunk landed and posted), accepted in adjacent cycles
+     - the access accepted first is made first; a read accepted a cycle
+       after a write returns the new data, and a read accepted a cycle
+       before it the old data
    * - a slot window access and an FTL access to the same row
      - cannot happen in correct use, because the FTL never holds a
        firmware slot; the buffer does not check slot ownership on the media
