@@ -7,6 +7,10 @@ module tb_stage_buf;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned TRAFFIC_CYCLES = 20000;
   localparam int unsigned POOL_CYCLES = 20000;
+  localparam int unsigned HOST_READ_LATENCY = 3;
+  localparam int unsigned MEET_CYCLES = 6000;
+  localparam int unsigned MEET_SLOT = 9;
+  localparam int unsigned MEET_ROW = 63;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -141,28 +145,23 @@ module tb_stage_buf;
   int unsigned host_reads_checked = 0;
   int unsigned media_reads_checked = 0;
 
-  // Accesses are applied to the model at the clock edge that accepts them, host side first is
-  // irrelevant because the buffer takes exactly one of them per cycle. The unit's ports are not
-  // closed during rst_n (the top closes them), so a write still taken in that cycle is applied.
+  // Accesses are applied to the model at the clock edge that accepts them, in acceptance order,
+  // since the buffer makes them on the RAMs in that order. The unit's ports are not closed during
+  // rst_n (the top closes them), but a write taken then never leaves the request register. A write
+  // taken in the cycle before rst_n falls is still in that register when the reset clears it, so
+  // its dwords become unknown.
+  int unsigned last_write_idx[$];
+  int unsigned last_win_write_idx[$];
+  int unsigned lost_writes = 0;
+
+  always @(negedge rst_n) begin
+    if (last_write_idx.size() != 0 || last_win_write_idx.size() != 0) lost_writes++;
+    foreach (last_write_idx[k]) model_known[last_write_idx[k]] = 1'b0;
+    foreach (last_win_write_idx[k]) model_known[last_win_write_idx[k]] = 1'b0;
+  end
+
   always @(posedge clk) begin
-    if (!rst_n && dm_buf_req_valid && buf_dm_req_ready && dm_buf_req.write) begin
-      for (int i = 0; i < BUF_LANES; i++) begin
-        if (dm_buf_req.dword_en[i]) begin
-          model_mem[host_index(dm_buf_req, i)]   = dm_buf_req.data[i*32+:32];
-          model_known[host_index(dm_buf_req, i)] = 1'b1;
-        end
-      end
-    end
-    if (!rst_n && ftl_buf_req_valid && buf_ftl_req_ready && ftl_buf_req.write) begin
-      for (int i = 0; i < BUF_LANES; i++) begin
-        if (ftl_buf_req.dword_en[i]) begin
-          model_mem[int'(ftl_buf_req.slot) * SLOT_DWORDS + int'(ftl_buf_req.row) * BUF_LANES + i] =
-              ftl_buf_req.data[i*32+:32];
-          model_known[int'(ftl_buf_req.slot) * SLOT_DWORDS + int'(ftl_buf_req.row) * BUF_LANES + i] =
-              1'b1;
-        end
-      end
-    end
+    last_write_idx.delete();
     if (rst_n && dm_buf_req_valid && buf_dm_req_ready) begin
       expect_t e;
       host_accepts++;
@@ -171,10 +170,11 @@ module tb_stage_buf;
           if (dm_buf_req.dword_en[i]) begin
             model_mem[host_index(dm_buf_req, i)]   = dm_buf_req.data[i*32+:32];
             model_known[host_index(dm_buf_req, i)] = 1'b1;
+            last_write_idx.push_back(host_index(dm_buf_req, i));
           end
         end
       end else begin
-        e.due = cycle + 2;
+        e.due = cycle + HOST_READ_LATENCY;
         for (int i = 0; i < BUF_LANES; i++) begin
           e.data[i*32+:32] = model_mem[host_index(dm_buf_req, i)];
           e.known[i] = model_known[host_index(dm_buf_req, i)];
@@ -193,6 +193,7 @@ module tb_stage_buf;
           if (ftl_buf_req.dword_en[i]) begin
             model_mem[base+i]   = ftl_buf_req.data[i*32+:32];
             model_known[base+i] = 1'b1;
+            last_write_idx.push_back(base + i);
           end
         end
       end else begin
@@ -207,6 +208,7 @@ module tb_stage_buf;
   end
 
   always @(posedge clk) begin
+    last_win_write_idx.delete();
     if (rst_n && mbx_buf_win_req_valid && buf_mbx_win_req_ready) begin
       expect_t e;
       int unsigned base;
@@ -219,6 +221,7 @@ module tb_stage_buf;
           if (mbx_buf_win_req.dword_en[i]) begin
             model_mem[base+i]   = mbx_buf_win_req.data[i*32+:32];
             model_known[base+i] = 1'b1;
+            last_win_write_idx.push_back(base + i);
           end
         end
       end else begin
@@ -286,6 +289,81 @@ module tb_stage_buf;
     end
   end
 
+  // MEETS ON ONE ROW
+  // In the meet phase every port aims at row MEET_ROW of MEET_SLOT, and host windows also wrap
+  // into it from the row before or out of it into row 0 of the next slot.
+  bit meet_on = 1'b0;
+  int unsigned meet_same[3] = '{0, 0, 0};
+  int unsigned meet_write_read = 0;
+  int unsigned meet_read_write = 0;
+  int unsigned meet_wrap = 0;
+  int unsigned clear_writes = 0;
+  int unsigned prev_port = 3;
+  bit prev_write = 1'b0;
+  bit prev_wrap = 1'b0;
+  int unsigned prev_idx[$];
+
+  function automatic bit overlaps(input int unsigned a[$], input int unsigned b[$]);
+    foreach (a[i]) foreach (b[j]) if (a[i] == b[j]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    int unsigned port;
+    bit write;
+    bit wrap;
+    int unsigned idx[$];
+    port = 3;
+    write = 1'b0;
+    wrap = 1'b0;
+    if (rst_n && ctrl_all_clear) begin
+      if ((dm_buf_req_valid && buf_dm_req_ready && dm_buf_req.write)
+          || (ftl_buf_req_valid && buf_ftl_req_ready && ftl_buf_req.write)
+          || (mbx_buf_win_req_valid && buf_mbx_win_req_ready && mbx_buf_win_req.write)) begin
+        clear_writes++;
+      end
+    end
+    if (rst_n && meet_on) begin
+      if (dm_buf_req_valid && ftl_buf_req_valid) meet_same[0]++;
+      if (dm_buf_req_valid && mbx_buf_win_req_valid) meet_same[1]++;
+      if (ftl_buf_req_valid && mbx_buf_win_req_valid) meet_same[2]++;
+      if (dm_buf_req_valid && buf_dm_req_ready) begin
+        port  = 0;
+        write = dm_buf_req.write;
+        wrap  = dm_buf_req.dword[3:0] != '0;
+        for (int i = 0; i < BUF_LANES; i++) begin
+          if (!write || dm_buf_req.dword_en[i]) idx.push_back(host_index(dm_buf_req, i));
+        end
+      end else if (ftl_buf_req_valid && buf_ftl_req_ready) begin
+        port  = 1;
+        write = ftl_buf_req.write;
+        for (int i = 0; i < BUF_LANES; i++) begin
+          if (!write || ftl_buf_req.dword_en[i]) begin
+            idx.push_back(int'(ftl_buf_req.slot) * SLOT_DWORDS + int'(ftl_buf_req.row) * BUF_LANES + i);
+          end
+        end
+      end else if (mbx_buf_win_req_valid && buf_mbx_win_req_ready) begin
+        port  = 2;
+        write = mbx_buf_win_req.write;
+        for (int i = 0; i < BUF_LANES; i++) begin
+          if (!write || mbx_buf_win_req.dword_en[i]) begin
+            idx.push_back(int'(mbx_buf_win_req.slot) * SLOT_DWORDS + int'(mbx_buf_win_req.row) *
+                          BUF_LANES + i);
+          end
+        end
+      end
+      if (port != 3 && prev_port != 3 && port != prev_port && overlaps(idx, prev_idx)) begin
+        if (prev_write && !write) meet_write_read++;
+        if (!prev_write && write) meet_read_write++;
+        if ((port == 0 && wrap) || (prev_port == 0 && prev_wrap)) meet_wrap++;
+      end
+    end
+    prev_port  = port;
+    prev_write = write;
+    prev_wrap  = wrap;
+    prev_idx   = idx;
+  end
+
   // RANDOM PAYLOADS
   function automatic buf_row_t random_row();
     buf_row_t row;
@@ -302,6 +380,15 @@ module tb_stage_buf;
         slot_dword_t'($urandom_range(0, SLOT_DWORDS - 1));
     req.dword_en = ($urandom_range(0, 1) == 0) ? '1 : lane_mask_t'($urandom);
     req.data = random_row();
+    if (meet_on) begin
+      req.slot_first = slot_t'(MEET_SLOT);
+      req.slot_next = slot_t'(MEET_SLOT + 1);
+      case ($urandom_range(0, 2))
+        0: req.dword = slot_dword_t'(MEET_ROW * BUF_LANES);
+        1: req.dword = slot_dword_t'((MEET_ROW - 1) * BUF_LANES + $urandom_range(1, BUF_LANES - 1));
+        default: req.dword = slot_dword_t'(MEET_ROW * BUF_LANES + $urandom_range(1, BUF_LANES - 1));
+      endcase
+    end
     return req;
   endfunction
 
@@ -312,6 +399,15 @@ module tb_stage_buf;
     req.row = row_t'($urandom);
     req.dword_en = ($urandom_range(0, 1) == 0) ? '1 : lane_mask_t'($urandom);
     req.data = random_row();
+    if (meet_on) begin
+      if ($urandom_range(0, 3) == 0) begin
+        req.slot = slot_t'(MEET_SLOT + 1);
+        req.row  = '0;
+      end else begin
+        req.slot = slot_t'(MEET_SLOT);
+        req.row  = row_t'(MEET_ROW);
+      end
+    end
     return req;
   endfunction
 
@@ -642,6 +738,21 @@ module tb_stage_buf;
       fail("FTL below 8 of 9 media accesses beside a busy window");
     end
     run_traffic(100, 100, 4000);
+
+    // host, FTL and window on one row, in one cycle and in adjacent cycles
+    meet_on = 1'b1;
+    run_traffic(100, 100, MEET_CYCLES / 2);
+    win_busy_pct = 40;
+    run_traffic(60, 60, MEET_CYCLES / 2);
+    meet_on = 1'b0;
+    $display("MEASURE stage_buf_meet same cycle host/FTL %0d host/window %0d FTL/window %0d, adjacent write then read %0d, read then write %0d, wrapping host window %0d",
+             meet_same[0], meet_same[1], meet_same[2], meet_write_read, meet_read_write, meet_wrap);
+    if (meet_same[0] < 100 || meet_same[1] < 100 || meet_same[2] < 100) begin
+      fail("meet phase: a pair of ports never asked in one cycle");
+    end
+    if (meet_write_read < 100 || meet_read_write < 100 || meet_wrap < 100) begin
+      fail("meet phase: adjacent accesses to one row not reached");
+    end
     win_busy_pct = 0;
 
     // slot pool
@@ -692,6 +803,7 @@ module tb_stage_buf;
     host_expect.delete();
     wait_cycles(8);
     if (win_expect.size() != 0) fail("window read lost across the clear");
+    if (clear_writes == 0) fail("no write accepted in a clear cycle");
     mbx_buf_fw_limit = '0;
 
     // clear returns every slot
@@ -730,8 +842,9 @@ module tb_stage_buf;
     if (allocs < 100 || grants < 100 || cont_allocs < 10) fail("pool not exercised");
     if (host_expect.size() != 0 || media_expect.size() != 0) fail("read data missing");
     if (win_reads_checked < 100) fail("too few window reads checked");
-    $display("stage_buf: %0d host, %0d media and %0d window reads checked, %0d allocations, %0d grants, %0d firmware allocations",
-             host_reads_checked, media_reads_checked, win_reads_checked, allocs, grants, fw_allocs);
+    $display("stage_buf: %0d host, %0d media and %0d window reads checked, %0d allocations, %0d grants, %0d firmware allocations, %0d writes lost to the reset",
+             host_reads_checked, media_reads_checked, win_reads_checked, allocs, grants, fw_allocs,
+             lost_writes);
     if (errors == 0) $display("TEST PASS stage_buf");
     else $display("TEST FAIL stage_buf: %s", first_error);
     $finish;
