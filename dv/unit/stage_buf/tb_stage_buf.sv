@@ -787,20 +787,23 @@ module tb_stage_buf;
     if (fw_allocs < 20) fail("firmware allocations not exercised");
     if (ignored_returns == 0) fail("returns of firmware slots not exercised");
 
-    // a window read made just before a clear still returns
+    // a window read made just before a clear still returns, and a write taken in the clear cycle
+    // still lands; host and FTL reads in flight at the clear return nothing
     win_busy_pct = 100;
     traffic_on = 1'b1;
-    wait_cycles(50);
-    @(negedge clk) ctrl_all_clear = 1'b1;
-    @(negedge clk) ctrl_all_clear = 1'b0;
+    for (int round = 0; round < 16 && (round < 2 || clear_writes == 0); round++) begin
+      wait_cycles($urandom_range(20, 40));
+      @(negedge clk) ctrl_all_clear = 1'b1;
+      @(negedge clk) ctrl_all_clear = 1'b0;
+      media_expect.delete();
+      host_expect.delete();
+    end
     traffic_on = 1'b0;
     win_busy_pct = 0;
     for (int s = 0; s < NUM_SLOTS; s++) held[s] = HELD_NONE;
     model_wr_count = 0;
     model_ftl_count = 0;
     model_fw_count = 0;
-    media_expect.delete();
-    host_expect.delete();
     wait_cycles(8);
     if (win_expect.size() != 0) fail("window read lost across the clear");
     if (clear_writes == 0) fail("no write accepted in a clear cycle");
@@ -823,20 +826,24 @@ module tb_stage_buf;
     // reset in mid-traffic, then an access in the first cycle after it
     if ($test$plusargs("phases")) $display("reset phase at cycle %0d", cycle);
     // rst_n falls at a falling edge, so no access is half seen by the model at the clock edge
-    traffic_on = 1'b1;
-    wait_cycles(100);
-    @(negedge clk);
-    rst_n = 1'b0;
-    traffic_on = 1'b0;
-    host_expect.delete();
-    media_expect.delete();
-    win_expect.delete();
-    wait_cycles(3);
-    @(negedge clk) rst_n = 1'b1;
-    traffic_on = 1'b1;
-    wait_cycles(500);
-    traffic_on = 1'b0;
-    wait_cycles(8);
+    // and again until a write has been taken in the last cycle before rst_n falls
+    for (int round = 0; round < 8 && (round < 1 || lost_writes == 0); round++) begin
+      traffic_on = 1'b1;
+      wait_cycles($urandom_range(80, 120));
+      @(negedge clk);
+      rst_n = 1'b0;
+      traffic_on = 1'b0;
+      host_expect.delete();
+      media_expect.delete();
+      win_expect.delete();
+      wait_cycles(3);
+      @(negedge clk) rst_n = 1'b1;
+      traffic_on = 1'b1;
+      wait_cycles(500);
+      traffic_on = 1'b0;
+      wait_cycles(8);
+    end
+    if (lost_writes == 0) fail("no write taken in the cycle before a reset");
 
     if (host_reads_checked < 100 || media_reads_checked < 100) fail("too few reads checked");
     if (allocs < 100 || grants < 100 || cont_allocs < 10) fail("pool not exercised");
