@@ -707,7 +707,19 @@ The host latency must stay at three. The data mover keeps a return FIFO of
 four entries that is pushed when a host read is accepted and popped when
 its data returns, and its push is not held back by the FIFO. Host reads on
 consecutive cycles leave at most three in it at latency 3, and four at
-latency 4, which would overflow it.
+latency 4, which would overflow it. The data mover checker asserts the room
+(``a_meta_room``), and the buffer checker asserts the latency of every port
+where it is made (``a_host_read_due``, ``a_ftl_read_due``,
+``a_win_read_due``), so the staging buffer test alone catches a change.
+
+Hold at the macro pins is left to the layout. Each of the 720 lane RAM
+inputs sees one clock to Q of a request register flop against the macro
+hold time (50 ps in the fakeram Liberty), and the skew between the flops
+and the macro clock pins after clock tree synthesis decides how many hold
+buffers they need. The layout of the unit must report the worst hold slack
+at the lane RAM pins on its own. If hold repair on them runs out of
+buffers again, the flops of each lane can be placed with their macro, which
+is a change to the flow and not to the RTL.
 
 Handshakes
 ~~~~~~~~~~
@@ -738,6 +750,13 @@ from flops alone would have to guess whether the other side will ask, and
 every wrong guess would waste an access. ``buf_ftl_req_ready`` depends on no
 FTL input, so the block has no path from ``ftl_buf_req_valid`` to
 ``buf_ftl_req_ready``. The earlier pick had one through the window test.
+
+The paths from ``ftl_buf_req_valid`` and ``mbx_buf_win_req_valid`` to
+``buf_dm_req_ready`` go on into the data mover's pick lock, window credit,
+FIFO pushes and landing pop. They cross two units, so no unit run times them
+whole, and the unit SDC gives each side its own 30 % of the period. Only
+``make synth`` times them. They are not changed by the request register,
+and the last ``make synth``, run before it, had no failing endpoint.
 
 Where accesses meet
 ~~~~~~~~~~~~~~~~~~~

@@ -704,3 +704,67 @@ first.
        firmware.
      - unit_data_mover (task_turns, turns ahead of each task and task
        turns between two turns of a group)
+
+Staging buffer request register
+-------------------------------
+
+A request register was put between the ports of ``okn_stage_buf`` and its
+lane RAM macros, so that every macro input comes from a flop, and the media
+return lost one of its two registers to keep the FTL latency at three
+cycles. The reviewer worked the landing, FTL post, slot reuse, window,
+clear and reset cases through the note and found the ordering argument
+sound, since every access is made exactly one cycle after its acceptance.
+The faults below concern the layout goal and rules held in other units,
+and were fixed in the notes first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SB-01
+     - After clock tree synthesis the 720 macro inputs each see one clock
+       to Q of a flop against the 50 ps macro hold time. If the macro
+       clock pins are reached later than the flops, every pin needs hold
+       buffers, and hold repair gave up on these pins before.
+     - medium
+     - The note states that hold at the macro pins is left to the layout,
+       which must report the worst hold slack at the lane RAM pins on its
+       own, and names the flow change (flops placed with their macro) if
+       it fails.
+     - ``make unitpnr UNIT=okn_stage_buf``, not yet run on the register
+   * - SB-02
+     - The host latency of three is required by the data mover's return
+       FIFO, which is pushed without a room test. A later added cycle
+       would be caught only by the data mover tests, not where the latency
+       is made.
+     - low
+     - The buffer checker asserts the read latency of each port, and the
+       note names both properties beside the rule.
+     - unit_stage_buf (``a_host_read_due``, ``a_ftl_read_due``,
+       ``a_win_read_due``), and ``a_meta_room`` in unit_data_mover and
+       every top-level run
+   * - SB-03
+     - The readies that depend on the other side's valids make a path from
+       ``ftl_buf_req_valid`` through ``buf_dm_req_ready`` into the data
+       mover. Each unit SDC gives it 30 % of the period on its own side,
+       so no unit run times it whole.
+     - low
+     - The note states that these paths cross two units and are timed only
+       by ``make synth``. They are not changed by the register.
+     - ``make synth`` (last run before the register, no failing
+       endpoint), not run again on the register
+   * - SB-04
+     - The slot window text said a response comes after the buffer accepts
+       the access, which reads as if a read could be answered before its
+       data returns.
+     - low
+     - A write is answered after acceptance and a read after its data has
+       returned.
+     - top_fw_cc_en_tasks (a window read of a row written through the
+       window before the clear), top_fw_identify and top_fw_to_device
+       (slots filled through one port and read through the other)

@@ -701,8 +701,9 @@ Slot window
   SLOT_ROW selects a slot and a row. A read of SLOT_DATA k reads dword k of
   that row from the staging buffer, and a write of SLOT_DATA k writes that
   dword alone, whatever the write strobes. Each access is one media access
-  of the buffer, and its response comes after the buffer has accepted it, so
-  a read issued after a write's B response sees the written value. A read
+  of the buffer. A write is answered after the buffer has accepted it, and
+  a read after its data has returned, so a read issued after a write's B
+  response sees the written value. A read
   and a write that wait at once are made in the order they asked, the write
   first when both asked in the same cycle. An access
   answers SLVERR, reads as zero and makes no media access when firmware
