@@ -35,12 +35,51 @@ module okn_stage_buf_chk
     input logic                       ftl_fire,
     input logic                       mbx_buf_win_req_valid,
     input logic                       buf_mbx_win_req_ready,
-    input media_req_t                 mbx_buf_win_req
+    input media_req_t                 mbx_buf_win_req,
+    input logic                       host_write,
+    input logic                       ftl_write,
+    input logic                       access_fire,
+    input logic       [BUF_LANES-1:0] lane_en_s1,
+    input logic                       buf_dm_rdata_valid,
+    input logic                       buf_ftl_rdata_valid,
+    input logic                       buf_mbx_win_rdata_valid
 );
 
   // ACCESS
   a_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(host_fire && media_fire));
+
+  // REQUEST REGISTER
+  a_request_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) |lane_en_s1 |-> $past(access_fire));
+
+  // READ LATENCY
+  a_host_read_due :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      host_fire && !host_write |-> ##3 buf_dm_rdata_valid);
+
+  a_host_read_made :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_dm_rdata_valid |-> $past(
+      host_fire && !host_write, 3
+  ));
+
+  a_ftl_read_due :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      ftl_fire && !ftl_write |-> ##3 buf_ftl_rdata_valid);
+
+  a_ftl_read_made :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_ftl_rdata_valid |-> $past(
+      ftl_fire && !ftl_write, 3
+  ));
+
+  a_win_read_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_fire && !mbx_buf_win_req.write |-> ##3 buf_mbx_win_rdata_valid);
+
+  a_win_read_made :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_mbx_win_rdata_valid |-> $past(
+      win_fire && !mbx_buf_win_req.write, 3
+  ));
 
   // GRANT HANDSHAKE
   a_grant_stable :
@@ -120,36 +159,43 @@ endmodule
 bind okn_stage_buf okn_stage_buf_chk #(
     .NUM_SLOTS(NUM_SLOTS)
 ) u_stage_buf_chk (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .ctrl_all_clear        (ctrl_all_clear),
-    .host_fire             (host_fire),
-    .media_fire            (media_fire),
-    .nvme_ftl_grant_valid  (nvme_ftl_grant_valid),
-    .ftl_nvme_grant_ready  (ftl_nvme_grant_ready),
-    .nvme_ftl_grant        (nvme_ftl_grant),
-    .ftl_nvme_release_valid(ftl_nvme_release_valid),
-    .ftl_nvme_release      (ftl_nvme_release),
-    .dm_buf_free_valid     (dm_buf_free_valid),
-    .dm_buf_free           (dm_buf_free),
-    .alloc_fire            (u_pool.alloc_fire),
-    .grant_load            (u_pool.grant_load),
-    .cand_low_q            (u_pool.cand_low_q),
-    .cand_high_q           (u_pool.cand_high_q),
-    .free_q                (u_pool.free_q),
-    .wr_count_q            (u_pool.wr_count_q),
-    .ftl_count_q           (u_pool.ftl_count_q),
-    .wr_returns            (u_pool.wr_returns),
-    .ftl_returns           (u_pool.ftl_returns),
-    .fw_alloc_fire         (u_pool.fw_alloc_fire),
-    .mbx_buf_fw_free_valid (mbx_buf_fw_free_valid),
-    .mbx_buf_fw_free       (mbx_buf_fw_free),
-    .owner_fw_q            (u_pool.owner_fw_q),
-    .fw_count_q            (u_pool.fw_count_q),
-    .mbx_buf_fw_limit      (mbx_buf_fw_limit),
-    .win_fire              (win_fire),
-    .ftl_fire              (ftl_fire),
-    .mbx_buf_win_req_valid (mbx_buf_win_req_valid),
-    .buf_mbx_win_req_ready (buf_mbx_win_req_ready),
-    .mbx_buf_win_req       (mbx_buf_win_req)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .ctrl_all_clear         (ctrl_all_clear),
+    .host_fire              (host_fire),
+    .media_fire             (media_fire),
+    .nvme_ftl_grant_valid   (nvme_ftl_grant_valid),
+    .ftl_nvme_grant_ready   (ftl_nvme_grant_ready),
+    .nvme_ftl_grant         (nvme_ftl_grant),
+    .ftl_nvme_release_valid (ftl_nvme_release_valid),
+    .ftl_nvme_release       (ftl_nvme_release),
+    .dm_buf_free_valid      (dm_buf_free_valid),
+    .dm_buf_free            (dm_buf_free),
+    .alloc_fire             (u_pool.alloc_fire),
+    .grant_load             (u_pool.grant_load),
+    .cand_low_q             (u_pool.cand_low_q),
+    .cand_high_q            (u_pool.cand_high_q),
+    .free_q                 (u_pool.free_q),
+    .wr_count_q             (u_pool.wr_count_q),
+    .ftl_count_q            (u_pool.ftl_count_q),
+    .wr_returns             (u_pool.wr_returns),
+    .ftl_returns            (u_pool.ftl_returns),
+    .fw_alloc_fire          (u_pool.fw_alloc_fire),
+    .mbx_buf_fw_free_valid  (mbx_buf_fw_free_valid),
+    .mbx_buf_fw_free        (mbx_buf_fw_free),
+    .owner_fw_q             (u_pool.owner_fw_q),
+    .fw_count_q             (u_pool.fw_count_q),
+    .mbx_buf_fw_limit       (mbx_buf_fw_limit),
+    .win_fire               (win_fire),
+    .ftl_fire               (ftl_fire),
+    .mbx_buf_win_req_valid  (mbx_buf_win_req_valid),
+    .buf_mbx_win_req_ready  (buf_mbx_win_req_ready),
+    .mbx_buf_win_req        (mbx_buf_win_req),
+    .host_write             (dm_buf_req.write),
+    .ftl_write              (ftl_buf_req.write),
+    .access_fire            (access_fire),
+    .lane_en_s1             (lane_en_s1),
+    .buf_dm_rdata_valid     (buf_dm_rdata_valid),
+    .buf_ftl_rdata_valid    (buf_ftl_rdata_valid),
+    .buf_mbx_win_rdata_valid(buf_mbx_win_rdata_valid)
 );

@@ -70,23 +70,27 @@ module okn_stage_buf
   logic                       media_valid;
   logic                       media_ok;
   logic                       media_fire;
+  logic                       win_aged;
   logic                       win_pick;
   logic                       win_fire;
   logic                       ftl_fire;
+  logic                       access_fire;
   logic       [WIN_AGE_W-1:0] win_age_q;
   media_req_t                 media_req;
 
   assign media_valid = ftl_buf_req_valid || mbx_buf_win_req_valid;
   assign media_ok = phase_media_q || !dm_buf_req_valid;
-  assign win_pick = mbx_buf_win_req_valid &&
-      (!ftl_buf_req_valid || (win_age_q == WIN_AGE_W'(WIN_AGE_LIMIT)));
+  assign win_aged = win_age_q == WIN_AGE_W'(WIN_AGE_LIMIT);
+  assign win_pick = mbx_buf_win_req_valid && (!ftl_buf_req_valid || win_aged);
   assign buf_dm_req_ready = !phase_media_q || !media_valid;
-  assign buf_ftl_req_ready = media_ok && !win_pick;
-  assign buf_mbx_win_req_ready = media_ok && win_pick;
+  // The FTL ready leaves out the FTL valid, so the block has no input to output path there.
+  assign buf_ftl_req_ready = media_ok && !(mbx_buf_win_req_valid && win_aged);
+  assign buf_mbx_win_req_ready = media_ok && (!ftl_buf_req_valid || win_aged);
   assign host_fire = dm_buf_req_valid && buf_dm_req_ready;
   assign ftl_fire = ftl_buf_req_valid && buf_ftl_req_ready;
   assign win_fire = mbx_buf_win_req_valid && buf_mbx_win_req_ready;
   assign media_fire = ftl_fire || win_fire;
+  assign access_fire = host_fire || media_fire;
   assign media_req = win_pick ? mbx_buf_win_req : ftl_buf_req;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -109,11 +113,10 @@ module okn_stage_buf
 
   // LANE ADDRESSES AND WRITE DATA
   lane_idx_t                        host_start;
-  logic       [BUF_LANES-1:0]       lane_en;
-  logic       [BUF_LANES-1:0]       lane_we;
-  lane_addr_t [BUF_LANES-1:0]       lane_addr;
-  logic       [BUF_LANES-1:0][31:0] lane_wdata;
-  logic       [BUF_LANES-1:0][31:0] lane_rdata;
+  logic       [BUF_LANES-1:0]       lane_en_s0;
+  logic       [BUF_LANES-1:0]       lane_we_s0;
+  lane_addr_t [BUF_LANES-1:0]       lane_addr_s0;
+  logic       [BUF_LANES-1:0][31:0] lane_wdata_s0;
 
   assign host_start = dm_buf_req.dword[LANE_IDX_W-1:0];
 
@@ -131,16 +134,42 @@ module okn_stage_buf
           dm_buf_req.slot_first;
 
       if (host_fire) begin
-        lane_we[lane] = dm_buf_req.write;
-        lane_en[lane] = !dm_buf_req.write || dm_buf_req.dword_en[window_idx];
-        lane_addr[lane] = lane_addr_t'({slot[SLOT_IDX_W-1:0], row});
-        lane_wdata[lane] = dm_buf_req.data[int'(window_idx)*32+:32];
+        lane_we_s0[lane] = dm_buf_req.write;
+        lane_en_s0[lane] = !dm_buf_req.write || dm_buf_req.dword_en[window_idx];
+        lane_addr_s0[lane] = lane_addr_t'({slot[SLOT_IDX_W-1:0], row});
+        lane_wdata_s0[lane] = dm_buf_req.data[int'(window_idx)*32+:32];
       end else begin
-        lane_we[lane] = media_req.write;
-        lane_en[lane] = media_fire && (!media_req.write || media_req.dword_en[lane]);
-        lane_addr[lane] = lane_addr_t'({media_req.slot[SLOT_IDX_W-1:0], media_req.row});
-        lane_wdata[lane] = media_req.data[lane*32+:32];
+        lane_we_s0[lane] = media_req.write;
+        lane_en_s0[lane] = media_fire && (!media_req.write || media_req.dword_en[lane]);
+        lane_addr_s0[lane] = lane_addr_t'({media_req.slot[SLOT_IDX_W-1:0], media_req.row});
+        lane_wdata_s0[lane] = media_req.data[lane*32+:32];
       end
+    end
+  end
+
+  // REQUEST REGISTER
+  // Every lane RAM pin is driven from here, a cycle after the access is accepted. It is not
+  // emptied by ctrl_all_clear, so a write accepted before the clear still lands.
+  logic       [BUF_LANES-1:0]       lane_en_s1;
+  logic       [BUF_LANES-1:0]       lane_we_s1;
+  lane_addr_t [BUF_LANES-1:0]       lane_addr_s1;
+  logic       [BUF_LANES-1:0][31:0] lane_wdata_s1;
+  logic       [BUF_LANES-1:0][31:0] lane_rdata_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_en_s1 <= '0;
+      lane_we_s1 <= '0;
+    end else if (access_fire || (|lane_en_s1)) begin
+      lane_en_s1 <= lane_en_s0;
+      lane_we_s1 <= lane_we_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (access_fire) begin
+      lane_addr_s1  <= lane_addr_s0;
+      lane_wdata_s1 <= lane_wdata_s0;
     end
   end
 
@@ -151,29 +180,32 @@ module okn_stage_buf
         .DEPTH(LANE_DEPTH)
     ) u_lane_ram (
         .clk  (clk),
-        .en   (lane_en[lane]),
-        .we   (lane_we[lane]),
-        .addr (lane_addr[lane]),
-        .wdata(lane_wdata[lane]),
-        .rdata(lane_rdata[lane])
+        .en   (lane_en_s1[lane]),
+        .we   (lane_we_s1[lane]),
+        .addr (lane_addr_s1[lane]),
+        .wdata(lane_wdata_s1[lane]),
+        .rdata(lane_rdata_s2[lane])
     );
   end
 
   // READ RETURN
+  // Every port gets its data three cycles after acceptance. The host side must not take longer,
+  // because the data mover pushes its four-entry return FIFO at acceptance without a room test.
   logic      host_rd_s1;
-  lane_idx_t host_start_s1;
   logic      host_rd_s2;
-  buf_row_t  host_rdata_s2;
+  logic      host_rd_s3;
+  lane_idx_t host_start_s1;
+  lane_idx_t host_start_s2;
+  buf_row_t  host_rotated_s2;
+  buf_row_t  host_rdata_s3;
   logic      media_rd_s1;
   logic      media_rd_s2;
   logic      media_rd_s3;
-  buf_row_t  media_rdata_s2;
   buf_row_t  media_rdata_s3;
-  buf_row_t  host_rotated;
 
   always_comb begin
     for (int idx = 0; idx < BUF_LANES; idx++) begin
-      host_rotated[idx*32+:32] = lane_rdata[lane_idx_t'(idx)+host_start_s1];
+      host_rotated_s2[idx*32+:32] = lane_rdata_s2[lane_idx_t'(idx)+host_start_s2];
     end
   end
 
@@ -181,18 +213,21 @@ module okn_stage_buf
     if (!rst_n) begin
       host_rd_s1  <= 1'b0;
       host_rd_s2  <= 1'b0;
+      host_rd_s3  <= 1'b0;
       media_rd_s1 <= 1'b0;
       media_rd_s2 <= 1'b0;
       media_rd_s3 <= 1'b0;
     end else if (ctrl_all_clear) begin
       host_rd_s1  <= 1'b0;
       host_rd_s2  <= 1'b0;
+      host_rd_s3  <= 1'b0;
       media_rd_s1 <= 1'b0;
       media_rd_s2 <= 1'b0;
       media_rd_s3 <= 1'b0;
     end else begin
       host_rd_s1  <= host_fire && !dm_buf_req.write;
       host_rd_s2  <= host_rd_s1;
+      host_rd_s3  <= host_rd_s2;
       media_rd_s1 <= ftl_fire && !ftl_buf_req.write;
       media_rd_s2 <= media_rd_s1;
       media_rd_s3 <= media_rd_s2;
@@ -219,13 +254,13 @@ module okn_stage_buf
 
   always_ff @(posedge clk) begin
     if (host_fire) host_start_s1 <= host_start;
-    if (host_rd_s1) host_rdata_s2 <= host_rotated;
-    if (media_rd_s1 || win_rd_s1) media_rdata_s2 <= lane_rdata;
-    if (media_rd_s2 || win_rd_s2) media_rdata_s3 <= media_rdata_s2;
+    if (host_rd_s1) host_start_s2 <= host_start_s1;
+    if (host_rd_s2) host_rdata_s3 <= host_rotated_s2;
+    if (media_rd_s2 || win_rd_s2) media_rdata_s3 <= lane_rdata_s2;
   end
 
-  assign buf_dm_rdata_valid      = host_rd_s2;
-  assign buf_dm_rdata            = host_rdata_s2;
+  assign buf_dm_rdata_valid      = host_rd_s3;
+  assign buf_dm_rdata            = host_rdata_s3;
   assign buf_ftl_rdata_valid     = media_rd_s3;
   assign buf_ftl_rdata           = media_rdata_s3;
   assign buf_mbx_win_rdata_valid = win_rd_s3;
