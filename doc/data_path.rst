@@ -789,6 +789,50 @@ register delays every access by the same cycle.
      - each lane is addressed once, so the two rows never meet within the
        access
 
+Timing before placement
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit was synthesized alone with the register
+(``NUM_CORES=1 syn/run_flow.sh unit okn_stage_buf``, speed script, release
+sizes) and its paths read with OpenSTA on that netlist at the slow corner
+(WC), and at the fast corner (BC) for hold, both with ideal clocks. The
+earlier RTL was synthesized the same way for comparison.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Request register
+     - Earlier RTL
+   * - cells
+     - 21,141
+     - 19,946
+   * - worst slack of the unit (ps)
+     - 288.8, ``mbx_buf_wr_limit`` to ``buf_mbx_fw_alloc_ready`` in the
+       pool
+     - 275.3, the same pool path
+   * - ports to the request register (ps)
+     - 767.6, ``dm_buf_req`` through the rotation to lane write data
+     - none
+   * - ports to the macro pins (ps)
+     - no such path
+     - 700.4
+   * - request register to the macro pins (ps)
+     - 1,416.2
+     - none
+   * - macro read data to the return registers (ps)
+     - 1,233.4
+     - not read
+   * - macro input pins failing hold at BC, ideal clocks
+     - 705 of 720, by at most 7.2 ps
+     - not read
+
+Note that the earlier RTL also met timing before placement, by 700 ps on
+the port to macro paths, and missed by 1,214 ps after placement. The figures
+above therefore cannot show that the unit will lay out. Only
+``make unitpnr UNIT=okn_stage_buf`` can, and it has not been run on the
+register.
+
 Clear and reset
 ~~~~~~~~~~~~~~~
 

@@ -736,7 +736,9 @@ and were fixed in the notes first.
        which must report the worst hold slack at the lane RAM pins on its
        own, and names the flow change (flops placed with their macro) if
        it fails.
-     - ``make unitpnr UNIT=okn_stage_buf``, not yet run on the register
+     - ``make unitpnr UNIT=okn_stage_buf``, not yet run on the register.
+       Before clock tree synthesis, OpenSTA at BC on the unit netlist finds
+       705 of the 720 pins failing by at most 7.2 ps.
    * - SB-02
      - The host latency of three is required by the data mover's return
        FIFO, which is pushed without a room test. A later added cycle
