@@ -278,7 +278,8 @@ An SQ is eligible when all of the following hold:
 - the tail is ahead of the admitted pointer
 - fewer than 8 entries are admitted and unfetched
 - its CQ has room (an I/O SQ only, the admin SQ ignores CQ room)
-- the shared pool has a tag, or the SQ is reserved and has one of its own
+- the shared pool has a tag, or the SQ is reserved, has one of its own
+  and the pool is not below zero
 - its group is open with a nonzero allowance and no admission of the group
   is waiting for the regulator (I/O SQs only)
 
@@ -346,6 +347,7 @@ stage therefore drops a pick when:
   the class turn it was chosen from has changed
 - the SQ is stopped or disabled, run is low, the sampled verdict is closed,
   or n is zero
+- a CREATE or DELETE of the SQ is on the configuration port in that cycle
 
 Stage 1 leaves out the SQ held in stage 2. Every other value is read
 current in the count stage, so a dropped pick only costs a cycle. With every
@@ -355,24 +357,90 @@ entries per admission is well above the fetch rate of the read channel.
 Tag pools
 ---------
 
-Every enabled admin or urgent SQ holds back 8 command tags. The shared pool
-starts at ``NUM_CMD_TAGS`` and loses 8 at each such CREATE. An admission to
-a reserved SQ takes its own tags first and the rest from the shared pool. A
-release for a reserved SQ with own tags in use returns one of them, and any
-other release returns a shared tag. A DELETE returns the unused own tags one cycle later, which keeps the
-configuration port out of the pool adder. A release that reaches the own
-count of the queue in the DELETE cycle is added to the tags returned,
-because the DELETE clears that count and the decrement would be lost.
+Every enabled admin or urgent SQ holds back 8 command tags of its own. The
+rest form the shared pool, a signed register that starts at
+``NUM_CMD_TAGS``. Per SQ we keep the count of own tags in use, and the
+commands in flight are counted by the admission and release RAMs.
 
-The pool register takes an admission in cycle 4, one cycle after it is
-decided. The count stage and the eligibility check therefore see the pool
-less the shared tags of the admission in cycle 4, which is the value the
-register will hold next.
+- A CREATE that makes the SQ reserved takes 8 from the pool. The register
+  holds the new value from the cycle after the CREATE.
+- An admission to a reserved SQ takes its own tags first and the rest from
+  the shared pool. Own tags are taken only while the pool, less the shared
+  tags of the admission in P4, is not below zero.
+- A release for a reserved SQ with own tags in use returns one of them. Any
+  other release returns a shared tag.
+- A DELETE of a reserved SQ, and a CREATE of a reserved SQ that is still
+  enabled, give back the own tags that are not in use. The count is
+  registered and added to the pool one cycle later, which keeps the
+  configuration port and the per-queue counts out of the pool adder.
 
-The shared pool can go below zero when a reserved SQ is created while the
-pool is in use. It is then closed to every SQ without own tags until
-releases bring it back above zero, so the total never exceeds
-``NUM_CMD_TAGS``.
+The pool register takes an admission in P4, one cycle after it is decided.
+The count stage and the eligibility check therefore see the pool less the
+shared tags of the admission in P4, which is the value the register will
+hold next.
+
+These rules keep one sum exact. In every cycle the pool, the commands in
+flight on all SQs, the own tags not in use of every reserved SQ and the own
+tags on their way back add up to ``NUM_CMD_TAGS``.
+
+The pool goes below zero only when a reserved SQ is created while the pool
+is in use. No admission takes a shared or an own tag while the pool it sees
+is below zero, so the commands in flight never exceed ``NUM_CMD_TAGS``. A
+pick in the CREATE cycle still sees the pool before the 8 are taken and can
+take own tags of another reserved SQ. The 8 of the new SQ cover those,
+because the new SQ reaches P3 two cycles later at the earliest.
+
+DELETE and CREATE of an enabled SQ
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Cycle C is the cycle in which the DELETE or CREATE is on
+``ctrl_all_qcfg``. The flops show the new enable, priority and counts from
+C+1. A return of own tags is formed only when the SQ was reserved in C.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event on the SQ
+     - Outcome
+   * - pick of the SQ in P3 in C
+     - dropped, like a pick of a stopped SQ
+   * - none in C
+     - own count cleared, return of 8 less the own count
+   * - release in R1 in C that goes to the own count
+     - the decrement is lost to the clear, so the return is one more
+   * - admission in P4 in C with j own tags
+     - the increment is lost to the clear, so the return is j fewer. Its
+       commands return shared tags when they complete
+   * - admission in P4 in C, and CREATE
+     - the entries level written in P5 is dropped, so the new SQ starts
+       with no entries. The CQ room level is written as usual. The fetch
+       unit drops the entries (see below)
+   * - admission in P5 in C
+     - the own count already holds it
+   * - release in R1 in C+1 or later
+     - the own count is cleared, so a shared tag is returned unless the SQ
+       was created again and has own tags in use
+   * - any, C+1
+     - the return is added to the pool register
+
+A return is never below zero, because an admission never takes more own
+tags than 8 less the own count it was decided with, and the own count
+cannot rise between P3 and P4.
+
+DELETE of a disabled SQ changes nothing. CREATE and DELETE of an SQ that is
+not reserved return nothing. A CREATE of an enabled SQ replaces it, as a
+DELETE followed by a CREATE in the same cycle would. The new SQ takes 8
+from the pool in C if it is reserved, and the old SQ gives back its own
+tags as in the table. The urgent count loses the old SQ and gains the new
+one, so an urgent SQ created again while eight are urgent is demoted to
+high priority, as ``okn_sqe_fetch`` does for its fetch tags.
+
+A CREATE also clears the fetch unit's pending entries of the SQ. Entries of
+the old SQ that were admitted and not yet issued as a read are dropped
+there and never release their tags or their CQ room. Q_INFLIGHT counts from
+the CREATE, so commands of the old SQ that complete after it make the new
+count wrong. Firmware must therefore stop an SQ and wait for Q_INFLIGHT to
+read zero before it creates it again, as before a DELETE.
 
 Regulator handshake
 -------------------
@@ -413,11 +481,28 @@ Requests that meet
      - the second takes the count of the first in R2
    * - release of a reserved SQ with own tags in use in R1 and DELETE of
        that SQ
-     - the tag is returned to the shared pool one cycle later with the
-       unused own tags. A release in R1 after the DELETE cycle finds the SQ
-       disabled and returns a shared tag
+     - the tag is returned to the pool a cycle later with the unused own
+       tags. A release in R1 after the DELETE cycle finds the own count
+       cleared and returns a shared tag
+   * - DELETE or CREATE of an enabled SQ and a pick of it in P3
+     - the pick is dropped
+   * - DELETE or CREATE of an enabled reserved SQ and its admission in P4
+     - the admission goes ahead and its own tags come off the tags
+       returned. Its commands return shared tags if they are fetched
+   * - DELETE of a reserved SQ, a release to its own count and its
+       admission in P4, all in one cycle
+     - the return is 8 less the own count, plus one, less the own tags of
+       the admission
+   * - CREATE of an enabled SQ and its admission in P4 or P5
+     - the new SQ starts with no entries, and the fetch unit drops the
+       admitted entries
+   * - DELETE of a disabled SQ
+     - no change to any count
    * - CREATE of a reserved SQ and an admission from the shared pool
      - both apply to the pool
+   * - CREATE of a reserved SQ while the pool holds fewer than 8 tags
+     - the pool goes below zero and no SQ takes a tag until releases bring
+       it back
    * - CREATE of a queue and its doorbell in D1
      - the check uses the new size and reads the RAM words as zero
    * - SQ DELETE with rung entries left, then CREATE of the same qid
@@ -511,7 +596,11 @@ closed. The port one cycle later can legitimately be narrower, because a
 background verdict write shows an allowance of 1 until the full allowance
 follows. It also checks the event handshake and drops, fetched counts
 against the unfetched count, commands in flight against the tags, releases
-against commands in flight, and the ninth urgent CREATE.
+against commands in flight, and the ninth urgent CREATE. For the tag pools
+it checks that the pool, the commands in flight, the unused own tags of the
+reserved SQs and a return on its way add up to exactly ``NUM_CMD_TAGS``,
+that no SQ holds more than 8 own tags, and that an SQ that is not reserved
+holds none.
 
 Verification
 ------------
