@@ -704,3 +704,98 @@ first.
        firmware.
      - unit_data_mover (task_turns, turns ahead of each task and task
        turns between two turns of a group)
+
+Tag pools at DELETE and CREATE
+------------------------------
+
+Two firmware errors upset the shared tag count. A DELETE of a reserved SQ in
+the cycle its admission was output returned the admission's own tags twice,
+and a DELETE in the cycle of its pick let an admission out to the deleted SQ,
+whose commands then returned their own tags as shared tags. A CREATE of an
+enabled reserved SQ took 8 tags from the pool a second time and returned
+none. While working these cases we also found that an urgent CREATE with
+fewer than 8 free tags left the pool below zero while the new SQ could still
+use its own tags, so up to 8 commands per such CREATE went past
+``NUM_CMD_TAGS``. The fix (``doc/queue_arb.rst``, Tag pools) was reviewed
+before its RTL was written. The reviewer confirmed the return arithmetic for
+DELETE and CREATE against P3, P4, P5 and R1 in the same and adjacent cycles,
+and reported the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - QT-01
+     - A CREATE meets an SQE read of the SQ that waits for AR or is in
+       flight. The CREATE clears the unfetched count, the later fetched
+       report wraps it, and the new SQ is never admitted again. The SQEs
+       are parsed under the new SQ and complete on its CQ, which reserved no
+       room for them.
+     - high
+     - None in this unit, because the fetch unit and the mailbox decide
+       when a CREATE takes effect. The interface now states that firmware
+       creates an SQ only when it is idle and what happens otherwise.
+       Holding a CREATE in the mailbox until the fetch unit has nothing of
+       the SQ would remove the case, and it is listed as a known issue.
+     - open (known issue)
+   * - QT-02
+     - Entries admitted and not yet issued when a CREATE arrives are
+       dropped by the fetch unit. Their tags and CQ room never return, so
+       another SQ on that CQ can stop for good. An SQ on a fetch ready list
+       at the CREATE issues a read of zero entries.
+     - high
+     - As QT-01.
+     - open (known issue). unit_queue_arb_tag_accounting models the drop
+       and checks that the pool is short by exactly the dropped entries
+   * - QT-03
+     - Taking own tags only while the pool is at zero or above stopped the
+       admin SQ and every urgent SQ after one urgent CREATE found the pool
+       short, against the 64-cycle urgent target.
+     - high
+     - Each reserved CREATE marks its SQ owed, an owed SQ takes no own
+       tags, and every mark is cleared once the count stage sees the pool
+       at zero or above. SQs created while the pool was whole keep their
+       own tags.
+     - unit_queue_arb_tag_accounting (negative pool: an older urgent SQ is
+       admitted 4 cycles after its doorbell, the new one only once the
+       pool is back at zero), a_owed_no_own
+   * - QT-04
+     - A CREATE after a DELETE that left commands in flight forgets the
+       count RAMs, so Q_INFLIGHT of the new SQ reads the new commands less
+       the old ones released after it, wrapped in 11 bits, and may never
+       read zero again.
+     - medium
+     - Stated in the interface. Keeping the counts across a CREATE would
+       split the admission word from its pointer, and firmware that
+       creates only idle SQs never meets the case.
+     - none (stated limit)
+   * - QT-05
+     - The Queues paragraph said no entry is admitted from the DELETE
+       cycle, and the table of requests that meet said an admission in
+       that cycle goes ahead.
+     - low
+     - No entry is admitted after the DELETE cycle, and an admission output
+       in it goes ahead.
+     - unit_queue_arb_tag_accounting (an admission in P4 in the command
+       cycle is kept, none later)
+   * - QT-06
+     - An urgent SQ created again while eight are urgent is demoted to
+       high priority, and firmware gets no sign of it.
+     - low
+     - None. ``okn_sqe_fetch`` counts its reserved fetch tags the same way,
+       and the two units must agree. The interface states the demotion.
+     - none
+   * - QT-07
+     - The pick drop on a CREATE or DELETE of its SQ compares
+       ``ctrl_all_qcfg`` with the count stage pick, ahead of the endpoint
+       of the worst path of the block.
+     - low
+     - None in the RTL. The compare starts at a port and is a few levels
+       deep, while the worst path runs through the count. The unit is
+       synthesized to check that the worst path did not grow.
+     - ``syn/run_flow.sh unit okn_queue_arb pnr`` (see the unit note)

@@ -617,20 +617,24 @@ Queues
   order above wrong, with the one exception given after the list:
 
   - A DELETE of an SQ with commands in flight removes it at once. No entry
-    is admitted from the cycle the DELETE reaches the queue arbitration.
-    The commands admitted before it complete on their CQ as usual, and
-    each returns its tag to the shared tags when it completes. The own
-    tags that the SQ does not use return at the DELETE.
-  - A CREATE of an SQ that is enabled replaces it, as a DELETE followed by
-    a CREATE would. The new base, size, priority, group and CQ apply, the
-    pointers start at zero, the old own tags return and the new SQ holds
-    eight if it is urgent.
+    is admitted after the cycle in which the DELETE reaches the queue
+    arbitration, and an admission output in that cycle goes ahead. The
+    commands admitted up to then complete on their CQ as usual, and each
+    returns its tag to the shared tags when it completes. The own tags
+    that the SQ does not use return at the DELETE.
+  - A CREATE of an SQ that is enabled and idle (stopped, Q_INFLIGHT zero)
+    replaces it, as a DELETE followed by a CREATE would. The new base,
+    size, priority, group and CQ apply, the pointers start at zero, the old
+    own tags return and the new SQ holds eight if it is urgent.
   - A DELETE of an SQ that is not enabled changes nothing.
 
-  The exception is a CREATE that meets entries of the SQ that were admitted
-  and not yet read from host memory. They are dropped, and their command
-  tags and CQ entries are not returned. Q_INFLIGHT counts from the CREATE. Firmware therefore stops an
-  SQ and waits for Q_INFLIGHT to read zero before it creates it again.
+  The exception is a CREATE of an SQ that is not idle, whether it is
+  enabled or was deleted with commands in flight. Entries admitted and not
+  yet read are dropped without returning their command tags and CQ
+  entries. A read still in progress completes under the new SQ, on the new
+  CQ, with no room reserved there. Q_INFLIGHT of the new SQ counts its own
+  commands less the old commands released after the CREATE, in 11 bits.
+  Firmware therefore creates an SQ only when it is idle.
 
 Firmware completions
   Firmware completes a forwarded command by writing CPL_DW0 and then
@@ -1021,8 +1025,8 @@ Where requests meet
    * - firmware's stop and an admission of the same SQ in one cycle
      - the admission goes ahead and is counted in Q_INFLIGHT
    * - firmware's DELETE of an SQ and an admission of it in one cycle
-     - the admission goes ahead, its commands complete and return their
-       tags; no admission is made later
+     - the admission output in that cycle goes ahead, its commands
+       complete and return their tags; no admission is made later
    * - firmware's CREATE of an enabled SQ and an admission of it in one
        cycle
      - the new SQ starts with no entries; the admitted entries are dropped
@@ -1030,8 +1034,9 @@ Where requests meet
    * - a tag release of an urgent or admin SQ and its DELETE in one cycle
      - the tag is returned with the own tags not in use
    * - an urgent CREATE while fewer than eight shared tags are free
-     - the new SQ and every other SQ wait for releases until the tags in
-       flight leave room, so they never exceed ``NUM_CMD_TAGS``
+     - the new SQ waits for releases until the tags it holds back are free;
+       admin and other urgent SQs keep their own tags, and the commands in
+       flight never exceed ``NUM_CMD_TAGS``
    * - a slot window access and an FTL media request in one cycle
      - the FTL's request is made first, unless the window access has
        already waited through 8 FTL accesses; one access per cycle, so the

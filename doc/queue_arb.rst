@@ -278,8 +278,8 @@ An SQ is eligible when all of the following hold:
 - the tail is ahead of the admitted pointer
 - fewer than 8 entries are admitted and unfetched
 - its CQ has room (an I/O SQ only, the admin SQ ignores CQ room)
-- the shared pool has a tag, or the SQ is reserved, has one of its own
-  and the pool is not below zero
+- the shared pool has a tag, or the SQ is reserved, is not owed and has
+  one of its own
 - its group is open with a nonzero allowance and no admission of the group
   is waiting for the regulator (I/O SQs only)
 
@@ -363,10 +363,10 @@ rest form the shared pool, a signed register that starts at
 commands in flight are counted by the admission and release RAMs.
 
 - A CREATE that makes the SQ reserved takes 8 from the pool. The register
-  holds the new value from the cycle after the CREATE.
-- An admission to a reserved SQ takes its own tags first and the rest from
-  the shared pool. Own tags are taken only while the pool, less the shared
-  tags of the admission in P4, is not below zero.
+  holds the new value from the cycle after the CREATE. The CREATE also
+  marks the SQ as owed (see below).
+- An admission to a reserved SQ that is not owed takes its own tags first
+  and the rest from the shared pool. An owed SQ takes shared tags only.
 - A release for a reserved SQ with own tags in use returns one of them. Any
   other release returns a shared tag.
 - A DELETE of a reserved SQ, and a CREATE of a reserved SQ that is still
@@ -383,12 +383,24 @@ These rules keep one sum exact. In every cycle the pool, the commands in
 flight on all SQs, the own tags not in use of every reserved SQ and the own
 tags on their way back add up to ``NUM_CMD_TAGS``.
 
-The pool goes below zero only when a reserved SQ is created while the pool
-is in use. No admission takes a shared or an own tag while the pool it sees
-is below zero, so the commands in flight never exceed ``NUM_CMD_TAGS``. A
-pick in the CREATE cycle still sees the pool before the 8 are taken and can
-take own tags of another reserved SQ. The 8 of the new SQ cover those,
-because the new SQ reaches P3 two cycles later at the earliest.
+The pool goes below zero when a reserved SQ is created while fewer than 8
+tags are free. The 8 that SQ holds back were not free, so it must not use
+them until releases have made up the difference. Every reserved CREATE
+therefore sets an owed bit for its SQ, and every owed bit is cleared in the
+cycle after the count stage sees the pool, less the admission in P4, at zero
+or above. A bit set in that cycle stays set. DELETE and CREATE clear the bit
+of their SQ first.
+
+Shared tags are taken only while the pool is above zero, so the pool never
+falls below -8 times the number of owed SQs, and every owed SQ has its 8 own
+tags unused. The pool plus the unused own tags therefore never goes below
+zero, and the commands in flight never exceed ``NUM_CMD_TAGS``. Admin and
+urgent SQs created while the pool was whole are not owed and keep using
+their own tags, so a short pool delays only the SQ whose CREATE found it
+short. Setting the bit at every reserved CREATE keeps the pool out of the
+CREATE cycle. A bit set while 8 tags were free is cleared in the cycle
+after the CREATE, and the new SQ reaches P3 two cycles after the CREATE at
+the earliest.
 
 DELETE and CREATE of an enabled SQ
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -405,7 +417,7 @@ C+1. A return of own tags is formed only when the SQ was reserved in C.
    * - pick of the SQ in P3 in C
      - dropped, like a pick of a stopped SQ
    * - none in C
-     - own count cleared, return of 8 less the own count
+     - own count and owed bit cleared, return of 8 less the own count
    * - release in R1 in C that goes to the own count
      - the decrement is lost to the clear, so the return is one more
    * - admission in P4 in C with j own tags
@@ -433,14 +445,27 @@ DELETE followed by a CREATE in the same cycle would. The new SQ takes 8
 from the pool in C if it is reserved, and the old SQ gives back its own
 tags as in the table. The urgent count loses the old SQ and gains the new
 one, so an urgent SQ created again while eight are urgent is demoted to
-high priority, as ``okn_sqe_fetch`` does for its fetch tags.
+high priority. ``okn_sqe_fetch`` counts its reserved fetch tags the same
+way, and the two units must agree.
 
-A CREATE also clears the fetch unit's pending entries of the SQ. Entries of
-the old SQ that were admitted and not yet issued as a read are dropped
-there and never release their tags or their CQ room. Q_INFLIGHT counts from
-the CREATE, so commands of the old SQ that complete after it make the new
-count wrong. Firmware must therefore stop an SQ and wait for Q_INFLIGHT to
-read zero before it creates it again, as before a DELETE.
+The replace is clean only for an idle SQ, one with Q_INFLIGHT at zero and
+stopped or deleted. A CREATE does not wait for the fetch unit, which clears
+its pending entries of the SQ at the CREATE:
+
+- Entries admitted and not yet issued as a read are dropped. Their command
+  tags and CQ room are never returned, so the pool stays short and their
+  CQ can stay full.
+- A read already issued, and still waiting for AR or its data, is parsed
+  under the new SQ and completes on its CQ, which reserved no room for it.
+  If that read was not accepted before the CREATE, its fetched report
+  arrives after the unfetched count was cleared, and the count wraps.
+- The admission and release RAMs are forgotten, so Q_INFLIGHT of the new
+  SQ reads its own commands less the old commands released after the
+  CREATE, in 11 bits.
+
+Firmware must therefore create an SQ only when it is idle, after a DELETE
+too. Holding a CREATE in the mailbox until the SQ has nothing left in the
+fetch unit would remove these cases, but it is not part of this unit.
 
 Regulator handshake
 -------------------
@@ -501,8 +526,9 @@ Requests that meet
    * - CREATE of a reserved SQ and an admission from the shared pool
      - both apply to the pool
    * - CREATE of a reserved SQ while the pool holds fewer than 8 tags
-     - the pool goes below zero and no SQ takes a tag until releases bring
-       it back
+     - the pool goes below zero, the new SQ takes no tag until releases
+       bring it back to zero, and other admin and urgent SQs go on using
+       their own tags
    * - CREATE of a queue and its doorbell in D1
      - the check uses the new size and reads the RAM words as zero
    * - SQ DELETE with rung entries left, then CREATE of the same qid
@@ -597,10 +623,11 @@ background verdict write shows an allowance of 1 until the full allowance
 follows. It also checks the event handshake and drops, fetched counts
 against the unfetched count, commands in flight against the tags, releases
 against commands in flight, and the ninth urgent CREATE. For the tag pools
-it checks that the pool, the commands in flight, the unused own tags of the
-reserved SQs and a return on its way add up to exactly ``NUM_CMD_TAGS``,
-that no SQ holds more than 8 own tags, and that an SQ that is not reserved
-holds none.
+it checks that the pool, the commands in flight and the unused own tags of
+the reserved SQs never exceed ``NUM_CMD_TAGS``, and that with a return on
+its way they add up to exactly ``NUM_CMD_TAGS``. It also checks that no SQ
+holds more than 8 own tags, that an SQ that is not reserved holds none, and
+that an owed SQ takes none.
 
 Verification
 ------------
@@ -655,7 +682,7 @@ Directed cases
 ~~~~~~~~~~~~~~
 
 A second testbench, ``tb_queue_arb_cases``, runs the cases the protocol
-models found, one per run, chosen with ``+TEST``. It has 9 queues, 128 tags
+models and the design reviews found, one per run, chosen with ``+TEST``. It has 9 queues, 128 tags
 and 8 groups. Fetch reports come three cycles after an admission, and the
 regulator model closes a group from the cycle after each admission until a
 write-back, which starts a new grant. Every admission is checked against the
@@ -703,6 +730,21 @@ allows.
        plain SQ is rung with 136 entries and every completion held.
      - The plain SQ is admitted exactly 128 entries each time, so no tag
        was lost or made up.
+   * - ``unit_queue_arb_tag_accounting``
+     - An SQ holds two commands, three more are rung, and a DELETE or a
+       CREATE of the SQ follows the doorbell by 2 to 7 cycles, so that it
+       meets the pick in P3 and the admission in P4 and P5. The sweep runs
+       for urgent and high priority SQs, for CREATE from each priority to
+       each, and again with a release reaching the own count in the command
+       cycle. The fetch model drops the entries a CREATE meets before their
+       fetched report. Then an urgent SQ is created with the pool exhausted
+       while an older urgent SQ and the new one are rung, and the pool is
+       refilled four releases at a time.
+     - The pool and every own tag count equal a model of the tag pool rules
+       in every cycle, nothing is admitted after the command cycle, and the
+       pool measured at the end holds every tag but those of dropped
+       entries. The older urgent SQ is admitted within 64 cycles, and the
+       new one only once the pool is back at zero.
    * - ``unit_queue_arb_group_allowance``
      - Two SQs of one group on their own CQs of eight entries, allowance 1,
        verdict written back two cycles after each admission (also five and
