@@ -86,9 +86,11 @@ module okn_queue_arb
   logic       [NUM_QUEUES-1:0] sq_pending;
   admit_cnt_t [NUM_QUEUES-1:0] sq_unfetched;
   admit_cnt_t [NUM_QUEUES-1:0] sq_own_used;
+  logic       [NUM_QUEUES-1:0] sq_owed;
   admit_cnt_t [NUM_QUEUES-1:0] cq_room;
   logic       [NUM_QUEUES-1:0] cq_room_ok;
 
+  logic                        pool_ok;
   logic                        state_pool_release;
   logic                        state_pool_hold;
   logic                        state_pool_unhold;
@@ -183,6 +185,7 @@ module okn_queue_arb
       .arb_state_commit_io    (decision_s3.io),
       .arb_state_commit_count (admit_s3.count),
       .arb_state_commit_own   (take_own_s3),
+      .arb_state_pool_ok      (pool_ok),
       .fetch_arb_fetched_valid(fetch_arb_fetched_valid),
       .fetch_arb_fetched      (fetch_arb_fetched),
       .cpl_all_release_valid  (cpl_all_release_valid),
@@ -200,6 +203,7 @@ module okn_queue_arb
       .state_sq_pending       (sq_pending),
       .state_sq_unfetched     (sq_unfetched),
       .state_sq_own_used      (sq_own_used),
+      .state_sq_owed          (sq_owed),
       .state_cq_room          (cq_room),
       .state_cq_room_ok       (cq_room_ok),
       .state_pool_release     (state_pool_release),
@@ -217,6 +221,7 @@ module okn_queue_arb
   logic        [  LEVELS-1:0] shared_levels;  // bit k set when k + 1 tags are free
 
   assign shared_now = shared_free_q - (admit_valid_s3 ? SHARED_W'(take_shared_s3) : '0);
+  assign pool_ok = !shared_now[SHARED_W-1];
 
   always_comb begin
     for (int k = 0; k < LEVELS; k++) begin
@@ -264,7 +269,7 @@ module okn_queue_arb
       logic group_open;
 
       room_ok = (i == 0) || cq_room_ok[QIDX_W'(sq_cqid[i])];
-      tags_ok = shared_levels[0] || (sq_reserved[i] && (sq_own_used[i] < OWN_TAGS));
+      tags_ok = shared_levels[0] || (sq_reserved[i] && !sq_owed[i] && (sq_own_used[i] < OWN_TAGS));
       group_open = (i == 0) || group_ok[GIDX_W'(sq_group[i])];
       eligible[i] = sq_enable[i] && !sq_stop[i] && ctrl_all_run &&
           (sq_pending[i] || db_sq_early_s1[i]) &&
@@ -454,6 +459,8 @@ module okn_queue_arb
   admit_cnt_t                chosen_unfetched;
   admit_cnt_t                chosen_own_used;
   logic                      chosen_reserved;
+  logic                      chosen_owed;
+  logic                      chosen_own_ok;
   logic                      chosen_enable;
   logic                      chosen_stop;
   admit_cnt_t                chosen_room;
@@ -470,6 +477,7 @@ module okn_queue_arb
     chosen_unfetched = '0;
     chosen_own_used  = '0;
     chosen_reserved  = 1'b0;
+    chosen_owed      = 1'b0;
     chosen_enable    = 1'b0;
     chosen_stop      = 1'b0;
     chosen_room      = '0;
@@ -479,6 +487,7 @@ module okn_queue_arb
         chosen_unfetched = chosen_unfetched | sq_unfetched[i];
         chosen_own_used  = chosen_own_used | sq_own_used[i];
         chosen_reserved  = chosen_reserved | sq_reserved[i];
+        chosen_owed      = chosen_owed | sq_owed[i];
         chosen_enable    = chosen_enable | sq_enable[i];
         chosen_stop      = chosen_stop | sq_stop[i];
       end
@@ -492,6 +501,7 @@ module okn_queue_arb
   end
 
   assign chosen_io = !chosen_onehot_s2[0];
+  assign chosen_own_ok = chosen_reserved && !chosen_owed;
 
   okn_queue_arb_count #(
       .CREDIT_W(CREDIT_W)
@@ -499,7 +509,7 @@ module okn_queue_arb
       .pick_avail_levels(chosen_avail_levels),
       .pick_unfetched   (chosen_unfetched),
       .pick_own_used    (chosen_own_used),
-      .pick_reserved    (chosen_reserved),
+      .pick_own_ok      (chosen_own_ok),
       .pick_io          (chosen_io),
       .pick_room        (chosen_room),
       .pick_open        (open_s2[GIDX_W'(chosen_group_s2)]),
@@ -515,9 +525,16 @@ module okn_queue_arb
   );
 
   // A weighted pick made while the class turn was being updated is dropped and
-  // picked again from the new turn.
+  // picked again from the new turn. A pick whose SQ is deleted or created in
+  // this cycle is dropped, because its admission would land on the new state.
+  logic cfg_names_pick;
+
+  assign cfg_names_pick = ctrl_all_qcfg_valid && !ctrl_all_qcfg.is_cq &&
+      ((ctrl_all_qcfg.op == QOP_CREATE) || (ctrl_all_qcfg.op == QOP_DELETE)) &&
+      (ctrl_all_qcfg.qid == QID_W'(chosen_index_s2));
+
   always_comb begin
-    chosen_blocked = !ctrl_all_run || !chosen_enable || chosen_stop;
+    chosen_blocked = !ctrl_all_run || !chosen_enable || chosen_stop || cfg_names_pick;
     if (decision_s3.valid && (decision_s3.qid == QID_W'(chosen_index_s2))) begin
       chosen_blocked = 1'b1;
     end

@@ -9,7 +9,7 @@ module okn_queue_arb_count
     input logic       [  LEVELS-1:0] pick_avail_levels,
     input admit_cnt_t                pick_unfetched,
     input admit_cnt_t                pick_own_used,
-    input logic                      pick_reserved,
+    input logic                      pick_own_ok,        // reserved and not owed
     input logic                      pick_io,
     input admit_cnt_t                pick_room,
     input logic                      pick_open,
@@ -63,7 +63,7 @@ module okn_queue_arb_count
   always_comb begin
     for (int k = 0; k < LEVELS; k++) begin
       fetch_levels[k] = (pick_unfetched < admit_cnt_t'(LEVELS - k));
-      own_levels[k] = pick_reserved && (pick_own_used < admit_cnt_t'(LEVELS - k));
+      own_levels[k] = pick_own_ok && (pick_own_used < admit_cnt_t'(LEVELS - k));
       credit_levels[k] = !pick_wrr || (pick_credit > CREDIT_W'(k));
     end
     room_levels  = pick_io ? levels_of(pick_room) : '1;

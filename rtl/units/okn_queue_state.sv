@@ -33,6 +33,7 @@ module okn_queue_state
     input logic       arb_state_commit_io,
     input admit_cnt_t arb_state_commit_count,
     input admit_cnt_t arb_state_commit_own,
+    input logic       arb_state_pool_ok,       // pool seen by the count stage not below zero
 
     // FETCH AND RELEASE
     input logic         fetch_arb_fetched_valid,
@@ -59,6 +60,7 @@ module okn_queue_state
     output logic       [NUM_QUEUES-1:0] state_sq_pending,    // entries rung and not admitted
     output admit_cnt_t [NUM_QUEUES-1:0] state_sq_unfetched,
     output admit_cnt_t [NUM_QUEUES-1:0] state_sq_own_used,
+    output logic       [NUM_QUEUES-1:0] state_sq_owed,       // reserved while the pool was short
     output admit_cnt_t [NUM_QUEUES-1:0] state_cq_room,
     output logic       [NUM_QUEUES-1:0] state_cq_room_ok,
 
@@ -93,6 +95,7 @@ module okn_queue_state
   admit_cnt_t [  NUM_QUEUES-1:0] sq_level_q;  // rung and not admitted, at most 8
   admit_cnt_t [  NUM_QUEUES-1:0] sq_unfetched_q;
   admit_cnt_t [  NUM_QUEUES-1:0] sq_own_used_q;
+  logic       [  NUM_QUEUES-1:0] sq_owed_q;
   logic       [  NUM_QUEUES-1:0] sq_reserved;
 
   // COMPLETION QUEUE FLOPS
@@ -446,6 +449,7 @@ module okn_queue_state
 
   // ADMISSION LEVELS
   logic level_valid_s5;
+  logic level_sq_valid_s5;  // cleared when a CREATE of the SQ met the admission
   logic level_io_s5;
   qidx_t level_sq_index_s5;
   qidx_t level_cq_index_s5;
@@ -464,6 +468,7 @@ module okn_queue_state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       level_valid_s5    <= 1'b0;
+      level_sq_valid_s5 <= 1'b0;
       level_io_s5       <= 1'b0;
       level_sq_index_s5 <= '0;
       level_cq_index_s5 <= '0;
@@ -473,9 +478,12 @@ module okn_queue_state
       level_cq_size_s5  <= '0;
       level_tail_s5     <= '0;
     end else if (ctrl_all_clear) begin
-      level_valid_s5 <= 1'b0;
+      level_valid_s5    <= 1'b0;
+      level_sq_valid_s5 <= 1'b0;
     end else begin
       level_valid_s5 <= arb_state_commit_valid;
+      level_sq_valid_s5 <= arb_state_commit_valid &&
+          !(cfg_sq_create && (cfg_index == commit_sq_index));
       if (arb_state_commit_valid) begin
         level_io_s5 <= arb_state_commit_io;
         level_sq_index_s5 <= commit_sq_index;
@@ -528,7 +536,7 @@ module okn_queue_state
           sq_level_q[i] <= '0;
         end else if (db_sq_write && (db_index_s2 == QIDX_W'(i))) begin
           sq_level_q[i] <= db_level;
-        end else if (level_valid_s5 && (level_sq_index_s5 == QIDX_W'(i))) begin
+        end else if (level_sq_valid_s5 && (level_sq_index_s5 == QIDX_W'(i))) begin
           sq_level_q[i] <= level_sq;
         end
       end
@@ -552,11 +560,14 @@ module okn_queue_state
   end
 
   // URGENT QUEUE COUNT
+  // A CREATE of an enabled SQ replaces it, so it counts as a DELETE as well.
+  logic cfg_sq_retire;
   logic urgent_create;
   logic urgent_delete;
 
+  assign cfg_sq_retire = cfg_sq_delete || cfg_sq_create;
   assign urgent_create = cfg_sq_create && (ctrl_all_qcfg.qid != '0) && cfg_reserved;
-  assign urgent_delete = cfg_sq_delete && (ctrl_all_qcfg.qid != '0) && sq_reserved[cfg_index];
+  assign urgent_delete = cfg_sq_retire && (ctrl_all_qcfg.qid != '0) && sq_reserved[cfg_index];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -568,15 +579,19 @@ module okn_queue_state
     end
   end
 
-  // The own tags of a deleted queue return to the shared pool a cycle late,
-  // which keeps the configuration port out of the pool adder. A release to the
-  // own tags of the queue in the DELETE cycle is added to the count, because
-  // the clear of the own count wins over its decrement.
+  // OWN TAG RETURN
+  // The own tags of a deleted or replaced queue return to the shared pool a
+  // cycle late, which keeps the configuration port out of the pool adder. The
+  // clear of the own count wins over a release and an admission in the same
+  // cycle, so a release to the own count adds one to the return and the own
+  // tags of the admission come off it.
   logic       unhold_q;
   admit_cnt_t unhold_count_q;
   logic       unhold_release;
+  logic       unhold_commit;
 
   assign unhold_release = release_to_own && (release_index_s1 == cfg_index);
+  assign unhold_commit  = arb_state_commit_valid && (commit_sq_index == cfg_index);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -585,9 +600,10 @@ module okn_queue_state
     end else if (ctrl_all_clear) begin
       unhold_q <= 1'b0;
     end else begin
-      unhold_q <= cfg_sq_delete && sq_reserved[cfg_index];
-      if (cfg_sq_delete) begin
-        unhold_count_q <= OWN_TAGS - sq_own_used_q[cfg_index] + admit_cnt_t'(unhold_release);
+      unhold_q <= cfg_sq_retire && sq_reserved[cfg_index];
+      if (cfg_sq_retire) begin
+        unhold_count_q <= OWN_TAGS - sq_own_used_q[cfg_index] + admit_cnt_t'(unhold_release) -
+            (unhold_commit ? arb_state_commit_own : '0);
       end
     end
   end
@@ -595,6 +611,25 @@ module okn_queue_state
   assign state_pool_hold = cfg_sq_create && cfg_reserved;
   assign state_pool_unhold = unhold_q;
   assign state_pool_unhold_count = unhold_count_q;
+
+  // OWED QUEUES
+  // Every reserved CREATE marks its queue owed, and any pool at zero or above
+  // clears the marks, so the CREATE needs no look at the pool.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_owed_q <= '0;
+    end else if (ctrl_all_clear) begin
+      sq_owed_q <= '0;
+    end else begin
+      for (int i = 0; i < NUM_QUEUES; i++) begin
+        if (cfg_sq_retire && (cfg_index == QIDX_W'(i))) begin
+          sq_owed_q[i] <= cfg_sq_create && cfg_reserved;
+        end else if (arb_state_pool_ok) begin
+          sq_owed_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // PER-SQ COUNTS
   admit_cnt_t [NUM_QUEUES-1:0] unfetched_next;
@@ -616,7 +651,7 @@ module okn_queue_state
       commit_here = arb_state_commit_valid && (commit_sq_index == QIDX_W'(i));
       fetched_here = fetch_arb_fetched_valid && (fetch_arb_fetched.qid == QID_W'(i));
       own_release_here = release_to_own && (release_index_s1 == QIDX_W'(i));
-      cfg_here = (cfg_sq_delete || cfg_sq_create) && (cfg_index == QIDX_W'(i));
+      cfg_here = cfg_sq_retire && (cfg_index == QIDX_W'(i));
       create_here = cfg_sq_create && (cfg_index == QIDX_W'(i));
       add_count = commit_here ? arb_state_commit_count : '0;
       sub_count = fetched_here ? fetch_arb_fetched.count : '0;
@@ -732,5 +767,6 @@ module okn_queue_state
   assign state_sq_avail = sq_level_q;
   assign state_sq_unfetched = sq_unfetched_q;
   assign state_sq_own_used = sq_own_used_q;
+  assign state_sq_owed = sq_owed_q;
 
 endmodule
