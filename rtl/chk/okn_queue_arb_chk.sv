@@ -27,8 +27,17 @@ module okn_queue_arb_chk
     input logic                          cpl_all_release_valid,
     input logic         [   CMD_TAG_W:0] arb_ctrl_inflight,
     input logic         [          15:0] state_event_drops,
-    input logic                          state_urgent_refused
+    input logic                          state_urgent_refused,
+    input logic signed  [ CMD_TAG_W+2:0] shared_free_q,
+    input logic         [NUM_QUEUES-1:0] sq_reserved,
+    input logic         [NUM_QUEUES-1:0] sq_owed,
+    input admit_cnt_t   [NUM_QUEUES-1:0] sq_own_used,
+    input logic                          state_pool_unhold,
+    input admit_cnt_t                    state_pool_unhold_count,
+    input admit_cnt_t                    take_own_s3
 );
+
+  localparam int OWN_TAGS = 8;
 
   localparam int unsigned GIDX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
 
@@ -44,6 +53,7 @@ module okn_queue_arb_chk
   logic [NUM_GROUPS-1:0] unclosed_d2;
   logic [NUM_GROUPS-1:0] admitted_now;
   logic [NUM_QUEUES-1:0] enable_d1;
+  logic [NUM_QUEUES-1:0] owed_d1;  // owed bits of the count stage cycle
 
   always_comb begin
     admitted_now = '0;
@@ -59,6 +69,7 @@ module okn_queue_arb_chk
         allow_history[k] <= '0;
       end
       enable_d1   <= '0;
+      owed_d1     <= '0;
       unclosed_q  <= '0;
       unclosed_d1 <= '0;
       unclosed_d2 <= '0;
@@ -70,6 +81,7 @@ module okn_queue_arb_chk
         allow_history[k] <= allow_history[k-1];
       end
       enable_d1   <= sq_enable;
+      owed_d1     <= sq_owed;
       unclosed_d1 <= unclosed_q;
       unclosed_d2 <= unclosed_d1;
       for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -155,6 +167,42 @@ module okn_queue_arb_chk
     cpl_all_release_valid |-> arb_ctrl_inflight != '0)
   else $error("release with nothing in flight");
 
+  // TAG LEDGER
+  // Every tag is in the shared pool, held by a command in flight, held back
+  // unused by a reserved SQ, or on its way back from a deleted one.
+  int held_back;
+  int tags_held;
+
+  always_comb begin
+    held_back = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (sq_reserved[q]) held_back += OWN_TAGS - int'(sq_own_used[q]);
+    end
+    tags_held = int'(shared_free_q) + int'(arb_ctrl_inflight) + held_back;
+  end
+
+  a_tags_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    tags_held <= int'(NUM_CMD_TAGS))
+  else $error("shared pool and held tags exceed the command tags");
+
+  a_tag_ledger :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    tags_held + (state_pool_unhold ? int'(state_pool_unhold_count) : 0) == int'(NUM_CMD_TAGS))
+  else $error("command tags lost or made up");
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_own
+    a_own_bound :
+    assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      (int'(sq_own_used[q]) <= OWN_TAGS) && (sq_reserved[q] || (sq_own_used[q] == '0)))
+    else $error("own tags out of range or held by an SQ without a reservation");
+  end
+
+  a_owed_no_own :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    arb_fetch_admit_valid && (take_own_s3 != '0) |-> !owed_d1[arb_fetch_admit.qid])
+  else $error("owed SQ took own tags");
+
   a_urgent_limit :
   assert property (@(posedge clk) disable iff (!rst_n) !state_urgent_refused)
   else $error("ninth urgent SQ created, kept as high priority");
@@ -190,5 +238,12 @@ bind okn_queue_arb okn_queue_arb_chk #(
     .cpl_all_release_valid  (cpl_all_release_valid),
     .arb_ctrl_inflight      (arb_ctrl_inflight),
     .state_event_drops      (state_event_drops),
-    .state_urgent_refused   (state_urgent_refused)
+    .state_urgent_refused   (state_urgent_refused),
+    .shared_free_q          (shared_free_q),
+    .sq_reserved            (sq_reserved),
+    .sq_owed                (sq_owed),
+    .sq_own_used            (sq_own_used),
+    .state_pool_unhold      (state_pool_unhold),
+    .state_pool_unhold_count(state_pool_unhold_count),
+    .take_own_s3            (take_own_s3)
 );
