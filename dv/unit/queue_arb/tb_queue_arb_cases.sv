@@ -6,6 +6,7 @@ module tb_queue_arb_cases;
   localparam int unsigned NUM_CMD_TAGS = 128;
   localparam int unsigned NUM_GROUPS = 8;
   localparam longint unsigned WATCHDOG_CYCLES = 20_000;
+  localparam longint unsigned TAG_WATCHDOG_CYCLES = 200_000;  // tag accounting sweep
   localparam int unsigned FETCH_DELAY = 3;
   localparam int unsigned CPL_DELAY = 6;
   localparam int unsigned IDLE_ADMIT_CYCLES = 4;  // idle doorbell to admission, unit note
@@ -17,6 +18,7 @@ module tb_queue_arb_cases;
   logic            clk;
   logic            rst_n;
   longint unsigned cycle;
+  longint unsigned watchdog;
   string           test_name;
   int unsigned     error_count;
 
@@ -27,7 +29,7 @@ module tb_queue_arb_cases;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
+    if (cycle > watchdog) begin
       $display("TEST FAIL %s: watchdog expired", test_name);
       $finish;
     end
@@ -112,18 +114,21 @@ module tb_queue_arb_cases;
   // QUEUE MODEL
   // Inputs change and outputs are sampled at the falling edge, so a value
   // driven and an output seen at one falling edge belong to the same cycle.
-  int unsigned sq_cq        [NUM_QUEUES];
-  int unsigned sq_group     [NUM_QUEUES];
-  int unsigned sq_size      [NUM_QUEUES];
-  int unsigned sq_tail      [NUM_QUEUES];
-  int unsigned sq_admitted  [NUM_QUEUES];  // entries, since the queue was created
-  int unsigned sq_released  [NUM_QUEUES];
-  longint      sq_last_admit[NUM_QUEUES];
-  int unsigned cq_size      [NUM_QUEUES];  // entries minus one
-  int unsigned cq_head      [NUM_QUEUES];
-  int unsigned cq_tail      [NUM_QUEUES];
-  int unsigned cq_owed      [NUM_QUEUES];  // admitted, CQE not yet written
-  bit          release_hold [NUM_QUEUES];
+  int unsigned sq_cq          [NUM_QUEUES];
+  int unsigned sq_group       [NUM_QUEUES];
+  int unsigned sq_size        [NUM_QUEUES];
+  int unsigned sq_tail        [NUM_QUEUES];
+  int unsigned sq_admitted    [NUM_QUEUES];  // entries, since the queue was created
+  int unsigned sq_released    [NUM_QUEUES];
+  longint      sq_last_admit  [NUM_QUEUES];
+  int unsigned cq_size        [NUM_QUEUES];  // entries minus one
+  int unsigned cq_head        [NUM_QUEUES];
+  int unsigned cq_tail        [NUM_QUEUES];
+  int unsigned cq_owed        [NUM_QUEUES];  // admitted, CQE not yet written
+  bit          release_hold   [NUM_QUEUES];
+  int unsigned sq_fetched     [NUM_QUEUES];  // entries reported fetched, never reset
+  int unsigned sq_dropped     [NUM_QUEUES];  // admitted entries dropped by a CREATE
+  longint      sq_create_cycle[NUM_QUEUES];
   bit          auto_cqe;
 
   typedef struct {
@@ -151,12 +156,21 @@ module tb_queue_arb_cases;
   always @(negedge clk) begin
     if (rst_n) begin
       fetch_arb_fetched_valid = 1'b0;
+      // The fetch unit clears the pending entries of an SQ at its CREATE, so an
+      // entry admitted up to that cycle and not yet reported is dropped.
+      while (fetch_jobs.size() != 0 && fetch_jobs[0].due <= longint'(cycle) &&
+             fetch_jobs[0].due - FETCH_DELAY <= sq_create_cycle[fetch_jobs[0].qid] &&
+             sq_create_cycle[fetch_jobs[0].qid] < fetch_jobs[0].due) begin
+        sq_dropped[fetch_jobs[0].qid] += fetch_jobs[0].count;
+        void'(fetch_jobs.pop_front());
+      end
       if (fetch_jobs.size() != 0 && fetch_jobs[0].due <= longint'(cycle)) begin
         job_t job;
         job = fetch_jobs.pop_front();
         fetch_arb_fetched_valid = 1'b1;
         fetch_arb_fetched.qid = qid_t'(job.qid);
         fetch_arb_fetched.count = admit_cnt_t'(job.count);
+        sq_fetched[job.qid] += job.count;
         job.due = longint'(cycle) + CPL_DELAY;
         if (auto_cqe) cqe_jobs.push_back(job);
       end
@@ -308,6 +322,7 @@ module tb_queue_arb_cases;
   endtask
 
   task automatic queue_cmd(int unsigned q, bit is_cq, queue_op_e op);
+    if (!is_cq && op == QOP_CREATE) sq_create_cycle[q] = longint'(cycle);
     ctrl_all_qcfg_valid = 1'b1;
     ctrl_all_qcfg = '0;
     ctrl_all_qcfg.op = op;
@@ -580,7 +595,7 @@ module tb_queue_arb_cases;
     // One doorbell port, so both SQs become ready in one cycle by ringing
     // them while the group is closed and writing the verdict back after.
     if (gap == 0) begin
-      group_reopen[3] = longint'(WATCHDOG_CYCLES);
+      group_reopen[3] = longint'(watchdog);
       wait_cycles(2);
       next_cycle();
       ring_sq(1, 1);
@@ -756,11 +771,402 @@ module tb_queue_arb_cases;
     end
   endtask
 
+  // TAG MODEL
+  // The shared pool and the own tag count of every SQ, stepped in every cycle
+  // from the ports by the tag pool rules of the unit note and compared with
+  // the unit's registers. A release reaches the counts one cycle after the
+  // port, and an admission takes its own tags by the counts of its pick
+  // cycle, the cycle before the admission is output.
+  localparam int OWN_TAGS = 8;
+
+  int model_pool;
+  int model_own           [NUM_QUEUES];
+  int model_own_pick      [NUM_QUEUES];
+  bit model_reserved      [NUM_QUEUES];
+  bit model_reserved_pick [NUM_QUEUES];
+  int model_urgent;
+  bit model_return_valid;
+  int model_return;
+  bit model_release_valid;
+  int model_release_qid;
+  int model_errors;
+
+  task automatic model_reset();
+    model_pool = NUM_CMD_TAGS;
+    model_urgent = 0;
+    model_return_valid = 1'b0;
+    model_return = 0;
+    model_release_valid = 1'b0;
+    model_release_qid = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      model_own[q] = 0;
+      model_own_pick[q] = 0;
+      model_reserved[q] = 1'b0;
+      model_reserved_pick[q] = 1'b0;
+    end
+  endtask
+
+  initial begin
+    model_errors = 0;
+    model_reset();
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || ctrl_all_clear) begin
+      model_reset();
+    end else begin
+      int pool_next;
+      int own_next          [NUM_QUEUES];
+      bit reserved_next     [NUM_QUEUES];
+      int urgent_next;
+      bit return_valid_next;
+      int return_next;
+      bit release_own;
+      int admit_qid;
+      int admit_own;
+      int cfg_qid;
+
+      // compare
+      if (int'(u_dut.shared_free_q) != model_pool) begin
+        if (model_errors < 10) begin
+          fail($sformatf("shared pool %0d, model %0d", int'(u_dut.shared_free_q), model_pool));
+        end
+        model_errors++;
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (int'(u_dut.sq_own_used[q]) != model_own[q]) begin
+          if (model_errors < 10) begin
+            fail($sformatf("SQ %0d own tags %0d, model %0d", q, u_dut.sq_own_used[q], model_own[q]
+                 ));
+          end
+          model_errors++;
+        end
+      end
+      if (int'(arb_ctrl_inflight) > NUM_CMD_TAGS) begin
+        fail($sformatf("%0d commands in flight on %0d tags", arb_ctrl_inflight, NUM_CMD_TAGS));
+      end
+
+      // step
+      pool_next = model_pool;
+      own_next = model_own;
+      reserved_next = model_reserved;
+      urgent_next = model_urgent;
+      return_valid_next = 1'b0;
+      return_next = 0;
+      if (model_return_valid) pool_next += model_return;
+
+      release_own = model_release_valid && model_reserved[model_release_qid] &&
+          (model_own[model_release_qid] != 0);
+      if (release_own) own_next[model_release_qid]--;
+      else if (model_release_valid) pool_next++;
+
+      admit_qid = -1;
+      admit_own = 0;
+      if (arb_fetch_admit_valid) begin
+        admit_qid = int'(arb_fetch_admit.qid);
+        if (model_reserved_pick[admit_qid]) begin
+          admit_own = OWN_TAGS - model_own_pick[admit_qid];
+          if (admit_own > int'(arb_fetch_admit.count)) admit_own = int'(arb_fetch_admit.count);
+        end
+        own_next[admit_qid] += admit_own;
+        pool_next -= int'(arb_fetch_admit.count) - admit_own;
+      end
+
+      cfg_qid = int'(ctrl_all_qcfg.qid);
+      if (ctrl_all_qcfg_valid && !ctrl_all_qcfg.is_cq && cfg_qid < NUM_QUEUES &&
+          (ctrl_all_qcfg.op == QOP_CREATE || ctrl_all_qcfg.op == QOP_DELETE)) begin
+        if (model_reserved[cfg_qid]) begin
+          return_valid_next = 1'b1;
+          return_next = OWN_TAGS - model_own[cfg_qid];
+          if (release_own && model_release_qid == cfg_qid) return_next++;
+          if (admit_qid == cfg_qid) return_next -= admit_own;
+          if (cfg_qid != 0) urgent_next--;
+        end
+        own_next[cfg_qid] = 0;
+        reserved_next[cfg_qid] = 1'b0;
+        if (ctrl_all_qcfg.op == QOP_CREATE && (cfg_qid == 0 ||
+            (ctrl_all_qcfg.prio == PRIO_URGENT && model_urgent < int'(MAX_URGENT_QUEUES)))) begin
+          reserved_next[cfg_qid] = 1'b1;
+          pool_next -= OWN_TAGS;
+          if (cfg_qid != 0) urgent_next++;
+        end
+      end
+
+      model_own_pick = model_own;
+      model_reserved_pick = model_reserved;
+      model_pool = pool_next;
+      model_own = own_next;
+      model_reserved = reserved_next;
+      model_urgent = urgent_next;
+      model_return_valid = return_valid_next;
+      model_return = return_next;
+      model_release_valid = cpl_all_release_valid && (int'(cpl_all_release.sqid) < NUM_QUEUES);
+      model_release_qid = int'(cpl_all_release.sqid);
+    end
+  end
+
+  // MEETING STAGES
+  // Where the last queue command on SQ 2 met its admission and release.
+  localparam int MEET_P3 = 1;
+  localparam int MEET_P4 = 2;
+  localparam int MEET_P5 = 4;
+  localparam int MEET_R1 = 8;
+  int meet_last;
+  int meet_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && ctrl_all_qcfg_valid && !ctrl_all_qcfg.is_cq && ctrl_all_qcfg.qid == qid_t'(2)) begin
+      meet_last = 0;
+      if (u_dut.admit_valid_s3 && u_dut.admit_s3.qid == qid_t'(2)) meet_last |= MEET_P4;
+      if (u_dut.level_valid_s4 && u_dut.level_qid_s4 == qid_t'(2)) meet_last |= MEET_P5;
+      // a pick of SQ 2 that its own admission in P4 or P5 does not already drop
+      if (u_dut.chosen_valid_s2 && u_dut.chosen_index_s2 == 2 && meet_last == 0) begin
+        meet_last |= MEET_P3;
+      end
+      if (u_dut.u_state.release_valid_s1 && u_dut.u_state.release_index_s1 == 2) begin
+        meet_last |= MEET_R1;
+      end
+      meet_seen |= 1 << meet_last;
+    end
+  end
+
+  function automatic string meet_name(int meet);
+    string name;
+    name = "";
+    if (meet & MEET_P3) name = {name, " P3"};
+    if (meet & MEET_P4) name = {name, " P4"};
+    if (meet & MEET_P5) name = {name, " P5"};
+    if (meet & MEET_R1) name = {name, " R1"};
+    return (name == "") ? " none" : name;
+  endfunction
+
+  // TAG ACCOUNTING
+  // every fetched command of an SQ not yet released is released
+  int unsigned sq_release_pushed[NUM_QUEUES];
+
+  task automatic release_fetched(int unsigned q);
+    int unsigned count;
+    count = sq_fetched[q] - sq_release_pushed[q];
+    for (int k = 0; k < int'(count); k++) begin
+      release_jobs.push_back('{due: longint'(cycle), qid: q, count: 1});
+    end
+    sq_release_pushed[q] = sq_fetched[q];
+    wait_cycles(count + 4);
+  endtask
+
+  // SQ 2 holds two commands when a doorbell of three more is rung and a queue
+  // command follows it by the offset. With a release, one held command is
+  // released so that it reaches the counts in the command cycle. Offsets below
+  // 2 meet the doorbell check instead, which applies the doorbell to the new SQ.
+  task automatic meet_case(queue_op_e op, sq_prio_e first_prio, sq_prio_e second_prio, int offset,
+                           bit with_release);
+    longint command_cycle;
+    int     expected_pool;
+    int     meet;
+    string  label;
+    label = $sformatf(
+        "%s %s to %s, offset %0d%s",
+        (op == QOP_CREATE) ? "CREATE" : "DELETE",
+        first_prio.name(),
+        second_prio.name(),
+        offset,
+        with_release ? ", release" : ""
+    );
+
+    create_prio = first_prio;
+    create_sq(2, 63, 2, 2);
+    create_prio = PRIO_HIGH;
+    next_cycle();
+    ring_sq(2, 2);
+    wait_cycles(12);
+    if (sq_admitted[2] != 2)
+      fail($sformatf("%s: %0d of 2 entries admitted", label, sq_admitted[2]));
+
+    next_cycle();
+    ring_sq(2, 3);
+    command_cycle = longint'(cycle) + offset;
+    if (with_release) begin
+      timed_releases.push_back('{due: command_cycle - 1, qid: 2, count: 1});
+      sq_release_pushed[2]++;
+    end
+    while (longint'(cycle) < command_cycle) next_cycle();
+    create_prio = second_prio;
+    queue_cmd(2, 1'b0, op);
+    create_prio = PRIO_HIGH;
+    wait_cycles(12);
+    meet = meet_last;
+    if (sq_last_admit[2] > command_cycle) begin
+      fail($sformatf(
+           "%s: admitted at %0d, after the command at %0d", label, sq_last_admit[2], command_cycle
+           ));
+    end
+
+    release_fetched(2);
+    if (op == QOP_CREATE) begin
+      next_cycle();
+      queue_cmd(2, 1'b0, QOP_DELETE);
+    end
+
+    // DELETE of the deleted SQ changes nothing
+    wait_cycles(3);
+    queue_cmd(2, 1'b0, QOP_DELETE);
+    wait_cycles(4);
+
+    // Every tag is back except those of entries the CREATE dropped.
+    expected_pool = NUM_CMD_TAGS - int'(sq_dropped[2]);
+    if (model_pool != expected_pool) begin
+      fail($sformatf("%s: model pool %0d, expected %0d", label, model_pool, expected_pool));
+    end
+    $display("[%0d] tag accounting: %s, met%s, %0d of 5 admitted, %0d dropped, pool %0d", cycle,
+             label, meet_name(meet), sq_admitted[2], sq_dropped[2], int'(u_dut.shared_free_q));
+  endtask
+
+  // The measured pool must hold every tag but the dropped ones.
+  task automatic pool_check(string label);
+    int unsigned entries;
+    pool_size(entries);
+    sq_release_pushed[3] = sq_fetched[3];
+    if (int'(entries) != NUM_CMD_TAGS - int'(sq_dropped[2])) begin
+      fail($sformatf(
+           "%s: shared pool admitted %0d, expected %0d",
+           label,
+           entries,
+           NUM_CMD_TAGS - int'(sq_dropped[2])
+           ));
+    end
+    $display("[%0d] tag accounting: %s, pool admitted %0d", cycle, label, entries);
+  endtask
+
+  // An urgent SQ created while every shared tag is in use may not take its
+  // own tags until releases bring the pool back to zero, while an urgent SQ
+  // created before goes on using its own.
+  task automatic negative_pool_case();
+    int unsigned entries;
+    longint      rung_cycle;
+    sq_release_pushed[3] = sq_fetched[3];
+    create_prio = PRIO_URGENT;
+    create_sq(4, 63, 2, 3);
+    create_prio = PRIO_HIGH;
+    create_cq(3, 255);
+    create_sq(3, 255, 3, 1);
+    next_cycle();
+    ring_sq(3, NUM_CMD_TAGS + 8);
+    admitted_within(3, 400, entries);
+    next_cycle();
+    queue_cmd(3, 1'b0, QOP_STOP);
+    wait_cycles(8);
+    if (sq_admitted[3] != NUM_CMD_TAGS - OWN_TAGS) begin
+      fail($sformatf(
+           "negative pool: %0d of %0d shared tags taken", sq_admitted[3], NUM_CMD_TAGS - OWN_TAGS));
+    end
+
+    create_prio = PRIO_URGENT;
+    create_sq(2, 63, 2, 2);
+    create_prio = PRIO_HIGH;
+    next_cycle();
+    ring_sq(4, 4);
+    rung_cycle = longint'(cycle);
+    admitted_within(4, 64, entries);
+    if (entries != 4) begin
+      fail($sformatf("negative pool: older urgent SQ admitted %0d of 4 on its own tags", entries));
+    end
+    $display("[%0d] negative pool: older urgent SQ admitted %0d cycles after its doorbell", cycle,
+             sq_last_admit[4] - rung_cycle);
+    next_cycle();
+    ring_sq(2, 8);
+    admitted_within(2, 40, entries);
+    if (entries != 0) begin
+      fail($sformatf("negative pool: new SQ admitted %0d with the pool at %0d", entries, model_pool
+           ));
+    end
+
+    // four releases leave the pool below zero, four more bring it to zero
+    for (int k = 0; k < 4; k++)
+      release_jobs.push_back('{due: longint'(cycle), qid: 3, count: 1});
+    sq_release_pushed[3] += 4;
+    admitted_within(2, 40, entries);
+    if (entries != 0) begin
+      fail($sformatf("negative pool: new SQ admitted %0d with the pool at %0d", entries, model_pool
+           ));
+    end
+    for (int k = 0; k < 4; k++)
+      release_jobs.push_back('{due: longint'(cycle), qid: 3, count: 1});
+    sq_release_pushed[3] += 4;
+    admitted_within(2, 40, entries);
+    if (entries != 8) begin
+      fail($sformatf("negative pool: new SQ admitted %0d of 8 once the pool reached zero", entries
+           ));
+    end
+    $display("[%0d] negative pool: new SQ admitted 8 once the pool reached zero, %0d in flight",
+             cycle, arb_ctrl_inflight);
+
+    release_fetched(3);
+    release_fetched(2);
+    release_fetched(4);
+    next_cycle();
+    queue_cmd(3, 1'b0, QOP_DELETE);
+    next_cycle();
+    queue_cmd(3, 1'b1, QOP_DELETE);
+    next_cycle();
+    queue_cmd(2, 1'b0, QOP_DELETE);
+    next_cycle();
+    queue_cmd(4, 1'b0, QOP_DELETE);
+    wait_cycles(4);
+  endtask
+
+  task automatic test_tag_accounting();
+    auto_cqe  = 1'b0;
+    meet_seen = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) sq_release_pushed[q] = 0;
+    create_cq(2, 255);
+
+    for (int offset = 2; offset <= 7; offset++)
+      meet_case(QOP_DELETE, PRIO_URGENT, PRIO_URGENT, offset, 1'b0);
+    for (int offset = 2; offset <= 6; offset++)
+      meet_case(QOP_DELETE, PRIO_URGENT, PRIO_URGENT, offset, 1'b1);
+    for (int offset = 2; offset <= 7; offset++)
+      meet_case(QOP_DELETE, PRIO_HIGH, PRIO_HIGH, offset, 1'b0);
+    pool_check("after DELETE");
+
+    for (int offset = 2; offset <= 7; offset++)
+      meet_case(QOP_CREATE, PRIO_URGENT, PRIO_URGENT, offset, 1'b0);
+    for (int offset = 2; offset <= 6; offset++)
+      meet_case(QOP_CREATE, PRIO_URGENT, PRIO_URGENT, offset, 1'b1);
+    for (int offset = 2; offset <= 7; offset++)
+      meet_case(QOP_CREATE, PRIO_URGENT, PRIO_HIGH, offset, 1'b0);
+    for (int offset = 2; offset <= 7; offset++)
+      meet_case(QOP_CREATE, PRIO_HIGH, PRIO_URGENT, offset, 1'b0);
+    for (int offset = 2; offset <= 6; offset++)
+      meet_case(QOP_CREATE, PRIO_HIGH, PRIO_HIGH, offset, 1'b0);
+    pool_check("after CREATE");
+
+    // The entries dropped by the CREATEs keep their tags until a controller reset.
+    next_cycle();
+    ctrl_all_clear = 1'b1;
+    next_cycle();
+    ctrl_all_clear = 1'b0;
+    sq_dropped[2]  = 0;
+    wait_cycles(2);
+    if (model_pool != NUM_CMD_TAGS) fail($sformatf("pool %0d after the clear", model_pool));
+    create_cq(2, 255);
+
+    negative_pool_case();
+    pool_check("after the negative pool");
+
+    // the sweep must have met the admission in each stage and a release with it
+    if (!meet_seen[MEET_P3]) fail("no command met a pick in P3 alone");
+    if (!meet_seen[MEET_P4]) fail("no command met an admission in P4 alone");
+    if (!meet_seen[MEET_P5]) fail("no command met an admission in P5 alone");
+    if (!meet_seen[MEET_P4|MEET_R1]) fail("no command met an admission in P4 and a release");
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "unit_queue_arb_owed_collision";
     error_count = 0;
     cycle = 0;
+    watchdog = (test_name == "unit_queue_arb_tag_accounting") ? TAG_WATCHDOG_CYCLES :
+        WATCHDOG_CYCLES;
     rst_n = 1'b0;
     ctrl_all_run = 1'b1;
     ctrl_all_clear = 1'b0;
@@ -795,6 +1201,9 @@ module tb_queue_arb_cases;
       cq_tail[q] = 0;
       cq_owed[q] = 0;
       release_hold[q] = 1'b0;
+      sq_fetched[q] = 0;
+      sq_dropped[q] = 0;
+      sq_create_cycle[q] = -1;
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       group_allow[g]   = 8;
@@ -813,6 +1222,7 @@ module tb_queue_arb_cases;
       "unit_queue_arb_group_allowance": test_group_allowance();
       "unit_queue_arb_recreate": test_recreate();
       "unit_queue_arb_delete_release": test_delete_release();
+      "unit_queue_arb_tag_accounting": test_tag_accounting();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(10);
