@@ -225,12 +225,15 @@ missing feature is listed here with its reason.
   SQ of two entries it can never have more than one command in flight. The
   slot reuse tests reach 30 held commands on an SQ of three entries and 70
   on an SQ of 16 instead.
-- Two firmware errors upset the count of shared command tags, and neither
-  is fixed or tested. A DELETE of a reserved SQ in the same cycle as an
-  admission to it returns too many tags to the shared pool, and a CREATE of
-  an SQ that is already enabled as reserved takes its own tags from the
-  pool a second time. Firmware stops an SQ and waits for Q_INFLIGHT to read
-  zero before it deletes it, and creates only a deleted SQ.
+- A CREATE of an SQ that is not idle (Q_INFLIGHT not zero, whether the SQ
+  is enabled or was deleted early) drops the admitted entries that the
+  fetch unit has not yet issued, and their command tags and CQ room are
+  never returned. A read of the old SQ still in progress is parsed under
+  the new SQ and completes on its CQ with no room reserved there, which can
+  overwrite an entry the host has not consumed. Firmware must create an SQ
+  only when it is idle. Holding the CREATE in the mailbox until the fetch
+  unit has nothing of the SQ would remove the case (QT-01 and QT-02 in
+  `doc/design_review.rst`).
 - The BAR0 WREADY depends on AWVALID in the same cycle, which is a path
   from an input to an output of the block. A register there would add a
   cycle to the doorbell path, whose idle latency is at its limit.
