@@ -90,7 +90,7 @@ module okn_queue_arb
   admit_cnt_t [NUM_QUEUES-1:0] cq_room;
   logic       [NUM_QUEUES-1:0] cq_room_ok;
 
-  logic                        pool_ok;
+  logic                        pool_ok_q;  // registered pool at zero or above
   logic                        state_pool_release;
   logic                        state_pool_hold;
   logic                        state_pool_unhold;
@@ -185,7 +185,7 @@ module okn_queue_arb
       .arb_state_commit_io    (decision_s3.io),
       .arb_state_commit_count (admit_s3.count),
       .arb_state_commit_own   (take_own_s3),
-      .arb_state_pool_ok      (pool_ok),
+      .arb_state_pool_ok      (pool_ok_q),
       .fetch_arb_fetched_valid(fetch_arb_fetched_valid),
       .fetch_arb_fetched      (fetch_arb_fetched),
       .cpl_all_release_valid  (cpl_all_release_valid),
@@ -221,7 +221,6 @@ module okn_queue_arb
   logic        [  LEVELS-1:0] shared_levels;  // bit k set when k + 1 tags are free
 
   assign shared_now = shared_free_q - (admit_valid_s3 ? SHARED_W'(take_shared_s3) : '0);
-  assign pool_ok = !shared_now[SHARED_W-1];
 
   always_comb begin
     for (int k = 0; k < LEVELS; k++) begin
@@ -641,6 +640,20 @@ module okn_queue_arb
   assign arb_reg_admit_valid = reg_admit_valid_s3;
   assign arb_reg_admit.group = decision_s3.group;
   assign arb_reg_admit.count = admit_s3.count;
+
+  // OWED RELEASE
+  // The pool sign is registered before it clears the owed bits, which keeps
+  // their enables off the count path. A reserved CREATE in the sampled cycle
+  // has not yet taken its 8, so that sample clears nothing.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_ok_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      pool_ok_q <= 1'b0;
+    end else begin
+      pool_ok_q <= !shared_now[SHARED_W-1] && !state_pool_hold;
+    end
+  end
 
   // SHARED POOL UPDATE
   always_ff @(posedge clk or negedge rst_n) begin

@@ -33,7 +33,7 @@ module okn_queue_state
     input logic       arb_state_commit_io,
     input admit_cnt_t arb_state_commit_count,
     input admit_cnt_t arb_state_commit_own,
-    input logic       arb_state_pool_ok,       // pool seen by the count stage not below zero
+    input logic       arb_state_pool_ok,       // pool of the count stage a cycle ago not below zero
 
     // FETCH AND RELEASE
     input logic         fetch_arb_fetched_valid,
