@@ -758,9 +758,9 @@ and reported the faults below.
        short, against the 64-cycle urgent target.
      - high
      - Each reserved CREATE marks its SQ owed, an owed SQ takes no own
-       tags, and every mark is cleared once the count stage sees the pool
-       at zero or above. SQs created while the pool was whole keep their
-       own tags.
+       tags, and every mark is cleared a cycle after the count stage sees
+       the pool at zero or above in a cycle without a reserved CREATE.
+       SQs created while the pool was whole keep their own tags.
      - unit_queue_arb_tag_accounting (negative pool: an older urgent SQ is
        admitted 4 cycles after its doorbell, the new one only once the
        pool is back at zero), a_owed_no_own

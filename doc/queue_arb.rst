@@ -386,10 +386,13 @@ tags on their way back add up to ``NUM_CMD_TAGS``.
 The pool goes below zero when a reserved SQ is created while fewer than 8
 tags are free. The 8 that SQ holds back were not free, so it must not use
 them until releases have made up the difference. Every reserved CREATE
-therefore sets an owed bit for its SQ, and every owed bit is cleared in the
-cycle after the count stage sees the pool, less the admission in P4, at zero
-or above. A bit set in that cycle stays set. DELETE and CREATE clear the bit
-of their SQ first.
+therefore sets an owed bit for its SQ. In every cycle without a reserved
+CREATE, the sign of the pool seen by the count stage (less the admission in
+P4) is registered, and a registered value at zero or above clears every
+owed bit one cycle later. A bit set in that cycle stays set. DELETE and
+CREATE clear the bit of their SQ first. The register keeps the owed bit
+enables off the count path, and skipping the CREATE cycle keeps a sample
+taken before the 8 were taken from clearing the new bit.
 
 Shared tags are taken only while the pool is above zero, so the pool never
 falls below -8 times the number of owed SQs, and every owed SQ has its 8 own
@@ -398,9 +401,8 @@ zero, and the commands in flight never exceed ``NUM_CMD_TAGS``. Admin and
 urgent SQs created while the pool was whole are not owed and keep using
 their own tags, so a short pool delays only the SQ whose CREATE found it
 short. Setting the bit at every reserved CREATE keeps the pool out of the
-CREATE cycle. A bit set while 8 tags were free is cleared in the cycle
-after the CREATE, and the new SQ reaches P3 two cycles after the CREATE at
-the earliest.
+CREATE cycle. A bit set while 8 tags were free is cleared at the end of the
+second cycle after the CREATE, which is before the new SQ can reach P3.
 
 DELETE and CREATE of an enabled SQ
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -652,7 +654,7 @@ directed cases below, and takes about 15 seconds after the build.
    * - round robin, 129 busy SQs, burst 1
      - 23 to 24 commands each in 6000 cycles
    * - weighted 6:3:1 (weights 5, 2, 0)
-     - shares 0.600, 0.300, 0.100 of 8267 commands, no class past its turn
+     - shares 0.600, 0.300, 0.100 of 8353 commands, no class past its turn
        while another waited
    * - admin and urgent ahead of the weighted classes
      - no weighted admission while one waited
