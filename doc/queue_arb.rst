@@ -589,11 +589,24 @@ setup slack.
      - +115.8
      - ``arb_fetch_admit_valid`` through the count stage drops to
        ``group_state_q``, 35 levels
-   * - state RAMs, release counted at DELETE (as shipped)
+   * - state RAMs, release counted at DELETE
      - 129 queues, 64 groups
      - area
      - +135.4
      - the same path, 33 levels (136,368 cells)
+   * - state RAMs, release counted at DELETE
+     - 9 queues, 64 tags, 8 groups
+     - speed
+     - +86.3
+     - CQ size RAM read address to ``cq_level_q``, 42 levels (17,764
+       cells). ``arb_fetch_admit_valid`` to ``group_state_q`` +689.1
+   * - owed SQs, pick dropped at DELETE and CREATE (as shipped)
+     - 9 queues, 64 tags, 8 groups
+     - speed
+     - +137.1
+     - the same path, 34 levels (17,969 cells).
+       ``arb_fetch_admit_valid`` to ``group_state_q`` +716.9,
+       ``ctrl_all_qcfg`` to ``group_state_q`` +719.2
 
 The first four rows were measured with every pointer and count in flops.
 At release size the speed script then spent over 1.5 hours in ABC on
@@ -603,6 +616,13 @@ twenty 129-way read ports and per-queue write selects. We therefore looked
 for the failing paths at 33 queues with the speed script and checked the
 release size with the single-pass area script, which maps to slower logic
 than the speed script.
+
+The last two rows are at the layout sizes of ``syn/asap7/pnr_params.txt``
+(``syn/run_flow.sh unit okn_queue_arb pnr``). The owed SQs and the pick
+drop have not been synthesized at release sizes. A first version that
+cleared the owed bits straight from the pool sign had
+``arb_fetch_admit_valid`` to ``group_state_q`` at +643.5, so the sign is
+now registered first.
 
 With the state RAMs the unit is 264,187 cells at release sizes, against
 179,780 before, because every RAM copy is below the macro threshold and is
