@@ -237,8 +237,8 @@ module okn_tb_fw
     mbx_busy = 1'b1;
   endtask
 
-  task automatic mbx_write_unlocked(input logic [15:0] addr, input logic [31:0] data,
-                                    input int gap, output logic [1:0] resp);
+  task automatic mbx_write_unlocked(input logic [15:0] addr, input logic [31:0] data, input int gap,
+                                    output logic [1:0] resp);
     int aw_wait;
     int w_wait;
     bit aw_done;
@@ -280,8 +280,8 @@ module okn_tb_fw
     resp = mbx_fw_bresp;
   endtask
 
-  task automatic mbx_read_unlocked(input logic [15:0] addr, input int gap,
-                                   output logic [31:0] data, output logic [1:0] resp);
+  task automatic mbx_read_unlocked(input logic [15:0] addr, input int gap, output logic [31:0] data,
+                                   output logic [1:0] resp);
     repeat (rand_range(0, gap)) @(posedge clk);
     fw_mbx_arvalid <= 1'b1;
     fw_mbx_ar.addr <= addr;
@@ -630,8 +630,7 @@ module okn_tb_fw
       if (resp == AXI_RESP_OKAY && value[31]) slots_held++;
       mbx_busy = 1'b0;
 
-      if (resp != AXI_RESP_OKAY)
-        okn_tb_top.tb_error($sformatf("SLOT_ALLOC answered %0d", resp));
+      if (resp != AXI_RESP_OKAY) okn_tb_top.tb_error($sformatf("SLOT_ALLOC answered %0d", resp));
       if (resp == AXI_RESP_OKAY && value[31]) begin
         slot = int'(value[4:0]);
         last_slot = slot;
@@ -654,16 +653,14 @@ module okn_tb_fw
       if (at_limit) begin
         alloc_zero_at_limit++;
       end else if (alloc_strict && job.epoch == reset_epoch) begin
-        okn_tb_top.tb_error($sformatf(
-                            "SLOT_ALLOC read zero with %0d held, below FW_SLOT_LIMIT %0d",
-                            slots_held,
-                            slot_limit
-                            ));
+        okn_tb_top.tb_error(
+            $sformatf(
+            "SLOT_ALLOC read zero with %0d held, below FW_SLOT_LIMIT %0d", slots_held, slot_limit));
         return;
       end
       if (cycle - start > longint'(task_timeout)) begin
-        okn_tb_top.tb_error($sformatf("no slot for tag %0d within %0d cycles", job.tag,
-                                      task_timeout));
+        okn_tb_top.tb_error($sformatf("no slot for tag %0d within %0d cycles", job.tag, task_timeout
+                            ));
         return;
       end
       repeat (rand_range(1, alloc_retry)) @(posedge clk);
@@ -680,10 +677,10 @@ module okn_tb_fw
       okn_tb_top.tb_error($sformatf("SLOT_FREE of slot %0d answered %0d", slot, resp));
   endtask
 
-  task automatic fill_slot(input int index, input data_job_t job, input int slot,
-                           input int offset, input int length, output bit ok);
-    logic [1:0] resp;
-    bit [31:0] value;
+  task automatic fill_slot(input int index, input data_job_t job, input int slot, input int offset,
+                           input int length, output bit ok);
+    logic [ 1:0] resp;
+    bit   [31:0] value;
     ok = 1'b1;
     worker_data[index].delete();
     for (int row = 0; 64 * row < length; row++) begin
@@ -700,12 +697,9 @@ module okn_tb_fw
           data_busy = 1'b0;
           ok = 1'b0;
           if (job.epoch == reset_epoch)
-            okn_tb_top.tb_error($sformatf(
-                                "SLOT_DATA write to held slot %0d row %0d answered %0d",
-                                slot,
-                                row,
-                                resp
-                                ));
+            okn_tb_top.tb_error(
+                $sformatf("SLOT_DATA write to held slot %0d row %0d answered %0d", slot, row, resp
+                ));
           return;
         end
         worker_data[index].push_back(value);
@@ -746,33 +740,30 @@ module okn_tb_fw
       okn_tb_top.u_ref.ref_task_posted(job.tag, job.cid, slot, job.to_host, job.xfer, offset,
                                        length, job.prp1, job.prp2, slot_dwords);
     end
-    mbx_busy  = 1'b0;
+    mbx_busy = 1'b0;
     data_busy = 1'b0;
     ok = resp == AXI_RESP_OKAY;
     if (!ok && job.epoch == reset_epoch)
-      okn_tb_top.tb_error($sformatf(
-                          "TASK_POST of tag %0d slot %0d offset %0d refused", job.tag, slot, offset
-                          ));
+      okn_tb_top.tb_error(
+          $sformatf("TASK_POST of tag %0d slot %0d offset %0d refused", job.tag, slot, offset));
   endtask
 
-  task automatic task_wait(input data_job_t job, input int slot, output int result,
-                           output bit ok);
+  task automatic task_wait(input data_job_t job, input int slot, output int result, output bit ok);
     task_done_t done;
     longint unsigned start;
     ok = 1'b0;
     result = -1;
     start = cycle;
     forever begin
-      if (done_by_tag.exists(job.tag) && done_by_tag[job.tag].size() != 0 &&
-          done_by_tag[job.tag][0].due <= cycle)
+      if (done_by_tag.exists(
+              job.tag
+          ) && done_by_tag[job.tag].size() != 0 && done_by_tag[job.tag][0].due <= cycle)
         break;
       if (cycle - start > longint'(task_timeout)) begin
-        okn_tb_top.tb_error($sformatf(
-                            "no task done event for tag %0d slot %0d within %0d cycles",
-                            job.tag,
-                            slot,
-                            task_timeout
-                            ));
+        okn_tb_top.tb_error(
+            $sformatf(
+            "no task done event for tag %0d slot %0d within %0d cycles", job.tag, slot, task_timeout
+            ));
         return;
       end
       @(posedge clk);
@@ -789,14 +780,12 @@ module okn_tb_fw
                           job.to_host
                           ));
     if (result == TASK_RESULT_DISCARDED && job.epoch == reset_epoch)
-      okn_tb_top.tb_error($sformatf("task of tag %0d discarded with no controller reset",
-                                    job.tag));
+      okn_tb_top.tb_error($sformatf("task of tag %0d discarded with no controller reset", job.tag));
     ok = job.epoch == reset_epoch && result != TASK_RESULT_DISCARDED;
   endtask
 
   // Host-to-device data is read back through the window and compared with the model's bytes.
-  task automatic check_slot(input data_job_t job, input int slot, input int length,
-                            output bit ok);
+  task automatic check_slot(input data_job_t job, input int slot, input int length, output bit ok);
     logic [1:0] resp;
     logic [31:0] value;
     bit [31:0] expected;
@@ -817,12 +806,8 @@ module okn_tb_fw
           data_busy = 1'b0;
           ok = 1'b0;
           if (job.epoch == reset_epoch)
-            okn_tb_top.tb_error($sformatf(
-                                "SLOT_DATA read of held slot %0d row %0d answered %0d",
-                                slot,
-                                row,
-                                resp
-                                ));
+            okn_tb_top.tb_error(
+                $sformatf("SLOT_DATA read of held slot %0d row %0d answered %0d", slot, row, resp));
           return;
         end
         expected = okn_tb_top.u_ref.ref_task_slot_dword(job.tag, 16 * row + k);
@@ -1008,21 +993,23 @@ module okn_tb_fw
       end
       if (armed) begin
         while (okn_tb_top.nvme_ftl_abort_req && cycle - start < longint'(task_timeout))
-          @(posedge clk);
+        @(posedge clk);
         fall = cycle;
         if (okn_tb_top.nvme_ftl_abort_req)
-          okn_tb_top.tb_error($sformatf(
-                              "the FTL abort request stayed high %0d cycles after the acknowledge",
-                              task_timeout
-                              ));
+          okn_tb_top.tb_error(
+              $sformatf(
+              "the FTL abort request stayed high %0d cycles after the acknowledge", task_timeout));
         else mbx_read_unlocked(MBX_SLOT_DATA, 0, data, resp);
       end
     join
     reset_ack_owed = 1'b0;
     acks_sent++;
     if (armed)
-      $display("FW RESET abort request fell %0d cycles after the acknowledge write began, B at %0d",
-               fall - start, ack_done - start);
+      $display(
+          "FW RESET abort request fell %0d cycles after the acknowledge write began, B at %0d",
+          fall - start,
+          ack_done - start
+      );
     mbx_busy  = 1'b0;
     data_busy = 1'b0;
   endtask
