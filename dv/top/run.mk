@@ -40,7 +40,7 @@ TB_INCS := dv/tb/okn_tb_tests.sv dv/tb/okn_tb_tests_model.sv dv/tb/okn_tb_tests_
 TB_SRCS := dv/tb/okn_ref_model.sv dv/tb/okn_tb_host_mem.sv dv/tb/okn_tb_host_drv.sv \
 	dv/tb/okn_tb_ftl.sv dv/tb/okn_tb_fw.sv dv/tb/okn_tb_top.sv
 
-TOP_FLAGS := --binary --timing --assert -j 0 --x-initial unique --x-assign unique -Wno-fatal \
+TOP_FLAGS := --binary --timing --assert -j $(JOBS) --x-initial unique --x-assign unique -Wno-fatal \
 	--timescale 1ns/1ps -Idv/tb
 
 # An assertion failure is counted and reported, and the run goes on to the test's own verdict.
