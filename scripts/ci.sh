@@ -49,8 +49,8 @@ bash dv/formal/run_formal.sh 2>&1 | tee "$build/ci_formal.log"
 tally "$build/ci_formal.log"
 stage_time formal
 
-# The coverage stage reads the top-level build and runs of the test stage instead of repeating them.
-if COV_TOP_FROM_TESTS=1 bash scripts/coverage.sh 2>&1 | tee "$build/ci_coverage.log" | grep -q '^COVERAGE PASS'; then
+# The coverage stage reads the top-level and unit builds and runs of the test stage instead of repeating them.
+if COV_FROM_TESTS=1 bash scripts/coverage.sh 2>&1 | tee "$build/ci_coverage.log" | grep -q '^COVERAGE PASS'; then
   total_pass=$((total_pass + 1))
 else
   total_fail=$((total_fail + 1))

@@ -8,21 +8,18 @@ case "$build" in /*) ;; *) build="$root/$build" ;; esac
 out="$build/coverage"
 seed="${SEED:-1}"
 jobs="${COV_JOBS:-$(nproc)}"
-from_tests="${COV_TOP_FROM_TESTS:-0}"
+from_tests="${COV_FROM_TESTS:-0}"
 test_timeout="${COV_TEST_TIMEOUT:-1200}"
 line_goal=90
 branch_goal=90
 exclusions=dv/coverage/exclusions.txt
 cover_points=dv/coverage/cover_points.txt
 cov_flags="--coverage-line --coverage-user"
-# Unit builds also count toggles, for cover points on single signals. The top level does not,
-# because toggle counting over its release-size arrays would slow every test severalfold.
-unit_cov_flags="$cov_flags --coverage-toggle"
 mkdir -p "$out/dat" "$out/unit" "$out/top"
 
 # Read a variable of a makefile as make sees it.
 make_var() {
-  make --no-print-directory -f "$1" --eval "print-var: ; @echo \$($2)" print-var
+  make --no-print-directory -f "$1" "${@:3}" --eval "print-var: ; @echo \$($2)" print-var
 }
 
 # Builds and runs every test. COV_REPORT_ONLY=1 skips this and reports the last run's data again,
@@ -30,9 +27,10 @@ make_var() {
 collect() {
   # TOP-LEVEL BUILD
   # The top level is built by its own makefile into our folder, so the flags and sources stay those of make test.
-  # With COV_TOP_FROM_TESTS=1 the build and the runs of scripts/run_tests.sh in the same folder are used.
+  # With COV_FROM_TESTS=1 the builds and runs of scripts/run_tests.sh in the same folder are used,
+  # for the top level and the unit suites alike.
   top_mk=dv/top/run.mk
-  top_flags="$(make_var $top_mk TOP_FLAGS) $cov_flags"
+  top_flags="$(make_var $top_mk TOP_FLAGS JOBS="$jobs") $cov_flags"
   run_flags=$(make_var $top_mk RUN_FLAGS)
   top_tests=$(make_var $top_mk TOP_TESTS)
   top_bin="$out/top/obj/Vokn_tb_top"
@@ -44,37 +42,28 @@ collect() {
   fi
 
   # UNIT SUITES
-  # Each suite runs from its makefile's own commands, with coverage flags added to every Verilator
-  # call and a coverage file named after each simulation binary with a random number added, because
-  # a binary run in a shell loop would otherwise overwrite its own data. A makefile without a run
-  # target is taken through its first phony target.
+  # reg_arb is left out: its rate runs take millions of cycles at release sizes, which coverage
+  # counting would slow severalfold, and both of its units have suites of their own.
+  # scripts/run_tests.sh runs the same list.
   unit_suite() {
     local mk="$1"
     local name
     name=$(basename "$(dirname "$mk")")
     local dir="$out/unit/$name"
-    local target=run
-    grep -qE '^run:' "$mk" || target=$(sed -nE 's/^\.PHONY:[[:space:]]*([^[:space:]]+).*/\1/p' "$mk" | head -n 1)
-    rm -rf "$dir"
-    mkdir -p "$dir"
-    # QUEUE_ARB_BUILD is the queue arbiter makefile's name for its build folder.
-    make --no-print-directory -n -f "$mk" BUILD="$dir" QUEUE_ARB_BUILD="$dir/queue_arb" "$target" \
-      >"$dir/commands.raw" 2>"$dir/commands.err"
-    if [ ! -s "$dir/commands.raw" ]; then
-      echo "TEST FAIL cov_unit_$name: no commands from $mk $target"
-      return
+    if [ "$from_tests" != 1 ]; then
+      rm -rf "$dir"
+      mkdir -p "$dir"
+      bash scripts/unit_coverage.sh "$mk" "$dir" >"$dir/run.log" 2>&1
     fi
-    sed -E -e "s/^([[:space:]]*)verilator /\1verilator $unit_cov_flags /" \
-      -e 's#^([[:space:]]*)([^[:space:]]+)( .*)?\+verilator\+rand\+reset\+2#\1\2\3+verilator+rand+reset+2 +verilator+coverage+file+\2.$RANDOM$RANDOM.cov.dat#' \
-      "$dir/commands.raw" >"$dir/commands.sh"
-    bash "$dir/commands.sh" >"$dir/run.log" 2>&1
-    grep -E '^TEST (PASS|FAIL) ' "$dir/run.log" || echo "TEST FAIL cov_unit_$name: no verdict, see $dir/run.log"
-    [ -n "$(find "$dir" -name '*.cov.dat')" ] || echo "COVERAGE DATA MISSING unit_$name"
+    if [ ! -f "$dir/run.log" ]; then
+      echo "TEST FAIL cov_unit_$name: no run log in $dir"
+    else
+      grep -E '^TEST (PASS|FAIL) ' "$dir/run.log" || echo "TEST FAIL cov_unit_$name: no verdict, see $dir/run.log"
+    fi
+    [ -n "$(find "$dir" -name '*.cov.dat' 2>/dev/null)" ] || echo "COVERAGE DATA MISSING unit_$name"
   }
   export -f unit_suite
-  export out unit_cov_flags
-  # reg_arb is left out: its rate runs take millions of cycles at release sizes, which coverage
-  # counting would slow severalfold, and both of its units have suites of their own.
+  export out from_tests
   ls dv/unit/*/run.mk | grep -v '^dv/unit/reg_arb/' |
     xargs -P "$jobs" -I{} bash -c 'unit_suite {}' >"$out/unit/verdicts.txt" &
   unit_runs=$!

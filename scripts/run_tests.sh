@@ -21,25 +21,36 @@ if [ "${#suites[@]}" -eq 0 ]; then
 fi
 
 make_var() {
-  make --no-print-directory -f "$1" --eval "print-var: ; @echo \$($2)" print-var
+  make --no-print-directory -f "$1" "${@:3}" --eval "print-var: ; @echo \$($2)" print-var
 }
+
+jobs="${TEST_JOBS:-$(nproc)}"
 
 # TOP-LEVEL BUILD
 # The top level is built once with line coverage, into the folder that scripts/coverage.sh reads,
 # and every test writes its own coverage file there. CI then runs these tests once for both stages.
 # Coverage counting slows the runs, so the test time-out is doubled.
 case "$build" in /*) build_abs="$build" ;; *) build_abs="$PWD/$build" ;; esac
-top_build="$build_abs/coverage"
+cov_out="$build_abs/coverage"
+top_build="$cov_out"
 mkdir -p "$top_build/dat"
 rm -f "$top_build"/dat/top_*.dat
-top_flags="$(make_var dv/top/run.mk TOP_FLAGS) --coverage-line --coverage-user"
-top_flags="${top_flags/-j 0/-j ${BUILD_JOBS:-0}}"
+top_flags="$(make_var dv/top/run.mk TOP_FLAGS JOBS="$jobs") --coverage-line --coverage-user"
 top_args=(BUILD="$top_build" TOP_FLAGS="$top_flags"
   RUN_FLAGS="$(make_var dv/top/run.mk RUN_FLAGS) +verilator+coverage+file+$top_build/dat/top_\$*.dat"
   TEST_TIMEOUT="$((2 * $(make_var dv/top/run.mk TEST_TIMEOUT)))")
 
+# UNIT SUITES
+# The unit suites that scripts/coverage.sh measures are built with coverage here, into its folder,
+# so that CI builds and runs them once for both stages. reg_arb and the formal twins are not measured.
+covered_suite() {
+  case "$1" in dv/unit/reg_arb/*) return 1 ;; dv/unit/*) return 0 ;; esac
+  return 1
+}
+rm -rf "$cov_out/unit"
+mkdir -p "$cov_out/unit"
+
 # Suites run side by side, the top level first because its build is the longest.
-jobs="${TEST_JOBS:-$(nproc)}"
 run_suite() {
   local mk="$1"
   local name
@@ -58,6 +69,12 @@ run_suite() {
         seeds >>"$slog" 2>&1 || rc=1
     fi
     echo $rc >"$build/test/$name.rc"
+    return
+  elif covered_suite "$mk"; then
+    mkdir -p "$cov_out/unit/$name"
+    bash scripts/unit_coverage.sh "$mk" "$cov_out/unit/$name" >"$cov_out/unit/$name/run.log" 2>&1
+    echo $? >"$build/test/$name.rc"
+    cp "$cov_out/unit/$name/run.log" "$slog"
     return
   else
     make --no-print-directory -f "$mk" BUILD="$build" run >"$slog" 2>&1
