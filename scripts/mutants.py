@@ -155,13 +155,14 @@ def run_one(row, build):
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
-    suite = row["test"]
+    # The test column names a unit suite, or one make target of it as suite/target.
+    suite, _, target = row["test"].partition("/")
     # The suite is stopped at its first unexpected failure, since one failing test kills the mutant.
     known = known_failures()
     output = []
     killed_early = False
     process = subprocess.Popen(["make", "--no-print-directory", "-f", f"dv/unit/{suite}/run.mk",
-                                f"BUILD={os.path.join(work, 'build')}", "run"],
+                                f"BUILD={os.path.join(work, 'build')}", target or "run"],
                                cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                start_new_session=True)
     timed_out = threading.Event()
@@ -196,6 +197,21 @@ def run_one(row, build):
     return row["id"], "SURVIVED", "every test passed"
 
 
+def prove_or_run(row, build):
+    """A row with an eqy script is proved first, because a proved mutant cannot be killed."""
+    mutant = row["id"]
+    if os.path.exists(os.path.join(ROOT, "dv/mutants/eqy", mutant + ".eqy")):
+        proof = subprocess.run(["bash", os.path.join(ROOT, "dv/mutants/eqy/run_eqy.sh"), mutant],
+                               cwd=ROOT, capture_output=True, text=True)
+        if f"EQY PASS {mutant}" in proof.stdout:
+            return mutant, "EQUIVALENT", "proved equivalent by eqy"
+        mutant, verdict, reason = run_one(row, build)
+        if verdict == "SURVIVED":
+            reason += ", and eqy did not prove it equivalent"
+        return mutant, verdict, reason
+    return run_one(row, build)
+
+
 def run(args):
     build = os.environ.get("BUILD", os.path.join(ROOT, "build"))
     rows = read_table()
@@ -216,14 +232,12 @@ def run(args):
         return 1
     skipped = len(rows) - len(active)
     passed = failed = 0
+    # Proofs go first, as they are the longest jobs.
+    def proved_first(row):
+        return not os.path.exists(os.path.join(ROOT, "dv/mutants/eqy", row["id"] + ".eqy"))
+    active.sort(key=proved_first)
     with ThreadPoolExecutor(max_workers=int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 2))) as pool:
-        for mutant, verdict, reason in pool.map(lambda row: run_one(row, build), active):
-            if verdict == "SURVIVED" and os.path.exists(os.path.join(ROOT, "dv/mutants/eqy", mutant + ".eqy")):
-                proof = subprocess.run(["bash", os.path.join(ROOT, "dv/mutants/eqy/run_eqy.sh"), mutant],
-                                       cwd=ROOT, capture_output=True, text=True)
-                if f"EQY PASS {mutant}" in proof.stdout:
-                    verdict = "EQUIVALENT"
-                    reason = "proved equivalent by eqy"
+        for mutant, verdict, reason in pool.map(lambda row: prove_or_run(row, build), active):
             if verdict in ("KILLED", "EQUIVALENT"):
                 passed += 1
             elif verdict == "SURVIVED" and mutant in waived:

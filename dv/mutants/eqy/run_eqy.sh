@@ -48,7 +48,7 @@ PY
     continue
   fi
 
-  (cd "$work" && eqy -f -j "$(nproc)" -d run "$root/dv/mutants/eqy/$id.eqy" >eqy.log 2>&1)
+  (cd "$work" && eqy -f -j "${EQY_JOBS:-$(nproc)}" -d run "$root/dv/mutants/eqy/$id.eqy" >eqy.log 2>&1)
   if [ -f "$work/run/PASS" ]; then
     echo "EQY PASS $id"
   else
