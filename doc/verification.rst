@@ -1564,12 +1564,15 @@ The script builds the top-level testbench through the rule in
 ``dv/top/run.mk`` with the coverage flags added, into
 ``$BUILD/coverage/top``, and runs every top-level test once on seed 1, each
 writing its own coverage file. ``make test`` builds and runs the top level
-the same way into the same folder, so in CI the coverage stage sets
-``COV_TOP_FROM_TESTS=1`` and takes the binary, the logs and the coverage
-files of the test stage instead of building and running them again. Every unit suite runs from the commands of
-its own makefile with the same flags plus ``--coverage-toggle``. Toggle
-counting is left out of the top level because it slows the release-size
-build severalfold. The files are merged with ``verilator_coverage`` and
+the same way into the same folder. It also runs every unit suite but
+``reg_arb`` with coverage, through ``scripts/unit_coverage.sh``, into
+``$BUILD/coverage/unit``. In CI the coverage stage sets ``COV_FROM_TESTS=1``
+and takes the builds, logs and coverage files of the test stage instead of
+making them again. A unit suite runs from the commands of its own makefile
+with the same flags plus ``--coverage-toggle``. Each recipe line runs in a
+shell of its own and the first one that fails ends the suite, as under
+make. Toggle counting is left out of the top level because it slows the
+release-size build severalfold. The files are merged with ``verilator_coverage`` and
 written as lcov data (``merged.info``). Points are counted per source line,
 so a branch in ``okn_fifo`` is hit when any instance or parameter set of it
 takes the branch.
@@ -1598,9 +1601,9 @@ testbenches are left out.
    * - ``COV_REPORT_ONLY``
      - 0
      - 1 merges and reports the data already on disk
-   * - ``COV_TOP_FROM_TESTS``
+   * - ``COV_FROM_TESTS``
      - 0
-     - 1 takes the top-level build, logs and data of ``make test``
+     - 1 takes the top-level and unit builds, logs and data of ``make test``
 
 The run ends with ``COVERAGE PASS`` when lines and branches are each at
 least 90% over all files, every cover point is hit and every test run wrote
@@ -1696,14 +1699,21 @@ Mutants
 -------
 
 The 30 one-line faults live in ``dv/mutants/mutants.tsv`` as old text, new
-text and the unit suite that must catch them. ``python3 scripts/mutants.py
-run`` copies the tree for each row into ``$BUILD/mutants/<id>``, applies the
-row and runs the suite there. A mutant is killed by the first failing test
-that is not in ``dv/known_issues.txt``, or by an assertion, and the suite is
-stopped at that point, as the rest of it cannot change the verdict. A
-survivor with an eqy script under ``dv/mutants/eqy`` is checked for
-equivalence, and a suite that runs past 900 seconds counts as a survivor.
-``MUTANT_JOBS`` mutants run side by side, ``nproc`` by default.
+text and the test that must catch them. The test is a unit suite (``cpl``),
+or one make target of its makefile (``front/fw_mailbox_run``) where the
+suite holds several testbenches and the one that kills the mutant is not
+first. ``python3 scripts/mutants.py run`` copies the tree for each row into
+``$BUILD/mutants/<id>``, applies the row and runs the test there. A mutant
+is killed by the first failing test that is not in ``dv/known_issues.txt``,
+or by an assertion, and the suite is stopped at that point, as the rest of
+it cannot change the verdict. A suite that runs past 900 seconds counts as
+a survivor.
+
+A row with an eqy script under ``dv/mutants/eqy`` is proved first, and its
+test runs only when the proof fails, because a mutant proved equivalent
+cannot be killed. The proofs are the longest mutant jobs and start first.
+``MUTANT_JOBS`` mutants and proofs run side by side, ``nproc`` by default,
+and ``EQY_JOBS`` sets the jobs of each proof.
 
 Builds are not shared between mutants, because every mutant changes the
 RTL that its build compiles.
@@ -1723,56 +1733,128 @@ sizes its parallel jobs from ``nproc``.
    * - lint
      - Verilator ``-Wall`` and slang, with and without the checkers
    * - test
-     - every unit suite, the formal twins, and the top-level tests on the
-       binary built with line coverage
+     - every unit suite (all but ``reg_arb`` built with coverage), the
+       formal twins, and the top-level tests on the binary built with line
+       coverage
    * - elab
      - Yosys elaboration checks
    * - mutants
-     - every row of the mutant table against its suite
+     - every row of the mutant table, proved by eqy or run against its test
    * - formal
      - every SymbiYosys task
    * - coverage
-     - the unit suites again with toggle coverage, then the merge and the
-       report over the top-level data of the test stage
+     - the merge and the report over the data of the test stage
 
-The top-level binary is the longest single step, and most of its build is
-one generated C++ file that compiles on one core. Sharing it between the
-test and coverage stages removes one such build and one run of the 40
-tests. The regulator runs of ``dv/unit/reg_arb`` take 100,000 commands per
-contract and are the longest unit suite.
+The top-level binary is the longest single build. Verilator splits its C++
+into as many files as it has build jobs (``JOBS`` of ``dv/top/run.mk``),
+and the largest of them compiles on one core. The test stage builds the top
+level once with line coverage, and every unit suite but ``reg_arb`` with
+coverage, so the coverage stage only merges and reports. A mutant runs
+against the testbench of its suite that kills it, and a mutant with an eqy
+script is proved instead of simulated.
 
-Measured on the shared eight-core machine with three jobs and a load of 30
-to 57, in pieces, since a whole CI run was not made:
+We measured CPU time (user plus system) piece by piece with
+``/usr/bin/time``, on the shared eight-core machine at a load of 30 to 40,
+with two or three jobs. A whole CI run was not made after the change. The
+simulation CPU of the top-level tests and of ``reg_arb`` is Verilator's own
+report in the logs of the last whole CI run, and the eqy figures are eqy's
+own summary.
 
-.. list-table::
+.. list-table:: CPU time of the CI pieces
    :header-rows: 1
 
    * - Piece
-     - Wall
-     - CPU
-   * - top-level build with line coverage, as ``make test`` runs it
-     - 37 min
-     - 12.4 min
-   * - the 40 top-level tests on that build
-     - 19 min
-     - 6.1 min
-   * - ``make formal``, ten tasks, ``cpl_order_cover`` stopped at the
-       former limit of 900 seconds
-     - 26 min
-     - 7.2 min
-   * - ``cpl_order_cover`` again, alone
-     - 4.1 min
-     - 1.5 min
-   * - coverage stage on the test stage's top level (unit suites with
-       toggle coverage, merge, report)
-     - 31 min
-     - 24 min
-   * - ``make lint``
-     - 1.3 min
+     - CPU before
+     - CPU after
+     - Measured by
+   * - top-level build with line coverage, ``JOBS=2``
+     - 15.4 min
+     - 15.4 min
+     - ``make -f dv/top/run.mk build``
+   * - top-level tests, seeds 1 to 3
+     - 60.9 min
+     - 60.9 min
+     - CI logs of ``make test``
+   * - longest top-level tests (``fw_slot_limit_ftl``,
+       ``single_queue_contract``, ``fw_slot_limit_tasks``,
+       ``fw_log_page_list``), each seed
+     - 118, 114, 106 and 81 s
+     - same
+     - CI logs of ``make test``
+   * - ``reg_arb`` simulations
+     - 9.5 min
+     - 9.5 min
+     - CI logs of ``make test``
+   * - unit suites without coverage, test stage
+     - 18.1 min for the nine in the table below
+     - none
+     - ``make -f dv/unit/NAME/run.mk run``
+   * - unit suites with coverage, coverage stage before and test stage
+       after
+     - 15.5 min for the five in the table below
+     - same
+     - ``scripts/unit_coverage.sh``
+   * - eqy proofs of M12, M19, M24 and M29
+     - 41.8 min
+     - 41.1 min
+     - ``make mutants``
+   * - whole mutant stage, ``MUTANT_JOBS=3``, 26 killed and 4 proved
+       equivalent
+     - not measured
+     - 78.9 min
+     - ``make mutants``
+   * - coverage stage on the data of the test stage
+     - not measured
+     - 0.5 min
+     - ``make coverage``
+
+.. list-table:: CPU time of single unit suites
+   :header-rows: 1
+
+   * - Suite
+     - Without coverage
+     - With coverage
+   * - ``axi_mux``
+     - 0.7 min
+     - 1.6 min
+   * - ``common``
      - 0.3 min
-   * - ``make elab``
-     - 3.1 min
-     - 1.0 min
-   * - one mutant (``M03``, intr suite)
-     - 1.4 min
+     - 0.5 min
+   * - ``cpl``
+     - 1.6 min
+     - 2.6 min
+   * - ``data_mover``
+     - 4.9 min
+     - 6.4 min
+   * - ``fetch_parse``
+     - 2.4 min
+     - 4.4 min
+   * - ``front``
+     - 5.4 min
+     - not measured
+   * - ``gcra``
+     - 0.4 min
+     - not measured
+   * - ``intr``
      - 0.9 min
+     - not measured
+   * - ``prp``
+     - 1.5 min
+     - not measured
+
+The suites not in this table (``queue_arb``, ``regulator``, ``stage_buf``,
+``reg_arb``) and the formal twins were not measured. In the five suites
+measured both ways, building and running once with coverage instead of
+twice saves 9.9 min of CPU time, which is the plain run. Most of every
+unit figure is the C++ compile, because the simulations are short.
+
+Before the change the suites of the four proved mutants were also run in
+full ahead of their proofs. M08 and M32 built the read port testbench
+before their own, M25 and M26 the ``bar_regs`` one, and M27 and M28 both
+``bar_regs`` and ``ctrl_fsm``.
+
+The pieces measured after the change add up to 181 min of CPU time, so a
+CI run needs at least 90 minutes on a 2-core machine before lint, elab,
+formal, the ``reg_arb`` build, the formal twins and the unmeasured unit
+suites are added. The top-level build also holds one core alone for most
+of its length.

@@ -236,11 +236,17 @@ missing feature is listed here with its reason.
   cycle to the doorbell path, whose idle latency is at its limit.
 - `.ci/run` took 47 minutes on the 8-core machine (lint 20 s, test 16.5 min,
   elab 39 s, mutants 18 min, formal 3 min, coverage 9 min), against an aim
-  of half an hour. Unit layouts and other engineers' builds ran beside it
-  for part of the run. The coverage stage reuses the top-level build and
-  runs of the test stage, and the regulator rate cases run on 20,000
-  commands in CI and on 101,000 in `make rate`. A 2-core machine has not
-  been tried.
+  of half an hour, before the unit suites were shared between the test and
+  coverage stages and the mutant proofs were moved ahead of their suites.
+  It has not been run whole since. Measured in pieces, the top-level build
+  takes 15.4 min of CPU time (`make -f dv/top/run.mk build`), the
+  top-level tests on seeds 1 to 3 take 60.9 min (`make test`) and the
+  mutant stage 78.9 min, 41.1 of it in eqy (`make mutants`). With the unit
+  suites measured so far, a CI run needs at least 90 minutes on a 2-core
+  machine, and lint, elab, formal and some unit suites come on top. The
+  figures are in the Continuous integration section of the verification
+  note. The regulator rate cases run on 20,000 commands in CI and on
+  101,000 in `make rate`.
 - Verilator counts branches inside procedural blocks only, and the top-level
   coverage build has no toggle coverage. Expression and FSM coverage are not
   measured.
