@@ -494,7 +494,7 @@ Mailbox registers
      - Q_CMD
      - WO
      - [1:0] operation (0 create, 1 delete, 2 stop, 3 start), [8] 1 for a
-       CQ, 0 for an SQ
+       CQ, 0 for an SQ; SLVERR for a refused SQ CREATE (see Queues)
    * - 0x068
      - Q_INFLIGHT
      - RO
@@ -622,7 +622,7 @@ Queues
   Every admin and urgent SQ holds back eight command tags of its own, and
   the other SQs share the rest. The commands in flight never exceed
   ``NUM_CMD_TAGS``. The tag count also stays exact when firmware gets the
-  order above wrong, with the one exception given after the list:
+  order above wrong:
 
   - A DELETE of an SQ with commands in flight removes it at once. No entry
     is admitted after the cycle in which the DELETE reaches the queue
@@ -630,19 +630,24 @@ Queues
     commands admitted up to then complete on their CQ as usual, and each
     returns its tag to the shared tags when it completes. The own tags
     that the SQ does not use return at the DELETE.
-  - A CREATE of an SQ that is enabled and idle (stopped, Q_INFLIGHT zero)
-    replaces it, as a DELETE followed by a CREATE would. The new base,
-    size, priority, group and CQ apply, the pointers start at zero, the old
-    own tags return and the new SQ holds eight if it is urgent.
+  - A CREATE of an SQ that is idle replaces it, as a DELETE followed by a
+    CREATE would. The new base, size, priority, group and CQ apply, the
+    pointers and Q_INFLIGHT start at zero, the old own tags return and the
+    new SQ holds eight if it is urgent.
+  - A CREATE of an SQ that is not idle is refused. The Q_CMD write is
+    answered SLVERR and nothing changes in any unit.
   - A DELETE of an SQ that is not enabled changes nothing.
 
-  The exception is a CREATE of an SQ that is not idle, whether it is
-  enabled or was deleted with commands in flight. Entries admitted and not
-  yet read are dropped without returning their command tags and CQ
-  entries. A read still in progress completes under the new SQ, on the new
-  CQ, with no room reserved there. Q_INFLIGHT of the new SQ counts its own
-  commands less the old commands released after the CREATE, in 11 bits.
-  Firmware therefore creates an SQ only when it is idle.
+  An SQ is idle when it is not enabled, or enabled and stopped, and its
+  Q_INFLIGHT reads zero. An enabled SQ that is not stopped is never idle,
+  whatever its count, because it can be admitted in any cycle. A stopped
+  or deleted SQ gets no new admission, so its count can only fall, and
+  a Q_INFLIGHT read of zero stays true. A CREATE of a stopped or deleted
+  SQ is therefore taken whenever a Q_INFLIGHT read of that SQ answered
+  before the Q_CMD write began has read zero. Without such a read, a
+  release in the last few cycles before the Q_CMD write may not be seen,
+  and the CREATE is refused. Firmware then writes Q_CMD again. A refused
+  CREATE is answered as late as an accepted one.
 
 Firmware completions
   Firmware completes a forwarded command by writing CPL_DW0 and then
@@ -1036,10 +1041,13 @@ Where requests meet
    * - firmware's DELETE of an SQ and an admission of it in one cycle
      - the admission output in that cycle goes ahead, its commands
        complete and return their tags; no admission is made later
-   * - firmware's CREATE of an enabled SQ and an admission of it in one
-       cycle
-     - the new SQ starts with no entries; the admitted entries are dropped
-       with their tags (see Queues)
+   * - firmware's CREATE of an SQ that is enabled and not stopped, and an
+       admission of it in any cycle
+     - the CREATE is refused with SLVERR and the admission goes ahead
+   * - firmware's CREATE of a stopped or deleted SQ and the release of its
+       last command in flight
+     - the CREATE is taken if a Q_INFLIGHT read answered before the Q_CMD
+       write began saw the release, and may be refused otherwise
    * - a tag release of an urgent or admin SQ and its DELETE in one cycle
      - the tag is returned with the own tags not in use
    * - an urgent CREATE while fewer than eight shared tags are free

@@ -90,6 +90,11 @@ Ports
      - in, out
      - qid, count
      - commands in flight on one SQ, one cycle after the qid
+   * - ``arb_ctrl_stat_busy``
+     - out
+     - bit
+     - the SQ on ``mbx_arb_stat_qid`` is enabled and not stopped, or has
+       commands in flight, one cycle after the qid
    * - ``arb_ctrl_inflight``
      - out
      - count
@@ -451,23 +456,23 @@ high priority. ``okn_sqe_fetch`` counts its reserved fetch tags the same
 way, and the two units must agree.
 
 The replace is clean only for an idle SQ, one with Q_INFLIGHT at zero and
-stopped or deleted. A CREATE does not wait for the fetch unit, which clears
-its pending entries of the SQ at the CREATE:
+stopped or deleted. ``okn_ctrl_fsm`` refuses a CREATE of any other SQ
+before it reaches the broadcast, so the fetch unit never holds entries or
+a read of the SQ at a CREATE, and the count RAMs are forgotten only when
+they hold equal counts. The refusal uses ``arb_ctrl_stat_busy``, which is
+formed on the Q_INFLIGHT port:
 
-- Entries admitted and not yet issued as a read are dropped. Their command
-  tags and CQ room are never returned, so the pool stays short and their
-  CQ can stay full.
-- A read already issued, and still waiting for AR or its data, is parsed
-  under the new SQ and completes on its CQ, which reserved no room for it.
-  If that read was not accepted before the CREATE, its fetched report
-  arrives after the unfetched count was cleared, and the count wraps.
-- The admission and release RAMs are forgotten, so Q_INFLIGHT of the new
-  SQ reads its own commands less the old commands released after the
-  CREATE, in 11 bits.
+- Stage 1 is the cycle of ``mbx_arb_stat_qid``. The count RAMs are read,
+  and the enable and stop bits of the SQ are selected and registered.
+- Stage 2 compares the admission total with the release count on the RAM
+  outputs and ORs in the registered bits. The compare is an equality, so
+  it adds no subtractor to the Q_INFLIGHT path.
 
-Firmware must therefore create an SQ only when it is idle, after a DELETE
-too. Holding a CREATE in the mailbox until the SQ has nothing left in the
-fetch unit would remove these cases, but it is not part of this unit.
+An SQ that is enabled and not stopped reads busy whatever its count,
+because a pick of it can be in P1 to P4 in any cycle. For a stopped or
+deleted SQ no admission is left in the pipeline when firmware sends the
+next command, so stage 1 already counts every admission, and a release in
+R1 or R2 can only make the bit late to fall. Neither case needs a bypass.
 
 Regulator handshake
 -------------------
@@ -521,8 +526,11 @@ Requests that meet
      - the return is 8 less the own count, plus one, less the own tags of
        the admission
    * - CREATE of an enabled SQ and its admission in P4 or P5
-     - the new SQ starts with no entries, and the fetch unit drops the
-       admitted entries
+     - cannot happen, because the CREATE of an SQ that is not stopped is
+       refused, and a stopped SQ has left the pipeline
+   * - release of the last command of a stopped SQ in R1 or R2 and a busy
+       read of the SQ in stage 1
+     - the bit reads busy, and falls one or two cycles later
    * - DELETE of a disabled SQ
      - no change to any count
    * - CREATE of a reserved SQ and an admission from the shared pool

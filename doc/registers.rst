@@ -128,6 +128,41 @@ wait while the admin pair is loaded, are forwarded in READY and are taken
 and dropped in every other state, so firmware is never stuck on a disabled
 controller.
 
+A CREATE of an SQ is checked in READY before it is forwarded. The queue
+arbitration answers ``arb_ctrl_stat_busy`` for the SQ on
+``mbx_arb_stat_qid``, which the mailbox drives from Q_QID like the qid of
+``mbx_ctrl_qcfg``. The bit is high when that SQ is enabled and not stopped,
+or has commands in flight, and it reflects the queue state of the cycle
+before. A CREATE of an SQ with the bit high is taken from the mailbox but
+not broadcast, so no unit sees it, and ``ctrl_mbx_qcfg_refused`` is set
+from the cycle after the handshake until the next one.
+
+Because the bit is a cycle old, a broadcast in the handshake cycle or the
+cycle before would be missed. ``ctrl_mbx_qcfg_ready`` is therefore low in
+LOAD_CQ, LOAD_SQ and the two cycles after a broadcast. Only the admin SQ
+load can be affected, because firmware commands are one at a time and
+answered after the broadcast has settled.
+
+.. list-table:: Queue command in READY
+   :header-rows: 1
+
+   * - Command
+     - ``arb_ctrl_stat_busy``
+     - Broadcast
+     - ``ctrl_mbx_qcfg_refused``
+   * - CREATE of an SQ
+     - 0
+     - yes
+     - 0
+   * - CREATE of an SQ
+     - 1
+     - no
+     - 1
+   * - any other
+     - any
+     - yes
+     - 0
+
 Events wait in one pending bit per kind and enter a 4-entry FIFO one per
 cycle. Pending kinds go in the fixed order fatal (by cause), reset,
 shutdown, enabled, which only matters when several are raised in one cycle
@@ -175,6 +210,8 @@ The register indices are in the package ``okn_mbx_pkg``.
        comes four cycles after the handshake. By then the broadcast has
        reached ``okn_queue_arb`` and every pick of a stopped SQ still in its
        pipeline has been counted, so the first Q_INFLIGHT poll sees it.
+       B is SLVERR if ``ctrl_mbx_qcfg_refused`` is high in its last
+       cycle of the four.
    * - Q_INFLIGHT read
      - one wait cycle for ``okn_queue_arb`` to answer for Q_QID
    * - WIN_DATA read
