@@ -825,12 +825,11 @@ and reported the faults below.
        are parsed under the new SQ and complete on its CQ, which reserved no
        room for them.
      - high
-     - None in this unit, because the fetch unit and the mailbox decide
-       when a CREATE takes effect. The interface now states that firmware
-       creates an SQ only when it is idle and what happens otherwise.
-       Holding a CREATE in the mailbox until the fetch unit has nothing of
-       the SQ would remove the case, and it is listed as a known issue.
-     - open (known issue)
+     - A CREATE of an SQ that is enabled and not stopped, or has commands
+       in flight, is refused with SLVERR by ``okn_ctrl_fsm`` before the
+       broadcast, so no unit sees it (see Refused CREATE of a busy SQ).
+     - unit_queue_arb_create_busy, unit_queue_arb_tag_accounting, the
+       ctrl_fsm and fw_mailbox unit tests, a_create_idle
    * - QT-02
      - Entries admitted and not yet issued when a CREATE arrives are
        dropped by the fetch unit. Their tags and CQ room never return, so
@@ -838,8 +837,9 @@ and reported the faults below.
        at the CREATE issues a read of zero entries.
      - high
      - As QT-01.
-     - open (known issue). unit_queue_arb_tag_accounting models the drop
-       and checks that the pool is short by exactly the dropped entries
+     - unit_queue_arb_tag_accounting (every CREATE of the running SQ is
+       refused, none drops an entry, and the pool is whole after each
+       case), a_create_idle
    * - QT-03
      - Taking own tags only while the pool is at zero or above stopped the
        admin SQ and every urgent SQ after one urgent CREATE found the pool
@@ -858,10 +858,10 @@ and reported the faults below.
        the old ones released after it, wrapped in 11 bits, and may never
        read zero again.
      - medium
-     - Stated in the interface. Keeping the counts across a CREATE would
-       split the admission word from its pointer, and firmware that
-       creates only idle SQs never meets the case.
-     - none (stated limit)
+     - A CREATE is now refused while Q_INFLIGHT is not zero, so the count
+       RAMs are forgotten only when they hold equal counts.
+     - unit_queue_arb_create_busy (DELETE with three in flight, CREATE
+       refused, then taken with Q_INFLIGHT zero)
    * - QT-05
      - The Queues paragraph said no entry is admitted from the DELETE
        cycle, and the table of requests that meet said an admission in
@@ -887,3 +887,49 @@ and reported the faults below.
        deep, while the worst path runs through the count. The unit is
        synthesized to check that the worst path did not grow.
      - ``syn/run_flow.sh unit okn_queue_arb pnr`` (see the unit note)
+
+Refused CREATE of a busy SQ
+---------------------------
+
+A CREATE of an SQ that was running or had commands in flight dropped its
+admitted entries without their tags and CQ room, and let a read in
+progress complete on a CQ with no room reserved. We now refuse such a
+CREATE in ``okn_ctrl_fsm``, on a busy bit that ``okn_queue_state`` forms
+on the Q_INFLIGHT port (``doc/queue_arb.rst``, DELETE and CREATE of an
+enabled SQ, and ``doc/registers.rst``). The change was reviewed before its
+RTL was written. The reviewer worked the last release against the busy
+read, Q_QID right before Q_CMD, STOP then CREATE, DELETE with commands in
+flight, CC.EN rising with a CREATE of the admin SQ waiting, and a
+controller reset around the handshake, and found no way for a busy SQ to
+be created. The points below were reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - QC-01
+     - A CQ with completions owed is deleted and created again, or created
+       while enabled. The reserve RAM of the CQ is forgotten and the
+       completion unit restarts its tail and phase, so the owed CQEs land
+       on the new CQ with no room reserved and can overwrite entries the
+       host has not consumed.
+     - medium
+     - Not fixed in the RTL. The interface states the outcome and that
+       firmware deletes or creates a CQ only when every SQ that names it
+       is idle. A refusal on the reserve pointer against the CQ tail, like
+       the SQ check, is listed as a known issue.
+     - none (known issue)
+   * - QC-02
+     - A queue command while the controller is not ready is dropped and
+       answered OKAY, while a refused CREATE is answered SLVERR, and the
+       interface did not say so.
+     - low
+     - The interface states that such a command is dropped with OKAY and
+       that firmware learns of it from the reset event.
+     - ctrl_fsm unit test (commands while disabled are neither broadcast
+       nor refused)

@@ -649,6 +649,17 @@ Queues
   and the CREATE is refused. Firmware then writes Q_CMD again. A refused
   CREATE is answered as late as an accepted one.
 
+  A queue command written while the controller is not ready (CSTS.RDY
+  clear, or a controller reset under way) is dropped and answered OKAY,
+  refused or not. Firmware learns of it from the reset event and creates
+  its queues again after the next enable.
+
+  A CQ gets no such check. A DELETE or CREATE of a CQ with completions
+  still owed to it forgets the room reserved for them, and those
+  completions can then overwrite entries the host has not consumed.
+  Firmware must therefore delete or create a CQ only when every SQ that
+  names it is idle.
+
 Firmware completions
   Firmware completes a forwarded command by writing CPL_DW0 and then
   CPL_POST with the tag and the 15-bit status. The write response is OKAY
