@@ -238,6 +238,7 @@ module okn_top
   logic                                rd_ctrl_idle;
   logic                                wr_ctrl_idle;
   logic           [       CMD_TAG_W:0] arb_ctrl_inflight;
+  logic                                arb_ctrl_stat_busy;
   logic           [       CMD_TAG_W:0] mbx_ctrl_fw_held;
   logic                                mbx_ctrl_reset_ack;
   logic                                mbx_ctrl_shutdown_ack;
@@ -245,6 +246,7 @@ module okn_top
   // CONFIGURATION FROM THE MAILBOX
   logic                                mbx_ctrl_qcfg_valid;
   logic                                ctrl_mbx_qcfg_ready;
+  logic                                ctrl_mbx_qcfg_refused;
   queue_cfg_t                          mbx_ctrl_qcfg;
   arb_cfg_t                            mbx_arb_cfg;
   qid_t                                mbx_arb_stat_qid;
@@ -474,6 +476,8 @@ module okn_top
       .ctrl_bar_csts        (ctrl_bar_csts),
       .mbx_ctrl_qcfg_valid  (mbx_ctrl_qcfg_valid),
       .ctrl_mbx_qcfg_ready  (ctrl_mbx_qcfg_ready),
+      .ctrl_mbx_qcfg_refused(ctrl_mbx_qcfg_refused),
+      .arb_ctrl_stat_busy   (arb_ctrl_stat_busy),
       .mbx_ctrl_qcfg        (mbx_ctrl_qcfg),
       .ctrl_all_qcfg_valid  (ctrl_all_qcfg_valid),
       .ctrl_all_qcfg        (ctrl_all_qcfg),
@@ -527,6 +531,7 @@ module okn_top
       .mbx_fw_irq             (mbx_fw_irq_unit),
       .mbx_ctrl_qcfg_valid    (mbx_ctrl_qcfg_valid),
       .ctrl_mbx_qcfg_ready    (ctrl_mbx_qcfg_ready),
+      .ctrl_mbx_qcfg_refused  (ctrl_mbx_qcfg_refused),
       .mbx_ctrl_qcfg          (mbx_ctrl_qcfg),
       .mbx_arb_cfg            (mbx_arb_cfg),
       .mbx_arb_stat_qid       (mbx_arb_stat_qid),
@@ -636,7 +641,8 @@ module okn_top
       .reg_arb_allow          (reg_arb_allow),
       .mbx_arb_stat_qid       (mbx_arb_stat_qid),
       .arb_mbx_stat_inflight  (arb_mbx_stat_inflight),
-      .arb_ctrl_inflight      (arb_ctrl_inflight)
+      .arb_ctrl_inflight      (arb_ctrl_inflight),
+      .arb_ctrl_stat_busy     (arb_ctrl_stat_busy)
   );
 
   // RATE REGULATORS

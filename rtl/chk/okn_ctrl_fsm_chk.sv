@@ -8,6 +8,8 @@ module okn_ctrl_fsm_chk
     input logic              mbx_ctrl_qcfg_valid,
     input logic              ctrl_mbx_qcfg_ready,
     input queue_cfg_t        mbx_ctrl_qcfg,
+    input logic              ctrl_mbx_qcfg_refused,
+    input logic              arb_ctrl_stat_busy,
     input logic              ctrl_all_qcfg_valid,
     input queue_cfg_t        ctrl_all_qcfg,
     input logic              ctrl_all_run,
@@ -49,6 +51,24 @@ module okn_ctrl_fsm_chk
     mbx_ctrl_qcfg_valid && !ctrl_mbx_qcfg_ready |=> mbx_ctrl_qcfg_valid && $stable(
       mbx_ctrl_qcfg
   ));
+
+  // REFUSED CREATE
+  logic mbx_sq_create_fire;
+
+  assign mbx_sq_create_fire = mbx_ctrl_qcfg_valid && ctrl_mbx_qcfg_ready && !mbx_ctrl_qcfg.is_cq &&
+      (mbx_ctrl_qcfg.op == QOP_CREATE);
+
+  a_busy_create_not_sent :
+  assert property (disable iff (!checks_on_q)
+    mbx_sq_create_fire && arb_ctrl_stat_busy |=> !ctrl_all_qcfg_valid);
+
+  a_sent_not_refused :
+  assert property (disable iff (!checks_on_q)
+    mbx_ctrl_qcfg_valid && ctrl_mbx_qcfg_ready ##1 ctrl_all_qcfg_valid |-> !ctrl_mbx_qcfg_refused);
+
+  a_no_take_after_broadcast :
+  assert property (disable iff (!checks_on_q)
+    ctrl_all_qcfg_valid |-> !ctrl_mbx_qcfg_ready ##1 !ctrl_mbx_qcfg_ready);
 
   // CONTROL LEVELS
   a_run_or_quiesce :
@@ -100,6 +120,7 @@ module okn_ctrl_fsm_chk
       {
         ctrl_bar_csts,
         ctrl_mbx_qcfg_ready,
+        ctrl_mbx_qcfg_refused,
         ctrl_all_qcfg_valid,
         ctrl_all_run,
         ctrl_all_quiesce,

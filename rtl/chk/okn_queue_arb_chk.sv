@@ -11,6 +11,12 @@ module okn_queue_arb_chk
     input logic                          clk,
     input logic                          rst_n,
     input logic                          ctrl_all_clear,
+    input logic                          ctrl_all_qcfg_valid,
+    // only the operation, the queue kind and the qid are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input queue_cfg_t                    ctrl_all_qcfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         [NUM_QUEUES-1:0] sq_stop,
     input logic                          arb_mbx_event_valid,
     input logic                          mbx_arb_event_ready,
     input fw_event_t                     arb_mbx_event,
@@ -207,6 +213,15 @@ module okn_queue_arb_chk
   assert property (@(posedge clk) disable iff (!rst_n) !state_urgent_refused)
   else $error("ninth urgent SQ created, kept as high priority");
 
+  // The controller refuses a CREATE of an SQ that is running or has entries left to fetch.
+  a_create_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    ctrl_all_qcfg_valid && !ctrl_all_qcfg.is_cq && (ctrl_all_qcfg.op == QOP_CREATE) &&
+        (ctrl_all_qcfg.qid < QID_W'(NUM_QUEUES)) |->
+        !(sq_enable[ctrl_all_qcfg.qid] && !sq_stop[ctrl_all_qcfg.qid]) &&
+        (sq_unfetched[ctrl_all_qcfg.qid] == '0))
+  else $error("CREATE of an SQ that is not idle");
+
   a_admin_enabled :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
     arb_fetch_admit_valid |-> enable_d1[arb_fetch_admit.qid])
@@ -222,6 +237,9 @@ bind okn_queue_arb okn_queue_arb_chk #(
     .clk                    (clk),
     .rst_n                  (rst_n),
     .ctrl_all_clear         (ctrl_all_clear),
+    .ctrl_all_qcfg_valid    (ctrl_all_qcfg_valid),
+    .ctrl_all_qcfg          (ctrl_all_qcfg),
+    .sq_stop                (sq_stop),
     .arb_mbx_event_valid    (arb_mbx_event_valid),
     .mbx_arb_event_ready    (mbx_arb_event_ready),
     .arb_mbx_event          (arb_mbx_event),

@@ -17,8 +17,10 @@ module okn_ctrl_fsm
     input  logic       mbx_ctrl_qcfg_valid,
     output logic       ctrl_mbx_qcfg_ready,
     input  queue_cfg_t mbx_ctrl_qcfg,
+    output logic       ctrl_mbx_qcfg_refused,
     output logic       ctrl_all_qcfg_valid,
     output queue_cfg_t ctrl_all_qcfg,
+    input  logic       arb_ctrl_stat_busy,     // SQ of the mailbox qid, a cycle old
 
     // CONTROL
     output logic ctrl_all_run,
@@ -293,9 +295,12 @@ module okn_ctrl_fsm
   // QUEUE CONFIGURATION BROADCAST
   // Firmware commands wait while the admin pair is loaded and are dropped while the controller is not ready.
   logic       qcfg_valid_q;
+  logic       qcfg_valid_d_q;
   queue_cfg_t qcfg_q;
   logic       mbx_qcfg_fire;
   logic       mbx_qcfg_take;
+  logic       mbx_qcfg_refuse;
+  logic       qcfg_refused_q;
   queue_cfg_t admin_cq_cfg;
   queue_cfg_t admin_sq_cfg;
 
@@ -304,9 +309,15 @@ module okn_ctrl_fsm
   assign unused_cfg_bits = ^{bar_ctrl_aqa[31:28], bar_ctrl_aqa[15:12], bar_ctrl_asq[11:0],
                              bar_ctrl_acq[11:0]};
 
-  assign ctrl_mbx_qcfg_ready = (state_q != ST_LOAD_CQ) && (state_q != ST_LOAD_SQ);
+  // The busy bit is a cycle old, so a command waits out the two cycles after
+  // a broadcast. Otherwise a CREATE of the admin SQ right after its load
+  // would find it idle.
+  assign ctrl_mbx_qcfg_ready = (state_q != ST_LOAD_CQ) && (state_q != ST_LOAD_SQ) &&
+      !qcfg_valid_q && !qcfg_valid_d_q;
   assign mbx_qcfg_fire = mbx_ctrl_qcfg_valid && ctrl_mbx_qcfg_ready;
-  assign mbx_qcfg_take = mbx_qcfg_fire && (state_q == ST_READY);
+  assign mbx_qcfg_refuse = mbx_qcfg_fire && (state_q == ST_READY) && !mbx_ctrl_qcfg.is_cq &&
+      (mbx_ctrl_qcfg.op == QOP_CREATE) && arb_ctrl_stat_busy;
+  assign mbx_qcfg_take = mbx_qcfg_fire && (state_q == ST_READY) && !mbx_qcfg_refuse;
 
   always_comb begin
     admin_cq_cfg           = '0;
@@ -325,11 +336,24 @@ module okn_ctrl_fsm
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      qcfg_valid_q <= 1'b0;
+      qcfg_valid_q   <= 1'b0;
+      qcfg_valid_d_q <= 1'b0;
     end else begin
-      qcfg_valid_q <= (state_q == ST_LOAD_CQ) || (state_q == ST_LOAD_SQ) || mbx_qcfg_take;
+      qcfg_valid_q   <= (state_q == ST_LOAD_CQ) || (state_q == ST_LOAD_SQ) || mbx_qcfg_take;
+      qcfg_valid_d_q <= qcfg_valid_q;
     end
   end
+
+  // REFUSED CREATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qcfg_refused_q <= 1'b0;
+    end else if (mbx_qcfg_fire) begin
+      qcfg_refused_q <= mbx_qcfg_refuse;
+    end
+  end
+
+  assign ctrl_mbx_qcfg_refused = qcfg_refused_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -39,6 +39,7 @@ module okn_fw_mailbox
     output logic                            mbx_ctrl_qcfg_valid,
     input  logic                            ctrl_mbx_qcfg_ready,
     output queue_cfg_t                      mbx_ctrl_qcfg,
+    input  logic                            ctrl_mbx_qcfg_refused,
     output arb_cfg_t                        mbx_arb_cfg,
     output qid_t                            mbx_arb_stat_qid,
     input  logic       [       CMD_TAG_W:0] arb_mbx_stat_inflight,
@@ -195,7 +196,8 @@ module okn_fw_mailbox
       .cpl_mbx_fw_refused     (cpl_mbx_fw_refused),
       .cpl_result_ok          (cpl_result_ok),
       .mbx_ctrl_qcfg_valid    (mbx_ctrl_qcfg_valid),
-      .ctrl_mbx_qcfg_ready    (ctrl_mbx_qcfg_ready)
+      .ctrl_mbx_qcfg_ready    (ctrl_mbx_qcfg_ready),
+      .ctrl_mbx_qcfg_refused  (ctrl_mbx_qcfg_refused)
   );
 
   // SETTINGS AND CONFIGURATION

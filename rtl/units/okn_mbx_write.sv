@@ -33,12 +33,13 @@ module okn_mbx_write
 
     // COMPLETION POSTS AND QUEUE COMMANDS
     output logic mbx_cpl_fw_valid,
-    input  logic cpl_mbx_fw_ready,
-    input  logic cpl_mbx_fw_result_valid,
-    input  logic cpl_mbx_fw_refused,
+    input logic cpl_mbx_fw_ready,
+    input logic cpl_mbx_fw_result_valid,
+    input logic cpl_mbx_fw_refused,
     output logic cpl_result_ok,
     output logic mbx_ctrl_qcfg_valid,
-    input  logic ctrl_mbx_qcfg_ready
+    input logic ctrl_mbx_qcfg_ready,
+    input logic ctrl_mbx_qcfg_refused  // held from the cycle after the handshake
 );
 
   typedef enum logic [2:0] {
@@ -71,6 +72,7 @@ module okn_mbx_write
   logic                        cpl_fire;
   logic                        qcfg_fire;
   logic      [            2:0] settle_q;
+  logic                        settle_done;
   logic                        wr_slot_data;
   logic                        wr_refused;
 
@@ -88,6 +90,7 @@ module okn_mbx_write
   assign b_fire = mbx_fw_bvalid && fw_mbx_bready;
   assign cpl_fire = mbx_cpl_fw_valid && cpl_mbx_fw_ready;
   assign qcfg_fire = mbx_ctrl_qcfg_valid && ctrl_mbx_qcfg_ready;
+  assign settle_done = (wr_state_q == WR_SETTLE) && (settle_q == 3'(QCFG_SETTLE_CYCLES - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,7 +158,7 @@ module okn_mbx_write
           if (qcfg_fire) wr_state_q <= WR_SETTLE;
         end
         WR_SETTLE: begin
-          if (settle_q == 3'(QCFG_SETTLE_CYCLES - 1)) wr_state_q <= WR_RESP;
+          if (settle_done) wr_state_q <= WR_RESP;
         end
         default: begin
           if (b_fire) wr_state_q <= WR_IDLE;
@@ -188,6 +191,8 @@ module okn_mbx_write
         bresp_q <= cpl_mbx_fw_refused ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
       end else if ((wr_state_q == WR_TASK) && post_answer_valid) begin
         bresp_q <= post_refused ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      end else if (settle_done) begin
+        bresp_q <= ctrl_mbx_qcfg_refused ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
       end
     end
   end

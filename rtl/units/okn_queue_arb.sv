@@ -47,7 +47,8 @@ module okn_queue_arb
     // IN-FLIGHT COUNTS
     input  qid_t               mbx_arb_stat_qid,
     output logic [CMD_TAG_W:0] arb_mbx_stat_inflight,
-    output logic [CMD_TAG_W:0] arb_ctrl_inflight
+    output logic [CMD_TAG_W:0] arb_ctrl_inflight,
+    output logic               arb_ctrl_stat_busy
 );
 
   localparam int unsigned QIDX_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
@@ -193,6 +194,7 @@ module okn_queue_arb
       .mbx_arb_stat_qid       (mbx_arb_stat_qid),
       .arb_mbx_stat_inflight  (arb_mbx_stat_inflight),
       .arb_ctrl_inflight      (arb_ctrl_inflight),
+      .arb_ctrl_stat_busy     (arb_ctrl_stat_busy),
       .state_sq_enable        (sq_enable),
       .state_sq_stop          (sq_stop),
       .state_sq_reserved      (sq_reserved),

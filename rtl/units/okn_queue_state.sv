@@ -48,6 +48,7 @@ module okn_queue_state
     input  qid_t               mbx_arb_stat_qid,
     output logic [CMD_TAG_W:0] arb_mbx_stat_inflight,
     output logic [CMD_TAG_W:0] arb_ctrl_inflight,
+    output logic               arb_ctrl_stat_busy,     // SQ enabled and not stopped, or in flight
 
     // PER-QUEUE STATE FOR ELIGIBILITY
     output logic       [NUM_QUEUES-1:0] state_sq_enable,
@@ -686,6 +687,7 @@ module okn_queue_state
 
   // IN FLIGHT
   logic stat_in_range_q;
+  logic stat_running_q;
 
   assign stat_in_range = (mbx_arb_stat_qid < QID_W'(NUM_QUEUES));
   assign stat_index = stat_in_range ? QIDX_W'(mbx_arb_stat_qid) : '0;
@@ -694,9 +696,11 @@ module okn_queue_state
     if (!rst_n) begin
       inflight_total_q <= '0;
       stat_in_range_q  <= 1'b0;
+      stat_running_q   <= 1'b0;
     end else if (ctrl_all_clear) begin
       inflight_total_q <= '0;
       stat_in_range_q  <= 1'b0;
+      stat_running_q   <= 1'b0;
     end else begin
       if (arb_state_commit_valid || release_valid_s1) begin
         inflight_total_q <= inflight_total_q +
@@ -704,11 +708,16 @@ module okn_queue_state
             INFLIGHT_W'(release_valid_s1);
       end
       stat_in_range_q <= stat_in_range;
+      stat_running_q  <= stat_in_range && sq_enable_q[stat_index] && !sq_stop_q[stat_index];
     end
   end
 
   assign arb_mbx_stat_inflight = stat_in_range_q ? admit_rd[2].total - release_rd[1] : '0;
   assign arb_ctrl_inflight = inflight_total_q;
+
+  // An equality on the RAM outputs, so the busy bit adds no subtractor to the stat path.
+  assign arb_ctrl_stat_busy = stat_running_q ||
+      (stat_in_range_q && (admit_rd[2].total != release_rd[1]));
 
   // CQ CONFIGURATION, HEAD AND LEVEL
   always_ff @(posedge clk or negedge rst_n) begin

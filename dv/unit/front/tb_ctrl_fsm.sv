@@ -38,6 +38,8 @@ module tb_ctrl_fsm;
   logic                     rd_ctrl_idle;
   logic                     wr_ctrl_idle;
   logic       [CMD_TAG_W:0] arb_ctrl_inflight;
+  logic                     arb_ctrl_stat_busy;
+  logic                     ctrl_mbx_qcfg_refused;
   logic       [CMD_TAG_W:0] mbx_ctrl_fw_held;
   logic                     nvme_ftl_abort_req;
   logic                     ftl_nvme_abort_ack;
@@ -71,6 +73,8 @@ module tb_ctrl_fsm;
       .rd_ctrl_idle         (rd_ctrl_idle),
       .wr_ctrl_idle         (wr_ctrl_idle),
       .arb_ctrl_inflight    (arb_ctrl_inflight),
+      .arb_ctrl_stat_busy   (arb_ctrl_stat_busy),
+      .ctrl_mbx_qcfg_refused(ctrl_mbx_qcfg_refused),
       .mbx_ctrl_fw_held     (mbx_ctrl_fw_held),
       .nvme_ftl_abort_req   (nvme_ftl_abort_req),
       .ftl_nvme_abort_ack   (ftl_nvme_abort_ack),
@@ -117,6 +121,7 @@ module tb_ctrl_fsm;
   } event_seen_t;
 
   qcfg_seen_t  qcfg_seen            [$];
+  int unsigned refused_count;
   event_seen_t event_seen           [$];
   longint      clear_seen           [$];
   queue_cfg_t  mbx_taken            [$];
@@ -398,16 +403,18 @@ module tb_ctrl_fsm;
   endtask
 
   // FIRMWARE QUEUE COMMANDS
-  task automatic send_mbx_qcfg(input queue_cfg_t cfg);
+  // Q_QID is written before Q_CMD, so the qid is presented a cycle or more ahead of valid.
+  task automatic send_mbx_qcfg(input queue_cfg_t cfg, output logic busy_at_take);
     @(negedge clk);
-    repeat ($urandom_range(0, 2)) @(negedge clk);
-    mbx_ctrl_qcfg_valid = 1'b1;
     mbx_ctrl_qcfg = cfg;
+    repeat ($urandom_range(1, 3)) @(negedge clk);
+    mbx_ctrl_qcfg_valid = 1'b1;
     #1;
     while (!ctrl_mbx_qcfg_ready) begin
       @(negedge clk);
       #1;
     end
+    busy_at_take = arb_ctrl_stat_busy;
     @(negedge clk);
     mbx_ctrl_qcfg_valid = 1'b0;
     mbx_ctrl_qcfg = queue_cfg_t'({$urandom, $urandom, $urandom, $urandom});
@@ -427,18 +434,35 @@ module tb_ctrl_fsm;
     qcfg_start = qcfg_seen.size();
     for (int i = 0; i < count; i++) begin
       queue_cfg_t cfg;
+      logic       busy;
+      logic       refuse;
       cfg = random_cfg();
-      sent.push_back(cfg);
-      send_mbx_qcfg(cfg);
+      // every other command is an SQ CREATE, on a few qids so that some are running
+      if (i % 2 == 0) begin
+        cfg.op = QOP_CREATE;
+        cfg.is_cq = 1'b0;
+        cfg.qid = 8'($urandom_range(1, 4));
+      end
+      busy_in_flight = ($urandom_range(0, 3) == 0);
+      send_mbx_qcfg(cfg, busy);
+      busy_in_flight = 1'b0;
+      refuse = expect_broadcast && (cfg.op == QOP_CREATE) && !cfg.is_cq && busy;
+      if (!refuse) sent.push_back(cfg);
+      else refused_count++;
+      #1;
+      if (ctrl_mbx_qcfg_refused !== refuse) begin
+        fail($sformatf("%s: refused %0d for %p with busy %0d", what, ctrl_mbx_qcfg_refused, cfg,
+                       busy));
+      end
     end
     idle_cycles(3);
     if (!expect_broadcast) begin
       if (qcfg_seen.size() != qcfg_start) fail($sformatf("%s: broadcast while not ready", what));
-    end else if (qcfg_seen.size() != qcfg_start + count) begin
+    end else if (qcfg_seen.size() != qcfg_start + sent.size()) begin
       fail($sformatf(
-           "%s: %0d broadcasts for %0d commands", what, qcfg_seen.size() - qcfg_start, count));
+           "%s: %0d broadcasts for %0d commands", what, qcfg_seen.size() - qcfg_start, sent.size()));
     end else begin
-      for (int i = 0; i < count; i++) begin
+      for (int i = 0; i < sent.size(); i++) begin
         if (qcfg_seen[qcfg_start+i].cfg != sent[i]) begin
           fail($sformatf(
                "%s: broadcast %0d is %p, sent %p", what, i, qcfg_seen[qcfg_start+i].cfg, sent[i]));
@@ -447,12 +471,20 @@ module tb_ctrl_fsm;
     end
   endtask
 
-  // A command presented right after the enabling CC write waits for the admin pair.
-  task automatic check_mbx_during_load(input string what);
+  // A command presented right after the enabling CC write waits for the admin
+  // pair. A CREATE of the admin SQ must then find it busy and be refused.
+  task automatic check_mbx_during_load(input string what, input logic admin_create);
     int unsigned qcfg_start;
     queue_cfg_t  cfg;
     qcfg_start = qcfg_seen.size();
     cfg = random_cfg();
+    if (admin_create) begin
+      cfg.op = QOP_CREATE;
+      cfg.is_cq = 1'b0;
+      cfg.qid = '0;
+    end else if (cfg.op == QOP_CREATE) begin
+      cfg.is_cq = 1'b1;
+    end
     fork
       write_cc(CC_GOOD_RR);
       begin
@@ -469,8 +501,14 @@ module tb_ctrl_fsm;
         mbx_ctrl_qcfg_valid = 1'b0;
       end
     join
+    #1;
+    if (ctrl_mbx_qcfg_refused !== admin_create) fail($sformatf("%s: refused %0d", what, ctrl_mbx_qcfg_refused));
     idle_cycles(SETTLE_CYCLES);
-    if (qcfg_seen.size() != qcfg_start + 3) begin
+    if (admin_create) begin
+      if (qcfg_seen.size() != qcfg_start + 2) begin
+        fail($sformatf("%s: %0d broadcasts", what, qcfg_seen.size() - qcfg_start));
+      end
+    end else if (qcfg_seen.size() != qcfg_start + 3) begin
       fail($sformatf("%s: %0d broadcasts", what, qcfg_seen.size() - qcfg_start));
     end else if ((qcfg_seen[qcfg_start].cfg != admin_cq_expected())
                  || (qcfg_seen[qcfg_start+1].cfg != admin_sq_expected())
@@ -518,6 +556,42 @@ module tb_ctrl_fsm;
     end
   endtask
 
+  // BUSY MODEL
+  // The queue arbitration answers for the qid of the mailbox command with the
+  // enable and stop bits of the cycle before, and the testbench adds commands
+  // in flight on its own.
+  logic [255:0] sq_enable_model;
+  logic [255:0] sq_stop_model;
+  logic         busy_running_q;
+  logic         busy_in_flight;
+
+  assign arb_ctrl_stat_busy = busy_running_q || busy_in_flight;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_enable_model = '0;
+      sq_stop_model   = '0;
+      busy_running_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      sq_enable_model = '0;
+      sq_stop_model   = '0;
+      busy_running_q <= 1'b0;
+    end else begin
+      busy_running_q <= sq_enable_model[mbx_ctrl_qcfg.qid] && !sq_stop_model[mbx_ctrl_qcfg.qid];
+      if (ctrl_all_qcfg_valid && !ctrl_all_qcfg.is_cq) begin
+        case (ctrl_all_qcfg.op)
+          QOP_CREATE: begin
+            sq_enable_model[ctrl_all_qcfg.qid] = 1'b1;
+            sq_stop_model[ctrl_all_qcfg.qid]   = 1'b0;
+          end
+          QOP_DELETE: sq_enable_model[ctrl_all_qcfg.qid] = 1'b0;
+          QOP_STOP: sq_stop_model[ctrl_all_qcfg.qid] = 1'b1;
+          default: sq_stop_model[ctrl_all_qcfg.qid] = 1'b0;
+        endcase
+      end
+    end
+  end
+
   // MAIN
   initial begin
     int unsigned order4[4];
@@ -537,6 +611,8 @@ module tb_ctrl_fsm;
     bar_ctrl_acq = 64'h0000_0002_8765_4000;
     mbx_ctrl_qcfg_valid = 1'b0;
     mbx_ctrl_qcfg = '0;
+    busy_in_flight = 1'b0;
+    refused_count = 0;
     fetch_ctrl_fatal = 1'b0;
     cpl_ctrl_fatal = 1'b0;
     intr_ctrl_fatal = 1'b0;
@@ -564,6 +640,7 @@ module tb_ctrl_fsm;
     // good enable, round robin, then commands forwarded in order
     enable_and_check(CC_GOOD_RR, "enable rr");
     check_mbx_forwarding(20, 1'b1, "enabled");
+    if (refused_count == 0) fail("no SQ CREATE refused");
 
     // every drain order
     for (int perm = 0; perm < 24; perm++) begin
@@ -665,7 +742,10 @@ module tb_ctrl_fsm;
     end
 
     // firmware command arriving during the admin load
-    check_mbx_during_load("command during load");
+    check_mbx_during_load("command during load", 1'b0);
+    random_order4(order4);
+    drain_and_check(order4, 1'b0, "drain before the admin CREATE");
+    check_mbx_during_load("admin SQ CREATE during load", 1'b1);
 
     // events under steady backpressure keep their order
     idle_cycles(10);

@@ -76,6 +76,7 @@ module tb_fw_mailbox;
   logic                            ctrl_all_clear;
   logic                            mbx_ctrl_qcfg_valid;
   logic                            ctrl_mbx_qcfg_ready;
+  logic                            ctrl_mbx_qcfg_refused;
   queue_cfg_t                      mbx_ctrl_qcfg;
   arb_cfg_t                        mbx_arb_cfg;
   qid_t                            mbx_arb_stat_qid;
@@ -168,6 +169,7 @@ module tb_fw_mailbox;
       .mbx_fw_irq             (mbx_fw_irq),
       .mbx_ctrl_qcfg_valid    (mbx_ctrl_qcfg_valid),
       .ctrl_mbx_qcfg_ready    (ctrl_mbx_qcfg_ready),
+      .ctrl_mbx_qcfg_refused  (ctrl_mbx_qcfg_refused),
       .mbx_ctrl_qcfg          (mbx_ctrl_qcfg),
       .mbx_arb_cfg            (mbx_arb_cfg),
       .mbx_arb_stat_qid       (mbx_arb_stat_qid),
@@ -565,11 +567,18 @@ module tb_fw_mailbox;
 
   qcfg_seen_t qcfg_taken[$];
   int unsigned qcfg_ready_percent;
+  logic        qcfg_refuse_next;  // the controller refuses the next command it takes
+  int unsigned qcfg_refused_count;
 
+  // The refusal is held from the cycle after the handshake until the next one.
   always @(negedge clk) begin
     ctrl_mbx_qcfg_ready = ($urandom_range(0, 99) < qcfg_ready_percent);
     #1;
-    if (mbx_ctrl_qcfg_valid && ctrl_mbx_qcfg_ready) qcfg_taken.push_back('{cycle, mbx_ctrl_qcfg});
+    if (mbx_ctrl_qcfg_valid && ctrl_mbx_qcfg_ready) begin
+      qcfg_taken.push_back('{cycle, mbx_ctrl_qcfg});
+      @(posedge clk);
+      ctrl_mbx_qcfg_refused <= qcfg_refuse_next;
+    end
   end
 
   // in-flight count of the queue named one cycle earlier
@@ -1026,8 +1035,10 @@ module tb_fw_mailbox;
           model_setting_write(addrs[k], values[k]);
         end
       end
-      cmd = $urandom & 32'h0000_0103;
+      cmd = (i % 4 == 0) ? 32'(QOP_CREATE) : $urandom & 32'h0000_0103;
       taken_before = qcfg_taken.size();
+      qcfg_refuse_next = (cmd[1:0] == 2'(QOP_CREATE)) && !cmd[8] &&
+          ((i % 8 == 0) || ($urandom_range(0, 2) == 0));
       m_write(A_Q_CMD, cmd, 4'hF, resp);
       expected.op = queue_op_e'(cmd[1:0]);
       expected.is_cq = cmd[8];
@@ -1039,7 +1050,10 @@ module tb_fw_mailbox;
       expected.group = model_q_attr[21:16];
       expected.vector = model_q_attr[31:24];
       expected.ien = model_q_attr[2];
-      if (resp != AXI_RESP_OKAY) fail("Q_CMD answered an error");
+      if (resp != (qcfg_refuse_next ? AXI_RESP_SLVERR : AXI_RESP_OKAY)) begin
+        fail($sformatf("Q_CMD answered %0d with refusal %0d", resp, qcfg_refuse_next));
+      end
+      if (qcfg_refuse_next) qcfg_refused_count++;
       if (qcfg_taken.size() != taken_before + 1) begin
         fail("Q_CMD not forwarded exactly once");
       end else begin
@@ -2073,6 +2087,9 @@ module tb_fw_mailbox;
     cpl_refuse_next = 1'b0;
     cpl_result_pending = 1'b0;
     ctrl_mbx_qcfg_ready = 1'b0;
+    ctrl_mbx_qcfg_refused = 1'b0;
+    qcfg_refuse_next = 1'b0;
+    qcfg_refused_count = 0;
     qcfg_ready_percent = 40;
     arb_mbx_stat_inflight = '0;
     src_valid = '0;
@@ -2097,6 +2114,7 @@ module tb_fw_mailbox;
     forward_tags(12, "forward again");
     post_completions(20, 0);
     queue_commands(20);
+    if (qcfg_refused_count == 0) fail("no Q_CMD refused");
     config_pulses(20);
     ctrl_acks();
     window_reads(40);

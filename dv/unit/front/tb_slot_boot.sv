@@ -114,6 +114,7 @@ module tb_slot_boot;
       .mbx_fw_irq             (mbx_fw_irq),
       .mbx_ctrl_qcfg_valid    (mbx_ctrl_qcfg_valid),
       .ctrl_mbx_qcfg_ready    (ctrl_mbx_qcfg_ready),
+      .ctrl_mbx_qcfg_refused  (1'b0),
       .mbx_ctrl_qcfg          (mbx_ctrl_qcfg),
       .mbx_arb_cfg            (mbx_arb_cfg),
       .mbx_arb_stat_qid       (mbx_arb_stat_qid),

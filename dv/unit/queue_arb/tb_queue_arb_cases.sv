@@ -71,6 +71,7 @@ module tb_queue_arb_cases;
   qid_t                           mbx_arb_stat_qid;
   logic          [   CMD_TAG_W:0] arb_mbx_stat_inflight;
   logic          [   CMD_TAG_W:0] arb_ctrl_inflight;
+  logic                           arb_ctrl_stat_busy;
 
   okn_queue_arb #(
       .NUM_QUEUES  (NUM_QUEUES),
@@ -108,7 +109,8 @@ module tb_queue_arb_cases;
       .reg_arb_allow          (reg_arb_allow),
       .mbx_arb_stat_qid       (mbx_arb_stat_qid),
       .arb_mbx_stat_inflight  (arb_mbx_stat_inflight),
-      .arb_ctrl_inflight      (arb_ctrl_inflight)
+      .arb_ctrl_inflight      (arb_ctrl_inflight),
+      .arb_ctrl_stat_busy     (arb_ctrl_stat_busy)
   );
 
   // QUEUE MODEL
@@ -128,6 +130,8 @@ module tb_queue_arb_cases;
   bit          release_hold   [NUM_QUEUES];
   int unsigned sq_fetched     [NUM_QUEUES];  // entries reported fetched, never reset
   int unsigned sq_dropped     [NUM_QUEUES];  // admitted entries dropped by a CREATE
+  int unsigned sq_refused     [NUM_QUEUES];  // CREATEs refused on the busy bit
+  bit          last_refused;
   longint      sq_create_cycle[NUM_QUEUES];
   bit          auto_cqe;
 
@@ -321,8 +325,19 @@ module tb_queue_arb_cases;
     cq_owed[c]--;
   endtask
 
+  // The controller refuses a CREATE of an SQ whose busy bit is high and
+  // broadcasts nothing, so the busy read must already name the SQ.
   task automatic queue_cmd(int unsigned q, bit is_cq, queue_op_e op);
-    if (!is_cq && op == QOP_CREATE) sq_create_cycle[q] = longint'(cycle);
+    last_refused = 1'b0;
+    if (!is_cq && op == QOP_CREATE) begin
+      if (mbx_arb_stat_qid != qid_t'(q)) fail($sformatf("CREATE of SQ %0d without its busy read", q));
+      if (arb_ctrl_stat_busy) begin
+        last_refused = 1'b1;
+        sq_refused[q]++;
+        return;
+      end
+      sq_create_cycle[q] = longint'(cycle);
+    end
     ctrl_all_qcfg_valid = 1'b1;
     ctrl_all_qcfg = '0;
     ctrl_all_qcfg.op = op;
@@ -356,8 +371,10 @@ module tb_queue_arb_cases;
     sq_admitted[q] = 0;
     sq_released[q] = 0;
     sq_last_admit[q] = -1;
+    mbx_arb_stat_qid = qid_t'(q);
     next_cycle();
     queue_cmd(q, 1'b0, QOP_CREATE);
+    if (last_refused) fail($sformatf("CREATE of SQ %0d refused", q));
     wait_cycles(3);
   endtask
 
@@ -684,6 +701,13 @@ module tb_queue_arb_cases;
     queue_cmd(1, 1'b1, QOP_DELETE);
     wait_cycles(2);
 
+    // the first command is still in flight, so the SQ is not idle yet
+    mbx_arb_stat_qid = qid_t'(1);
+    next_cycle();
+    queue_cmd(1, 1'b0, QOP_CREATE);
+    if (!last_refused) fail("CREATE of a deleted SQ with a command in flight taken");
+    release_fetched(1);
+
     // created again with a CQ of two entries
     create_cq(1, 2);
     create_sq(1, 31, 1, 1);
@@ -905,6 +929,53 @@ module tb_queue_arb_cases;
     end
   end
 
+  // BUSY MODEL
+  // The enable and stop bits of the SQ on the stat port are sampled at the
+  // clock edge, before the broadcast of that cycle applies, and the busy bit
+  // shows them a cycle later together with the count read on the same port.
+  bit model_sq_enable[NUM_QUEUES];
+  bit model_sq_stop  [NUM_QUEUES];
+  bit busy_running_expected;
+  int busy_checks;
+
+  always @(posedge clk) begin
+    if (!rst_n || ctrl_all_clear) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        model_sq_enable[q] = 1'b0;
+        model_sq_stop[q]   = 1'b0;
+      end
+      busy_running_expected = 1'b0;
+    end else begin
+      int q;
+      busy_running_expected = (int'(mbx_arb_stat_qid) < NUM_QUEUES) &&
+          model_sq_enable[mbx_arb_stat_qid] && !model_sq_stop[mbx_arb_stat_qid];
+      q = int'(ctrl_all_qcfg.qid);
+      if (ctrl_all_qcfg_valid && !ctrl_all_qcfg.is_cq && q < NUM_QUEUES) begin
+        case (ctrl_all_qcfg.op)
+          QOP_CREATE: begin
+            model_sq_enable[q] = 1'b1;
+            model_sq_stop[q]   = 1'b0;
+          end
+          QOP_DELETE: model_sq_enable[q] = 1'b0;
+          QOP_STOP: model_sq_stop[q] = 1'b1;
+          default: model_sq_stop[q] = 1'b0;
+        endcase
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && !$isunknown(arb_mbx_stat_inflight)) begin
+      bit expected;
+      expected = busy_running_expected || (arb_mbx_stat_inflight != '0);
+      busy_checks++;
+      if (arb_ctrl_stat_busy !== expected) begin
+        fail($sformatf("busy bit %0d for SQ %0d, expected %0d (in flight %0d)", arb_ctrl_stat_busy,
+                       mbx_arb_stat_qid, expected, arb_mbx_stat_inflight));
+      end
+    end
+  end
+
   // MEETING STAGES
   // Where the last queue command on SQ 2 met its admission and release.
   localparam int MEET_P3 = 1;
@@ -957,7 +1028,9 @@ module tb_queue_arb_cases;
   // SQ 2 holds two commands when a doorbell of three more is rung and a queue
   // command follows it by the offset. With a release, one held command is
   // released so that it reaches the counts in the command cycle. Offsets below
-  // 2 meet the doorbell check instead, which applies the doorbell to the new SQ.
+  // 2 meet the doorbell check instead. A CREATE of the running SQ must be
+  // refused, and the second priority is then used by a CREATE of the SQ once
+  // it has been deleted and reads idle.
   task automatic meet_case(queue_op_e op, sq_prio_e first_prio, sq_prio_e second_prio, int offset,
                            bit with_release);
     longint command_cycle;
@@ -978,6 +1051,7 @@ module tb_queue_arb_cases;
     create_prio = PRIO_HIGH;
     next_cycle();
     ring_sq(2, 2);
+    sq_refused[2] = 0;
     wait_cycles(12);
     if (sq_admitted[2] != 2)
       fail($sformatf("%s: %0d of 2 entries admitted", label, sq_admitted[2]));
@@ -995,14 +1069,29 @@ module tb_queue_arb_cases;
     create_prio = PRIO_HIGH;
     wait_cycles(12);
     meet = meet_last;
-    if (sq_last_admit[2] > command_cycle) begin
+    if (op == QOP_DELETE && sq_last_admit[2] > command_cycle) begin
       fail($sformatf(
            "%s: admitted at %0d, after the command at %0d", label, sq_last_admit[2], command_cycle
            ));
     end
 
+    if (op == QOP_CREATE && sq_refused[2] != 1) fail($sformatf("%s: CREATE of a running SQ taken", label));
+
     release_fetched(2);
     if (op == QOP_CREATE) begin
+      int unsigned polls;
+      next_cycle();
+      queue_cmd(2, 1'b0, QOP_DELETE);
+      polls = 0;
+      do begin
+        next_cycle();
+        polls++;
+      end while (arb_ctrl_stat_busy && polls < 40);
+      create_prio = second_prio;
+      queue_cmd(2, 1'b0, QOP_CREATE);
+      create_prio = PRIO_HIGH;
+      if (last_refused) fail($sformatf("%s: CREATE of the idle SQ refused", label));
+      wait_cycles(3);
       next_cycle();
       queue_cmd(2, 1'b0, QOP_DELETE);
     end
@@ -1012,13 +1101,15 @@ module tb_queue_arb_cases;
     queue_cmd(2, 1'b0, QOP_DELETE);
     wait_cycles(4);
 
-    // Every tag is back except those of entries the CREATE dropped.
+    // Every tag is back, because no CREATE reaches a busy SQ.
+    if (sq_dropped[2] != 0) fail($sformatf("%s: %0d entries dropped", label, sq_dropped[2]));
     expected_pool = NUM_CMD_TAGS - int'(sq_dropped[2]);
     if (model_pool != expected_pool) begin
       fail($sformatf("%s: model pool %0d, expected %0d", label, model_pool, expected_pool));
     end
-    $display("[%0d] tag accounting: %s, met%s, %0d of 5 admitted, %0d dropped, pool %0d", cycle,
-             label, meet_name(meet), sq_admitted[2], sq_dropped[2], int'(u_dut.shared_free_q));
+    $display("[%0d] tag accounting: %s, met%s, %0d of 5 admitted, %0d refused, %0d dropped, pool %0d",
+             cycle, label, meet_name(meet), sq_admitted[2], sq_refused[2], sq_dropped[2],
+             int'(u_dut.shared_free_q));
   endtask
 
   // The measured pool must hold every tag but the dropped ones.
@@ -1140,7 +1231,7 @@ module tb_queue_arb_cases;
       meet_case(QOP_CREATE, PRIO_HIGH, PRIO_HIGH, offset, 1'b0);
     pool_check("after CREATE");
 
-    // The entries dropped by the CREATEs keep their tags until a controller reset.
+    // A controller reset leaves the pool whole.
     next_cycle();
     ctrl_all_clear = 1'b1;
     next_cycle();
@@ -1160,10 +1251,123 @@ module tb_queue_arb_cases;
     if (!meet_seen[MEET_P4|MEET_R1]) fail("no command met an admission in P4 and a release");
   endtask
 
+  // CREATE OF A BUSY SQ
+  // The busy bit of one SQ through its life, with the CREATE refused wherever
+  // the bit is high and taken once it falls. The busy model checks the bit in
+  // every cycle.
+  task automatic expect_create(int unsigned q, bit refused, string label);
+    next_cycle();
+    queue_cmd(q, 1'b0, QOP_CREATE);
+    if (last_refused != refused) begin
+      fail($sformatf("%s: CREATE %s", label, refused ? "taken" : "refused"));
+    end
+    if (!last_refused) begin
+      sq_tail[q] = 0;
+      sq_admitted[q] = 0;
+      sq_released[q] = 0;
+    end
+    wait_cycles(3);
+  endtask
+
+  task automatic wait_idle(int unsigned q, string label, output int unsigned cycles);
+    cycles = 0;
+    while (arb_ctrl_stat_busy && cycles < 200) begin
+      next_cycle();
+      cycles++;
+    end
+    if (arb_ctrl_stat_busy) fail($sformatf("%s: SQ %0d never read idle", label, q));
+  endtask
+
+  task automatic test_create_busy();
+    int unsigned entries;
+    int unsigned cycles;
+    auto_cqe = 1'b0;
+    create_cq(5, 63);
+
+    // never created, and out of range
+    mbx_arb_stat_qid = qid_t'(NUM_QUEUES + 3);
+    wait_cycles(2);
+    if (arb_ctrl_stat_busy) fail("busy read for a qid out of range");
+    mbx_arb_stat_qid = qid_t'(5);
+    wait_cycles(2);
+    if (arb_ctrl_stat_busy) fail("busy read for an SQ never created");
+
+    // running with nothing in flight
+    sq_size[5] = 31;
+    sq_cq[5] = 5;
+    sq_group[5] = 4;
+    expect_create(5, 1'b0, "first CREATE");
+    expect_create(5, 1'b1, "running, empty");
+
+    // stopped with entries admitted and held
+    release_hold[5] = 1'b1;
+    next_cycle();
+    ring_sq(5, 4);
+    admitted_within(5, 16, entries);
+    if (entries != 4) fail($sformatf("%0d of 4 entries admitted", entries));
+    expect_create(5, 1'b1, "running, four in flight");
+    next_cycle();
+    queue_cmd(5, 1'b0, QOP_STOP);
+    wait_cycles(QCMD_RESPONSE_CYCLES);
+    expect_create(5, 1'b1, "stopped, four in flight");
+
+    // the bit falls with the count, and the CREATE is then taken
+    release_hold[5] = 1'b0;
+    release_fetched(5);
+    wait_idle(5, "stopped", cycles);
+    if (arb_mbx_stat_inflight != '0) fail("idle with commands in flight");
+    expect_create(5, 1'b0, "stopped, idle");
+
+    // deleted with commands in flight
+    release_hold[5] = 1'b1;
+    next_cycle();
+    ring_sq(5, 3);
+    admitted_within(5, 16, entries);
+    if (entries != 3) fail($sformatf("%0d of 3 entries admitted", entries));
+    wait_cycles(FETCH_DELAY + 2);
+    next_cycle();
+    queue_cmd(5, 1'b0, QOP_DELETE);
+    wait_cycles(QCMD_RESPONSE_CYCLES);
+    expect_create(5, 1'b1, "deleted, three in flight");
+    release_hold[5] = 1'b0;
+    release_fetched(5);
+    wait_idle(5, "deleted", cycles);
+    expect_create(5, 1'b0, "deleted, idle");
+
+    // the created SQ starts from nothing and admits as usual
+    mbx_arb_stat_qid = qid_t'(5);
+    wait_cycles(2);
+    if (arb_mbx_stat_inflight != '0) fail("Q_INFLIGHT not zero after CREATE");
+    next_cycle();
+    ring_sq(5, 2);
+    admitted_within(5, 16, entries);
+    if (entries != 2) fail($sformatf("%0d of 2 entries admitted after the CREATE", entries));
+    wait_cycles(FETCH_DELAY + 2);
+    release_fetched(5);
+
+    // a controller reset clears the bit with the counts
+    next_cycle();
+    ring_sq(5, 1);
+    release_hold[5] = 1'b1;
+    wait_cycles(12);
+    next_cycle();
+    ctrl_all_clear = 1'b1;
+    next_cycle();
+    ctrl_all_clear = 1'b0;
+    release_hold[5] = 1'b0;
+    release_jobs.delete();
+    wait_cycles(2);
+    if (arb_ctrl_stat_busy) fail("busy after a controller reset");
+    if (sq_dropped[5] != 0) fail($sformatf("%0d entries dropped", sq_dropped[5]));
+    $display("[%0d] create busy: %0d refused, %0d busy checks", cycle, sq_refused[5], busy_checks);
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "unit_queue_arb_owed_collision";
     error_count = 0;
+    busy_checks = 0;
+    last_refused = 1'b0;
     cycle = 0;
     watchdog = (test_name == "unit_queue_arb_tag_accounting") ? TAG_WATCHDOG_CYCLES :
         WATCHDOG_CYCLES;
@@ -1203,6 +1407,7 @@ module tb_queue_arb_cases;
       release_hold[q] = 1'b0;
       sq_fetched[q] = 0;
       sq_dropped[q] = 0;
+      sq_refused[q] = 0;
       sq_create_cycle[q] = -1;
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -1223,6 +1428,7 @@ module tb_queue_arb_cases;
       "unit_queue_arb_recreate": test_recreate();
       "unit_queue_arb_delete_release": test_delete_release();
       "unit_queue_arb_tag_accounting": test_tag_accounting();
+      "unit_queue_arb_create_busy": test_create_busy();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(10);
