@@ -747,11 +747,13 @@ allows.
    * - ``unit_queue_arb_recreate``
      - CQ of 16 entries and an SQ on it created after reset, one entry rung.
        Then the SQ is stopped, five entries are rung, the SQ and CQ are
-       deleted and created again with a CQ of three entries, Q_INFLIGHT is
-       read, and four entries are rung.
+       deleted, a CREATE is tried while the first command is in flight, the
+       command is released, and both are created again with a CQ of three
+       entries. Q_INFLIGHT is read, and four entries are rung.
      - The first entry is admitted, nothing is admitted on the stopped SQ or
-       before the first doorbell of the new one, Q_INFLIGHT reads zero, and
-       exactly two entries are admitted on the new CQ.
+       before the first doorbell of the new one, the early CREATE is
+       refused, Q_INFLIGHT reads zero, and exactly two entries are admitted
+       on the new CQ.
    * - ``unit_queue_arb_delete_release``
      - An urgent SQ admits two entries on its own tags and is deleted. One
        tag is released at the port from three cycles before the DELETE to
@@ -766,15 +768,28 @@ allows.
        meets the pick in P3 and the admission in P4 and P5. The sweep runs
        for urgent and high priority SQs, for CREATE from each priority to
        each, and again with a release reaching the own count in the command
-       cycle. The fetch model drops the entries a CREATE meets before their
+       cycle. The testbench takes the controller's part and refuses a
+       CREATE while the busy bit is high. After each refused CREATE the SQ
+       is deleted, and created with the second priority once it reads idle.
+       The fetch model drops the entries a CREATE meets before their
        fetched report. Then an urgent SQ is created with the pool exhausted
        while an older urgent SQ and the new one are rung, and the pool is
        refilled four releases at a time.
      - The pool and every own tag count equal a model of the tag pool rules
-       in every cycle, nothing is admitted after the command cycle, and the
-       pool measured at the end holds every tag but those of dropped
-       entries. The older urgent SQ is admitted within 64 cycles, and the
-       new one only once the pool is back at zero.
+       in every cycle, nothing is admitted after a DELETE, every CREATE of
+       the running SQ is refused and the one of the idle SQ taken, no entry
+       is dropped, and the pool measured at the end holds every tag. The
+       older urgent SQ is admitted within 64 cycles, and the new one only
+       once the pool is back at zero.
+   * - ``unit_queue_arb_create_busy``
+     - One SQ through its life: never created, qid out of range, created
+       and empty, four entries held, stopped with four held, released to
+       zero, deleted with three held, released, created again, and a
+       controller reset with one held. A CREATE is tried at each step.
+     - The busy bit equals the enable and stop bits of the cycle before, or
+       Q_INFLIGHT not zero, in every cycle of every test. Each CREATE is
+       refused exactly while the bit is high, and the new SQ starts with
+       Q_INFLIGHT zero and admits as usual.
    * - ``unit_queue_arb_group_allowance``
      - Two SQs of one group on their own CQs of eight entries, allowance 1,
        verdict written back two cycles after each admission (also five and

@@ -381,13 +381,15 @@ consistent.
        ``rst_n``), stale firmware acknowledge, each
        fatal cause alone and together, normal and abrupt shutdown in all
        orders of its conditions, queue commands while disabled, enabled and
-       during the admin load, events under backpressure and against a
+       during the admin load, SQ CREATEs refused on the busy bit, a CREATE
+       of the admin SQ waiting behind its load and refused, events under backpressure and against a
        stopped mailbox (FIFO full, kinds held in pending bits), outputs during
        ``rst_n``, ``rst_n`` inside a drain
    * - ``fw_mailbox``
      - reset values, 350 random setting writes with read-back and output
        checks, ignored writes, forwarded tag order and FW_HELD, completion
-       posts with OKAY and SLVERR, queue commands and Q_INFLIGHT, group and
+       posts with OKAY and SLVERR, queue commands and Q_INFLIGHT, refused
+       CREATEs answered SLVERR, group and
        vector pulses, CTRL_ACK, window reads, events from three sources with
        a full FIFO, spaced events in arrival order, a waiting source ahead
        of a newer one, IRQ_STATUS and the interrupt, pops overlapped with
