@@ -608,13 +608,21 @@ setup slack.
      - +86.3
      - CQ size RAM read address to ``cq_level_q``, 42 levels (17,764
        cells). ``arb_fetch_admit_valid`` to ``group_state_q`` +689.1
-   * - owed SQs, pick dropped at DELETE and CREATE (as shipped)
+   * - owed SQs, pick dropped at DELETE and CREATE
      - 9 queues, 64 tags, 8 groups
      - speed
      - +137.1
      - the same path, 34 levels (17,969 cells).
        ``arb_fetch_admit_valid`` to ``group_state_q`` +716.9,
        ``ctrl_all_qcfg`` to ``group_state_q`` +719.2
+   * - busy bit on the Q_INFLIGHT port (as shipped)
+     - 9 queues, 64 tags, 8 groups
+     - speed
+     - +91.2
+     - CQ size RAM read address to ``state_sq_avail``, 34 levels (18,136
+       cells). ``arb_fetch_admit_valid`` to ``group_state_q`` +683.2,
+       ``ctrl_all_qcfg`` to ``group_state_q`` +719.0, to
+       ``arb_ctrl_stat_busy`` +574.6
 
 The first four rows were measured with every pointer and count in flops.
 At release size the speed script then spent over 1.5 hours in ABC on
@@ -625,7 +633,7 @@ for the failing paths at 33 queues with the speed script and checked the
 release size with the single-pass area script, which maps to slower logic
 than the speed script.
 
-The last two rows are at the layout sizes of ``syn/asap7/pnr_params.txt``
+The last three rows are at the layout sizes of ``syn/asap7/pnr_params.txt``
 (``syn/run_flow.sh unit okn_queue_arb pnr``). The owed SQs and the pick
 drop have not been synthesized at release sizes. A first version that
 cleared the owed bits straight from the pool sign had

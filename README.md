@@ -225,15 +225,12 @@ missing feature is listed here with its reason.
   SQ of two entries it can never have more than one command in flight. The
   slot reuse tests reach 30 held commands on an SQ of three entries and 70
   on an SQ of 16 instead.
-- A CREATE of an SQ that is not idle (Q_INFLIGHT not zero, whether the SQ
-  is enabled or was deleted early) drops the admitted entries that the
-  fetch unit has not yet issued, and their command tags and CQ room are
-  never returned. A read of the old SQ still in progress is parsed under
-  the new SQ and completes on its CQ with no room reserved there, which can
-  overwrite an entry the host has not consumed. Firmware must create an SQ
-  only when it is idle. Holding the CREATE in the mailbox until the fetch
-  unit has nothing of the SQ would remove the case (QT-01 and QT-02 in
-  `doc/design_review.rst`).
+- A CQ DELETE or CREATE is not checked against the completions still owed
+  to the CQ. It forgets the room reserved for them, so they can overwrite
+  entries the host has not consumed. Firmware must delete or create a CQ
+  only when every SQ that names it is idle. A refusal on the reserve
+  pointer against the CQ tail, like the one for SQs, would remove the case
+  (QC-01 in `doc/design_review.rst`).
 - The BAR0 WREADY depends on AWVALID in the same cycle, which is a path
   from an input to an output of the block. A register there would add a
   cycle to the doorbell path, whose idle latency is at its limit.
