@@ -640,6 +640,14 @@ cleared the owed bits straight from the pool sign had
 ``arb_fetch_admit_valid`` to ``group_state_q`` at +643.5, so the sign is
 now registered first.
 
+The busy bit adds no logic to the worst path or to the admission path, yet
+they lost 46 ps and 34 ps against the row before, which a rerun of that
+RTL reproduced exactly. A variant that kept a separate copy of the running
+bits for the Q_INFLIGHT port, so the pick flops kept their load, came out
+at +63.8 ps on the same CQ level path with 40 levels. We therefore take the
+loss to be ABC mapping the changed netlist differently, and ship the
+simpler form. Both paths keep positive slack.
+
 With the state RAMs the unit is 264,187 cells at release sizes, against
 179,780 before, because every RAM copy is below the macro threshold and is
 built from flops. The return of a deleted queue's own tags to the shared
