@@ -451,8 +451,8 @@ module tb_ctrl_fsm;
       else refused_count++;
       #1;
       if (ctrl_mbx_qcfg_refused !== refuse) begin
-        fail($sformatf("%s: refused %0d for %p with busy %0d", what, ctrl_mbx_qcfg_refused, cfg,
-                       busy));
+        fail($sformatf(
+             "%s: refused %0d for %p with busy %0d", what, ctrl_mbx_qcfg_refused, cfg, busy));
       end
     end
     idle_cycles(3);
@@ -460,7 +460,8 @@ module tb_ctrl_fsm;
       if (qcfg_seen.size() != qcfg_start) fail($sformatf("%s: broadcast while not ready", what));
     end else if (qcfg_seen.size() != qcfg_start + sent.size()) begin
       fail($sformatf(
-           "%s: %0d broadcasts for %0d commands", what, qcfg_seen.size() - qcfg_start, sent.size()));
+           "%s: %0d broadcasts for %0d commands", what, qcfg_seen.size() - qcfg_start, sent.size()
+           ));
     end else begin
       for (int i = 0; i < sent.size(); i++) begin
         if (qcfg_seen[qcfg_start+i].cfg != sent[i]) begin
@@ -502,7 +503,8 @@ module tb_ctrl_fsm;
       end
     join
     #1;
-    if (ctrl_mbx_qcfg_refused !== admin_create) fail($sformatf("%s: refused %0d", what, ctrl_mbx_qcfg_refused));
+    if (ctrl_mbx_qcfg_refused !== admin_create)
+      fail($sformatf("%s: refused %0d", what, ctrl_mbx_qcfg_refused));
     idle_cycles(SETTLE_CYCLES);
     if (admin_create) begin
       if (qcfg_seen.size() != qcfg_start + 2) begin

@@ -330,7 +330,8 @@ module tb_queue_arb_cases;
   task automatic queue_cmd(int unsigned q, bit is_cq, queue_op_e op);
     last_refused = 1'b0;
     if (!is_cq && op == QOP_CREATE) begin
-      if (mbx_arb_stat_qid != qid_t'(q)) fail($sformatf("CREATE of SQ %0d without its busy read", q));
+      if (mbx_arb_stat_qid != qid_t'(q))
+        fail($sformatf("CREATE of SQ %0d without its busy read", q));
       if (arb_ctrl_stat_busy) begin
         last_refused = 1'b1;
         sq_refused[q]++;
@@ -934,7 +935,7 @@ module tb_queue_arb_cases;
   // clock edge, before the broadcast of that cycle applies, and the busy bit
   // shows them a cycle later together with the count read on the same port.
   bit model_sq_enable[NUM_QUEUES];
-  bit model_sq_stop  [NUM_QUEUES];
+  bit model_sq_stop[NUM_QUEUES];
   bit busy_running_expected;
   int busy_checks;
 
@@ -970,8 +971,13 @@ module tb_queue_arb_cases;
       expected = busy_running_expected || (arb_mbx_stat_inflight != '0);
       busy_checks++;
       if (arb_ctrl_stat_busy !== expected) begin
-        fail($sformatf("busy bit %0d for SQ %0d, expected %0d (in flight %0d)", arb_ctrl_stat_busy,
-                       mbx_arb_stat_qid, expected, arb_mbx_stat_inflight));
+        fail($sformatf(
+             "busy bit %0d for SQ %0d, expected %0d (in flight %0d)",
+             arb_ctrl_stat_busy,
+             mbx_arb_stat_qid,
+             expected,
+             arb_mbx_stat_inflight
+             ));
       end
     end
   end
@@ -1075,7 +1081,8 @@ module tb_queue_arb_cases;
            ));
     end
 
-    if (op == QOP_CREATE && sq_refused[2] != 1) fail($sformatf("%s: CREATE of a running SQ taken", label));
+    if (op == QOP_CREATE && sq_refused[2] != 1)
+      fail($sformatf("%s: CREATE of a running SQ taken", label));
 
     release_fetched(2);
     if (op == QOP_CREATE) begin
@@ -1107,9 +1114,10 @@ module tb_queue_arb_cases;
     if (model_pool != expected_pool) begin
       fail($sformatf("%s: model pool %0d, expected %0d", label, model_pool, expected_pool));
     end
-    $display("[%0d] tag accounting: %s, met%s, %0d of 5 admitted, %0d refused, %0d dropped, pool %0d",
-             cycle, label, meet_name(meet), sq_admitted[2], sq_refused[2], sq_dropped[2],
-             int'(u_dut.shared_free_q));
+    $display(
+        "[%0d] tag accounting: %s, met%s, %0d of 5 admitted, %0d refused, %0d dropped, pool %0d",
+        cycle, label, meet_name(meet), sq_admitted[2], sq_refused[2], sq_dropped[2],
+        int'(u_dut.shared_free_q));
   endtask
 
   // The measured pool must hold every tag but the dropped ones.
@@ -1353,7 +1361,7 @@ module tb_queue_arb_cases;
     next_cycle();
     ctrl_all_clear = 1'b1;
     next_cycle();
-    ctrl_all_clear = 1'b0;
+    ctrl_all_clear  = 1'b0;
     release_hold[5] = 1'b0;
     release_jobs.delete();
     wait_cycles(2);
