@@ -90,6 +90,11 @@ Ports
      - in, out
      - qid, count
      - commands in flight on one SQ, one cycle after the qid
+   * - ``arb_ctrl_stat_busy``
+     - out
+     - bit
+     - the SQ on ``mbx_arb_stat_qid`` is enabled and not stopped, or has
+       commands in flight, one cycle after the qid
    * - ``arb_ctrl_inflight``
      - out
      - count
@@ -451,23 +456,23 @@ high priority. ``okn_sqe_fetch`` counts its reserved fetch tags the same
 way, and the two units must agree.
 
 The replace is clean only for an idle SQ, one with Q_INFLIGHT at zero and
-stopped or deleted. A CREATE does not wait for the fetch unit, which clears
-its pending entries of the SQ at the CREATE:
+stopped or deleted. ``okn_ctrl_fsm`` refuses a CREATE of any other SQ
+before it reaches the broadcast, so the fetch unit never holds entries or
+a read of the SQ at a CREATE, and the count RAMs are forgotten only when
+they hold equal counts. The refusal uses ``arb_ctrl_stat_busy``, which is
+formed on the Q_INFLIGHT port:
 
-- Entries admitted and not yet issued as a read are dropped. Their command
-  tags and CQ room are never returned, so the pool stays short and their
-  CQ can stay full.
-- A read already issued, and still waiting for AR or its data, is parsed
-  under the new SQ and completes on its CQ, which reserved no room for it.
-  If that read was not accepted before the CREATE, its fetched report
-  arrives after the unfetched count was cleared, and the count wraps.
-- The admission and release RAMs are forgotten, so Q_INFLIGHT of the new
-  SQ reads its own commands less the old commands released after the
-  CREATE, in 11 bits.
+- Stage 1 is the cycle of ``mbx_arb_stat_qid``. The count RAMs are read,
+  and the enable and stop bits of the SQ are selected and registered.
+- Stage 2 compares the admission total with the release count on the RAM
+  outputs and ORs in the registered bits. The compare is an equality, so
+  it adds no subtractor to the Q_INFLIGHT path.
 
-Firmware must therefore create an SQ only when it is idle, after a DELETE
-too. Holding a CREATE in the mailbox until the SQ has nothing left in the
-fetch unit would remove these cases, but it is not part of this unit.
+An SQ that is enabled and not stopped reads busy whatever its count,
+because a pick of it can be in P1 to P4 in any cycle. For a stopped or
+deleted SQ no admission is left in the pipeline when firmware sends the
+next command, so stage 1 already counts every admission, and a release in
+R1 or R2 can only make the bit late to fall. Neither case needs a bypass.
 
 Regulator handshake
 -------------------
@@ -521,8 +526,11 @@ Requests that meet
      - the return is 8 less the own count, plus one, less the own tags of
        the admission
    * - CREATE of an enabled SQ and its admission in P4 or P5
-     - the new SQ starts with no entries, and the fetch unit drops the
-       admitted entries
+     - cannot happen, because the CREATE of an SQ that is not stopped is
+       refused, and a stopped SQ has left the pipeline
+   * - release of the last command of a stopped SQ in R1 or R2 and a busy
+       read of the SQ in stage 1
+     - the bit reads busy, and falls one or two cycles later
    * - DELETE of a disabled SQ
      - no change to any count
    * - CREATE of a reserved SQ and an admission from the shared pool
@@ -600,13 +608,21 @@ setup slack.
      - +86.3
      - CQ size RAM read address to ``cq_level_q``, 42 levels (17,764
        cells). ``arb_fetch_admit_valid`` to ``group_state_q`` +689.1
-   * - owed SQs, pick dropped at DELETE and CREATE (as shipped)
+   * - owed SQs, pick dropped at DELETE and CREATE
      - 9 queues, 64 tags, 8 groups
      - speed
      - +137.1
      - the same path, 34 levels (17,969 cells).
        ``arb_fetch_admit_valid`` to ``group_state_q`` +716.9,
        ``ctrl_all_qcfg`` to ``group_state_q`` +719.2
+   * - busy bit on the Q_INFLIGHT port (as shipped)
+     - 9 queues, 64 tags, 8 groups
+     - speed
+     - +91.2
+     - CQ size RAM read address to ``state_sq_avail``, 34 levels (18,136
+       cells). ``arb_fetch_admit_valid`` to ``group_state_q`` +683.2,
+       ``ctrl_all_qcfg`` to ``group_state_q`` +719.0, to
+       ``arb_ctrl_stat_busy`` +574.6
 
 The first four rows were measured with every pointer and count in flops.
 At release size the speed script then spent over 1.5 hours in ABC on
@@ -617,12 +633,20 @@ for the failing paths at 33 queues with the speed script and checked the
 release size with the single-pass area script, which maps to slower logic
 than the speed script.
 
-The last two rows are at the layout sizes of ``syn/asap7/pnr_params.txt``
+The last three rows are at the layout sizes of ``syn/asap7/pnr_params.txt``
 (``syn/run_flow.sh unit okn_queue_arb pnr``). The owed SQs and the pick
 drop have not been synthesized at release sizes. A first version that
 cleared the owed bits straight from the pool sign had
 ``arb_fetch_admit_valid`` to ``group_state_q`` at +643.5, so the sign is
 now registered first.
+
+The busy bit adds no logic to the worst path or to the admission path, yet
+they lost 46 ps and 34 ps against the row before, which a rerun of that
+RTL reproduced exactly. A variant that kept a separate copy of the running
+bits for the Q_INFLIGHT port, so the pick flops kept their load, came out
+at +63.8 ps on the same CQ level path with 40 levels. We therefore take the
+loss to be ABC mapping the changed netlist differently, and ship the
+simpler form. Both paths keep positive slack.
 
 With the state RAMs the unit is 264,187 cells at release sizes, against
 179,780 before, because every RAM copy is below the macro threshold and is
@@ -739,11 +763,13 @@ allows.
    * - ``unit_queue_arb_recreate``
      - CQ of 16 entries and an SQ on it created after reset, one entry rung.
        Then the SQ is stopped, five entries are rung, the SQ and CQ are
-       deleted and created again with a CQ of three entries, Q_INFLIGHT is
-       read, and four entries are rung.
+       deleted, a CREATE is tried while the first command is in flight, the
+       command is released, and both are created again with a CQ of three
+       entries. Q_INFLIGHT is read, and four entries are rung.
      - The first entry is admitted, nothing is admitted on the stopped SQ or
-       before the first doorbell of the new one, Q_INFLIGHT reads zero, and
-       exactly two entries are admitted on the new CQ.
+       before the first doorbell of the new one, the early CREATE is
+       refused, Q_INFLIGHT reads zero, and exactly two entries are admitted
+       on the new CQ.
    * - ``unit_queue_arb_delete_release``
      - An urgent SQ admits two entries on its own tags and is deleted. One
        tag is released at the port from three cycles before the DELETE to
@@ -758,15 +784,28 @@ allows.
        meets the pick in P3 and the admission in P4 and P5. The sweep runs
        for urgent and high priority SQs, for CREATE from each priority to
        each, and again with a release reaching the own count in the command
-       cycle. The fetch model drops the entries a CREATE meets before their
+       cycle. The testbench takes the controller's part and refuses a
+       CREATE while the busy bit is high. After each refused CREATE the SQ
+       is deleted, and created with the second priority once it reads idle.
+       The fetch model drops the entries a CREATE meets before their
        fetched report. Then an urgent SQ is created with the pool exhausted
        while an older urgent SQ and the new one are rung, and the pool is
        refilled four releases at a time.
      - The pool and every own tag count equal a model of the tag pool rules
-       in every cycle, nothing is admitted after the command cycle, and the
-       pool measured at the end holds every tag but those of dropped
-       entries. The older urgent SQ is admitted within 64 cycles, and the
-       new one only once the pool is back at zero.
+       in every cycle, nothing is admitted after a DELETE, every CREATE of
+       the running SQ is refused and the one of the idle SQ taken, no entry
+       is dropped, and the pool measured at the end holds every tag. The
+       older urgent SQ is admitted within 64 cycles, and the new one only
+       once the pool is back at zero.
+   * - ``unit_queue_arb_create_busy``
+     - One SQ through its life: never created, qid out of range, created
+       and empty, four entries held, stopped with four held, released to
+       zero, deleted with three held, released, created again, and a
+       controller reset with one held. A CREATE is tried at each step.
+     - The busy bit equals the enable and stop bits of the cycle before, or
+       Q_INFLIGHT not zero, in every cycle of every test. Each CREATE is
+       refused exactly while the bit is high, and the new SQ starts with
+       Q_INFLIGHT zero and admits as usual.
    * - ``unit_queue_arb_group_allowance``
      - Two SQs of one group on their own CQs of eight entries, allowance 1,
        verdict written back two cycles after each admission (also five and
