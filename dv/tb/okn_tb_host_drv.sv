@@ -628,8 +628,8 @@ module okn_tb_host_drv
       input logic [1:0] fuse = 2'b00, input logic [1:0] psdt = 2'b00, input bit raw_prp = 1'b0,
       input longint unsigned raw_prp1 = 0, input longint unsigned raw_prp2 = 0,
       input int bad_entry = -1, input int exp_sc = -1, input logic [14:0] exp_status = '0,
-      input bit ring = 1'b1, input logic [31:0] cdw10 = '0, input int data_error = ERR_NONE,
-      output int cid);
+      input bit ring = 1'b1, input logic [31:0] cdw10 = '0, input logic [31:0] cdw11 = '0,
+      input int data_error = ERR_NONE, output int cid);
     cmd_rec_t rec;
     nvme_sqe_t sqe;
     int key;
@@ -711,7 +711,7 @@ module okn_tb_host_drv
     sqe.prp1 = prp1;
     sqe.prp2 = prp2;
     sqe.cdw10 = (opcode == OPC_READ || opcode == OPC_WRITE) ? slba[31:0] : cdw10;
-    sqe.cdw11 = (opcode == OPC_READ || opcode == OPC_WRITE) ? slba[63:32] : '0;
+    sqe.cdw11 = (opcode == OPC_READ || opcode == OPC_WRITE) ? slba[63:32] : cdw11;
     sqe.cdw12 = (opcode == OPC_READ || opcode == OPC_WRITE) ? 32'(nlb & 16'hFFFF) : '0;
     slot_addr = sq_base[sqid] + 64 * longint'(sq_tail[sqid]);
     okn_tb_top.u_mem.write_line(slot_addr, sqe[255:0]);
@@ -764,6 +764,7 @@ module okn_tb_host_drv
     logic [14:0] exp_status;
     bit ring;
     logic [31:0] cdw10;
+    logic [31:0] cdw11;
     int data_error;
     logic [6:0][31:0] arg;
     logic [31:0] data;
@@ -819,8 +820,8 @@ module okn_tb_host_drv
         REQ_SUBMIT: begin
           submit_now(req.sqid, req.opcode, req.nsid, req.slba, req.nlb, req.prp1_offset,
                      req.list_pad, req.fuse, req.psdt, req.raw_prp, req.raw_prp1, req.raw_prp2,
-                     req.bad_entry, req.exp_sc, req.exp_status, req.ring, req.cdw10, req.data_error,
-                     value);
+                     req.bad_entry, req.exp_sc, req.exp_status, req.ring, req.cdw10, req.cdw11,
+                     req.data_error, value);
         end
         REQ_BAR_WRITE: bar_write_now(16'(req.arg[0]), req.data);
         REQ_BAR_READ: bar_read_now(16'(req.arg[0]), data);
@@ -862,8 +863,8 @@ module okn_tb_host_drv
       input logic [1:0] fuse = 2'b00, input logic [1:0] psdt = 2'b00, input bit raw_prp = 1'b0,
       input longint unsigned raw_prp1 = 0, input longint unsigned raw_prp2 = 0,
       input int bad_entry = -1, input int exp_sc = -1, input logic [14:0] exp_status = '0,
-      input bit ring = 1'b1, input logic [31:0] cdw10 = '0, input int data_error = ERR_NONE,
-      output int cid);
+      input bit ring = 1'b1, input logic [31:0] cdw10 = '0, input logic [31:0] cdw11 = '0,
+      input int data_error = ERR_NONE, output int cid);
     req_t req;
     logic [31:0] data;
     while (sq_full(sqid)) @(posedge clk);
@@ -885,6 +886,7 @@ module okn_tb_host_drv
     req.exp_status = exp_status;
     req.ring = ring;
     req.cdw10 = cdw10;
+    req.cdw11 = cdw11;
     req.data_error = data_error;
     call(req, cid, data);
   endtask
