@@ -213,6 +213,8 @@ module okn_ref_model
 
   task automatic ref_reset();
     forget_commands();
+    task_live.delete();
+    task_declared.delete();
     for (int q = 0; q < NUM_Q; q++) clear_queue(q);
     for (int n = 0; n < MAX_NAMESPACES; n++) begin
       ns_active[n] = 1'b0;

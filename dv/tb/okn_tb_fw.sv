@@ -76,6 +76,11 @@ module okn_tb_fw
   localparam logic [7:0] OPC_IMAGE_DOWNLOAD = 8'h11;
   localparam logic [7:0] OPC_VENDOR_TO_DEVICE = 8'hC5;
   localparam logic [7:0] OPC_VENDOR_TO_HOST = 8'hC6;
+  localparam logic [7:0] OPC_DELETE_SQ = 8'h00;
+  localparam logic [7:0] OPC_CREATE_SQ = 8'h01;
+  localparam logic [7:0] OPC_DELETE_CQ = 8'h04;
+  localparam logic [7:0] OPC_CREATE_CQ = 8'h05;
+  localparam int QUEUE_POLL_LIMIT = 2000;  // Q_INFLIGHT reads before a delete gives up
 
   localparam int TASK_RESULT_DONE = 0;
   localparam int TASK_RESULT_XFER_ERROR = 1;
@@ -133,6 +138,7 @@ module okn_tb_fw
   bit keep_slot = 1'b0;  // one slot and one fill for the whole command
   int check_rows = 64;  // rows of a host-to-device slot read back after each task
   bit post_cache = 1'b0;  // TASK_XFER and TASK_LEN written only when they change
+  bit queue_admin_on = 1'b0;  // Create and Delete I/O SQ and CQ served through Q_CMD
 
   // DATA STATE
   typedef struct {
@@ -145,6 +151,7 @@ module okn_tb_fw
     logic [63:0] prp1;
     logic [63:0] prp2;
     int epoch;
+    int power_epoch;
     int back_step;
     bit keep_slot;
   } data_job_t;
@@ -170,6 +177,8 @@ module okn_tb_fw
   bit [31:0] worker_data[NUM_DATA_WORKERS][$];  // dwords a worker wrote into its slot
   bit data_busy;
   int reset_epoch;  // controller reset events seen
+  int power_epoch;  // rst_n resets seen
+  bit main_busy;  // the service loop is inside a mailbox sequence
   int job_serial;
   int slots_held;
   int last_slot;
@@ -207,6 +216,7 @@ module okn_tb_fw
   // With data_on, the data opcodes succeed and the two vendor opcodes are known.
   function automatic logic [14:0] status_for(logic [7:0] opcode);
     if (data_on && is_data_opcode(opcode)) return '0;
+    if (queue_admin_on && is_queue_opcode(opcode)) return '0;
     case (opcode)
       8'h02, 8'h06, 8'h09, 8'h0A: return '0;
       default: return STATUS_INVALID_OPCODE;
@@ -216,6 +226,11 @@ module okn_tb_fw
   function automatic bit is_data_opcode(logic [7:0] opcode);
     return opcode == OPC_GET_LOG_PAGE || opcode == OPC_IDENTIFY || opcode == OPC_IMAGE_DOWNLOAD ||
         opcode == OPC_VENDOR_TO_DEVICE || opcode == OPC_VENDOR_TO_HOST;
+  endfunction
+
+  function automatic bit is_queue_opcode(logic [7:0] opcode);
+    return opcode == OPC_DELETE_SQ || opcode == OPC_CREATE_SQ || opcode == OPC_DELETE_CQ ||
+        opcode == OPC_CREATE_CQ;
   endfunction
 
   function automatic logic [31:0] dw0_for(int cid);
@@ -462,6 +477,15 @@ module okn_tb_fw
   endtask
 
   // FORWARDED COMMANDS
+  typedef struct {
+    pending_t entry;
+    logic [31:0] sqe_dwords[16];
+    int epoch;
+    int power_epoch;
+  } queue_job_t;
+
+  queue_job_t queue_jobs[$];
+
   task automatic take_tag(input int tag);
     logic [31:0] sqe_dwords[16];
     pending_t entry;
@@ -475,6 +499,8 @@ module okn_tb_fw
     entry.due = cycle + longint'(rand_range(lat_min, lat_max));
     forwarded++;
     if (data_on && is_data_opcode(entry.opcode)) queue_data_job(tag, sqe_dwords);
+    else if (queue_admin_on && is_queue_opcode(entry.opcode))
+      queue_jobs.push_back('{entry, sqe_dwords, reset_epoch, power_epoch});
     else if (hold_opcode[entry.opcode]) held.push_back(entry);
     else pending.push_back(entry);
   endtask
@@ -570,6 +596,7 @@ module okn_tb_fw
     job.prp1 = {sqe_dwords[7], sqe_dwords[6]};
     job.prp2 = {sqe_dwords[9], sqe_dwords[8]};
     job.epoch = reset_epoch;
+    job.power_epoch = power_epoch;
     job.back_step = back_step;
     job.keep_slot = keep_slot;
     data_jobs.push_back(job);
@@ -670,8 +697,11 @@ module okn_tb_fw
     end
   endtask
 
+  // A slot of an earlier epoch went back to the pool at the clear, and its number may already
+  // belong to a slot firmware took since, so it is not freed again.
   task automatic slot_free(input int slot, input int epoch);
     logic [1:0] resp;
+    if (epoch != reset_epoch) return;
     mbx_lock();
     mbx_write_unlocked(MBX_SLOT_FREE, 32'(slot), gap_max, resp);
     if (resp == AXI_RESP_OKAY && epoch == reset_epoch) slots_held--;
@@ -763,6 +793,7 @@ module okn_tb_fw
     result = -1;
     start = cycle;
     forever begin
+      if (job.power_epoch != power_epoch) return;
       if (done_by_tag.exists(job.tag) && done_by_tag[job.tag].size() != 0 &&
           done_by_tag[job.tag][0].due <= cycle)
         break;
@@ -947,6 +978,84 @@ module okn_tb_fw
     initial data_worker(index);
   end
 
+  // QUEUE COMMANDS FROM THE ADMIN SQ
+  // The group of an SQ is not in the command, so firmware takes the queue identifier modulo the
+  // group count.
+  task automatic run_queue_job(input queue_job_t job);
+    logic [31:0] cdw10;
+    logic [31:0] cdw11;
+    longint unsigned base;
+    int qid;
+    int entries;
+    int count;
+    int polls;
+    pending_t entry;
+    entry = job.entry;
+    cdw10 = job.sqe_dwords[10];
+    cdw11 = job.sqe_dwords[11];
+    qid = int'(cdw10[15:0]);
+    entries = int'(cdw10[31:16]) + 1;
+    base = {job.sqe_dwords[7], job.sqe_dwords[6][31:12], 12'h000};
+
+    case (entry.opcode)
+      OPC_CREATE_CQ: begin
+        queue_write(qid, base, entries, (32'(cdw11[31:16]) << 24) | (32'(cdw11[1]) << 2),
+                    (32'd1 << 8) | 32'(QOP_CREATE));
+        okn_tb_top.u_ref.ref_cq_created(qid, entries);
+      end
+      OPC_CREATE_SQ: begin
+        queue_write(qid, base, entries,
+                    (32'(qid % MAX_GROUPS) << 16) | (32'(cdw11[31:16]) << 8) | 32'(cdw11[2:1]),
+                    32'(QOP_CREATE));
+        okn_tb_top.u_ref.ref_sq_created(qid, entries, int'(cdw11[31:16]));
+      end
+      OPC_DELETE_SQ: begin
+        queue_command(qid, QOP_STOP, 1'b0);
+        polls = 0;
+        do begin
+          queue_inflight(qid, count);
+          polls++;
+        end while (count != 0 && polls < QUEUE_POLL_LIMIT);
+        if (count != 0)
+          okn_tb_top.tb_error($sformatf("Q_INFLIGHT of SQ %0d still %0d after %0d reads", qid,
+                                        count, polls));
+        queue_command(qid, QOP_DELETE, 1'b0);
+        okn_tb_top.u_ref.ref_sq_deleted(qid);
+      end
+      default: begin
+        queue_command(qid, QOP_DELETE, 1'b1);
+        okn_tb_top.u_ref.ref_cq_deleted(qid);
+      end
+    endcase
+
+    if (job.epoch != reset_epoch || job.power_epoch != power_epoch) return;
+    entry.due = cycle + longint'(rand_range(lat_min, lat_max));
+    pending.push_back(entry);
+  endtask
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (queue_jobs.size() != 0) run_queue_job(queue_jobs.pop_front());
+    end
+  end
+
+  // After rst_n nothing firmware held exists any more, and no done event will come.
+  task automatic host_reset();
+    pending.delete();
+    held.delete();
+    data_jobs.delete();
+    queue_jobs.delete();
+    done_by_tag.delete();
+    task_log_open.delete();
+    reset_epoch++;
+    power_epoch++;
+    slots_held = 0;
+    task_slots = '0;
+    reset_ack_owed = 1'b0;
+    shutdown_ack_owed = 1'b0;
+  endtask
+
   // A slot firmware holds with no task, for window accesses around a reset.
   task automatic take_spare_slot(output int slot);
     data_job_t job;
@@ -1039,6 +1148,7 @@ module okn_tb_fw
     forever begin
       @(posedge clk);
       if (!rst_n || !auto_on) continue;
+      main_busy = 1'b1;
       if (mbx_fw_irq || (poll_period > 0 && cycle % longint'(poll_period) == 0)) service();
       if (pending.size() != 0) post_due();
       if (auto_ack && reset_ack_owed && cycle >= reset_ack_due) begin
@@ -1046,11 +1156,14 @@ module okn_tb_fw
         acks_sent++;
         mbx_set(MBX_CTRL_ACK, 32'h1);
       end
-      if (auto_ack && shutdown_ack_owed && cycle >= shutdown_ack_due) begin
+      // A shutdown does not stop tasks, so the acknowledge waits for the data commands.
+      if (auto_ack && shutdown_ack_owed && cycle >= shutdown_ack_due && workers_busy == 0 &&
+          data_jobs.size() == 0) begin
         shutdown_ack_owed = 1'b0;
         acks_sent++;
         mbx_set(MBX_CTRL_ACK, 32'h2);
       end
+      main_busy = 1'b0;
     end
   end
 
