@@ -47,6 +47,7 @@ module okn_tb_ftl
   int release_lat = 2;
   int abort_lat = 20;
   bit cpl_hold = 1'b0;  // completions wait while set, then leave back to back
+  int cpl_pass = 0;  // completions let through while cpl_hold is set
 
   // ERROR INJECTION: a command at this SLBA posts some chunks, then completes with this status
   logic [14:0] inject_status[longint unsigned];
@@ -464,12 +465,13 @@ module okn_tb_ftl
         cpl_rec_t sent;
         sent = cpl_q.pop_front();
         cmds_completed++;
+        if (cpl_hold && cpl_pass > 0) cpl_pass--;
         if (!cmds.exists(int'(sent.cpl.tag)))
           okn_tb_top.tb_error($sformatf("FTL completed tag %0d twice", sent.cpl.tag));
         cmds.delete(int'(sent.cpl.tag));
       end
       ftl_nvme_cpl_valid <= cpl_q.size() != 0 && cpl_q[0].due <= cycle + 1 && !aborting &&
-          (!cpl_hold || (ftl_nvme_cpl_valid && !nvme_ftl_cpl_ready));
+          (!cpl_hold || cpl_pass > 0 || (ftl_nvme_cpl_valid && !nvme_ftl_cpl_ready));
       if (cpl_q.size() != 0) ftl_nvme_cpl <= cpl_q[0].cpl;
 
       // abort handshake: forget everything once the media port is quiet
