@@ -328,6 +328,7 @@ module okn_tb_top;
   `include "okn_tb_tests_reuse.sv"
   `include "okn_tb_tests_fw.sv"
   `include "okn_tb_tests_closure.sv"
+  `include "okn_tb_tests_mix.sv"
 
   // TEST SELECTION
   initial begin

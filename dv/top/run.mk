@@ -34,8 +34,13 @@ TOP_TESTS += $(TOP_TESTS_FW)
 TOP_TESTS_CLOSURE := inflight_first_admit split_fetch_cc_en delete_tag_release
 TOP_TESTS += $(TOP_TESTS_CLOSURE)
 
+# Random traffic of every kind with resets between epochs
+TOP_TESTS_MIX := mix_stress
+TOP_TESTS += $(TOP_TESTS_MIX)
+
 TB_INCS := dv/tb/okn_tb_tests.sv dv/tb/okn_tb_tests_model.sv dv/tb/okn_tb_tests_review.sv \
-	dv/tb/okn_tb_tests_reuse.sv dv/tb/okn_tb_tests_fw.sv dv/tb/okn_tb_tests_closure.sv
+	dv/tb/okn_tb_tests_reuse.sv dv/tb/okn_tb_tests_fw.sv dv/tb/okn_tb_tests_closure.sv \
+	dv/tb/okn_tb_tests_mix.sv
 
 TB_SRCS := dv/tb/okn_ref_model.sv dv/tb/okn_tb_host_mem.sv dv/tb/okn_tb_host_drv.sv \
 	dv/tb/okn_tb_ftl.sv dv/tb/okn_tb_fw.sv dv/tb/okn_tb_top.sv
