@@ -329,6 +329,7 @@ module okn_tb_top;
   `include "okn_tb_tests_fw.sv"
   `include "okn_tb_tests_closure.sv"
   `include "okn_tb_tests_mix.sv"
+  `include "okn_tb_tests_qtags.sv"
 
   // TEST SELECTION
   initial begin

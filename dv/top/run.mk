@@ -38,9 +38,13 @@ TOP_TESTS += $(TOP_TESTS_CLOSURE)
 TOP_TESTS_MIX := mix_stress
 TOP_TESTS += $(TOP_TESTS_MIX)
 
+# Firmware DELETE and CREATE of an SQ against admissions and the command tag count
+TOP_TESTS_QTAGS := fw_delete_admit_race fw_create_enabled fw_create_urgent_full
+TOP_TESTS += $(TOP_TESTS_QTAGS)
+
 TB_INCS := dv/tb/okn_tb_tests.sv dv/tb/okn_tb_tests_model.sv dv/tb/okn_tb_tests_review.sv \
 	dv/tb/okn_tb_tests_reuse.sv dv/tb/okn_tb_tests_fw.sv dv/tb/okn_tb_tests_closure.sv \
-	dv/tb/okn_tb_tests_mix.sv
+	dv/tb/okn_tb_tests_mix.sv dv/tb/okn_tb_tests_qtags.sv
 
 TB_SRCS := dv/tb/okn_ref_model.sv dv/tb/okn_tb_host_mem.sv dv/tb/okn_tb_host_drv.sv \
 	dv/tb/okn_tb_ftl.sv dv/tb/okn_tb_fw.sv dv/tb/okn_tb_top.sv
