@@ -345,6 +345,19 @@ Tests
    * - ``top_delete_tag_release``
      - firmware deletes an urgent SQ without waiting for Q_INFLIGHT, swept
        around the CQE B of its only command, then all 1,024 command tags
+   * - ``top_mix_stress``
+     - six tenants, firmware data tasks, an I/O queue pair created and
+       deleted through admin commands, and a CC.EN clear, a shutdown and an
+       ``rst_n`` between epochs of traffic (see below)
+   * - ``top_fw_delete_admit_race``
+     - firmware deletes urgent SQ 2 with commands in flight and no STOP,
+       swept around the doorbell that admits three more entries, then all
+       1,024 command tags
+   * - ``top_fw_create_enabled``
+     - CREATE of an enabled idle SQ as urgent and as high priority, with a
+       new ring and size, then all 1,024 command tags
+   * - ``top_fw_create_urgent_full``
+     - urgent CREATE while SQ 1 and the admin SQ hold every command tag
    * - ``top_lat_*``, ``top_bw_*``
      - the latency and bandwidth targets, host memory in fixed mode
 
@@ -473,6 +486,159 @@ DELETE point at ``+DELETE_DELAY=12`` loses the tag. There the mailbox W
 comes in the cycle of the CQE's B, and ``ctrl_all_qcfg`` carries the DELETE
 one cycle after ``cpl_all_release``. The points at 10 and 11 lose none. That was before the fix, and seed 1
 now loses no tag at any point.
+
+Mixed traffic and resets
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_mix_stress`` runs every kind of traffic of the block at once, and
+between epochs of it clears CC.EN, shuts the controller down or asserts
+``rst_n``. Each run makes all three once, in an order drawn from the seed,
+over four epochs. An epoch has 2,000 to 4,000 cycles of traffic, the
+admin queue cycle below with the traffic still running, and 1,000 to 4,000
+more cycles, which came to 40,000 to 100,000 cycles in the runs below.
+
+- Six I/O SQs, one group each and SQ 1 urgent, of 16 to 1,024 entries, on
+  CQs that the host takes in batches or one entry at a time. Each tenant
+  keeps up to six commands outstanding: Flushes, PRP1-only transfers from
+  random dword offsets, two-page transfers, and lists of 2 to 16 pages
+  that start up to two entries before their page end, so that they chain.
+  One command in 24 has an LBA out of range, and one in 24 meets an
+  injected error: SLVERR or DECERR on the data read of a 4 KB Write, or
+  SLVERR on the list read of a 12 KB Read.
+- Firmware runs Identify, Get Log Page, Firmware Image Download and the
+  two vendor commands with data, up to three at once at FW_SLOT_LIMIT 3,
+  with one of the three slots held as a spare, so the workers meet the
+  limit. Every fourth command meets an error: SLVERR on a PRP2 page write,
+  on the list read of the first task or on a data read, DECERR on a data
+  write, a list entry with an offset, or a PRP1 that is not dword aligned.
+- In each epoch the host creates I/O CQ and SQ 9 with Create I/O CQ and
+  Create I/O SQ on the admin SQ, runs eight commands on it and deletes
+  both. Firmware serves these through Q_CMD, and stops the SQ and polls
+  Q_INFLIGHT before it deletes it.
+- Host reads return after 20 to 800 cycles, reordered and interleaved,
+  with AR and AW ready 70% and W ready 75% of the time, and B responses
+  after 2 to 200 cycles.
+
+Each reset is followed by an access in the first cycle after it ends:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Access
+     - Expected
+   * - CC.EN cleared
+     - SQ 1 tail doorbell with the tail the block already holds, and a
+       SLOT_DATA read of the spare slot, both on the first edge after
+       ``nvme_ftl_abort_req`` falls
+     - an invalid doorbell register event for SQ 1, and SLVERR with zero
+       data
+   * - shutdown (CC.SHN 01b), then CC.EN cleared
+     - as for CC.EN
+     - SHST 10b with no fast-path command in the FTL and no write response
+       outstanding, then as for CC.EN
+   * - ``rst_n``
+     - a BAR0 read of AQA and a mailbox read of FW_SLOT_LIMIT, both waiting
+       when ``rst_n`` rises
+     - no ready in the first three cycles, then AQA 0 and FW_SLOT_LIMIT 4
+
+The reference model, the ordering and CQ checks of the host memory model
+and the firmware model's checks stay on throughout. A watchdog of 1.2
+million cycles ends a hung run, and ``+MAX_CYCLES`` overrides it.
+
+Seeds 1 to 3 of the first version of the test were run with
+``make -f dv/top/run.mk seeds SEEDS="1 2 3 4 5 6" TOP_TESTS=mix_stress``,
+three runs at a time on the shared machine at a load of about 40. None
+passed, and none of the failures is shown to be a design fault.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Events
+     - Result
+   * - 1
+     - CC.EN, shutdown, rst_n
+     - stopped by the 1,200 s wall-clock limit in the last epoch, at cycle
+       354,000, with no error
+   * - 2
+     - shutdown, CC.EN, rst_n
+     - ``a_free_held`` of ``okn_stage_buf_chk`` at cycle 339,470, 60,000
+       cycles after ``rst_n``, then ``a_wr_count`` three times; stopped by
+       the wall-clock limit in the final drain
+   * - 3
+     - CC.EN, rst_n, shutdown
+     - the testbench counted two tasks lost at ``rst_n`` as missing done
+       events after the later CC.EN clear; every other check passed, 624
+       commands, 49 tasks, 138 s of CPU time
+
+Both failures of the testbench are fixed. The tasks in flight at ``rst_n``
+are now left out of the count. In seed 2 a firmware worker of the epoch
+before ``rst_n`` could post its task, after the reset, on a slot number
+that firmware had taken again, and so start a task on a stale tag. Workers
+now check the epoch after taking the data lock, and a slot of an earlier
+epoch is not freed. The fixed version has not been run, and seeds 4 to 6
+of the first version were stopped unfinished. The test is listed in
+``dv/known_issues.txt`` until a clean run.
+
+Queue commands against admissions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three tests follow the outcomes that the Queues paragraph of the mailbox
+registers and the table of requests that meet give for a DELETE or CREATE
+of an SQ that firmware makes at the wrong time.
+
+- ``top_fw_delete_admit_race`` holds two Flushes of urgent SQ 2 in the FTL,
+  writes three more entries, and puts the mailbox W of a DELETE without
+  STOP from 4 cycles before to 14 cycles after the W of the doorbell that
+  rings them. A second sweep lets the two held Flushes complete first and
+  rings at the AW of their first CQE, so the tag releases meet the DELETE
+  as well. At every point no entry of SQ 2 may be fetched after the
+  DELETE's write response, and every fetched command must complete on
+  CQ 2. Each sweep must contain a point with no fetch and one with all
+  three fetched. Then SQ 1 and the admin SQ must again reach 1,024
+  commands in flight, as in ``top_delete_tag_release``.
+- ``top_fw_create_enabled`` runs ten commands on urgent SQ 2, creates it
+  again while it is idle with a new ring of eight entries, as urgent and
+  in a second pass as high priority, and runs 20 more from tail zero.
+  Afterwards all 1,024 command tags must be usable again.
+- ``top_fw_create_urgent_full`` fills every command tag with 1,016
+  Flushes of SQ 1 and 8 AERs, then creates urgent SQ 2 and rings eight
+  entries. SQ 2 must fetch nothing for 3,000 cycles, and all eight once
+  the FTL has completed eight Flushes of SQ 1. The FTL and firmware may
+  never hold more than 1,024 commands between them.
+
+These outcomes come from a change of the queue arbitration that is not
+on main yet. On main, with ``make -f dv/top/run.mk top_<name>`` on seed 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seen on main
+   * - ``top_fw_create_urgent_full``
+     - the eight entries of SQ 2 are fetched at once, ``a_tags_bound`` of
+       ``okn_queue_arb_chk`` fires, all eight Flushes reach the FTL with
+       tag 700, which SQ 1 already holds, and CQ 2 gets eight CQEs for one
+       CID
+   * - ``top_fw_create_enabled``
+     - 1,000 Flushes of SQ 1 in the FTL instead of 1,016, eight tags lost
+       for each CREATE of the urgent SQ
+   * - ``top_fw_delete_admit_race``
+     - both sweeps covered points with no fetch (DELETE W up to the
+       doorbell W) and with all three entries fetched (from one cycle
+       after it), and every fetched command completed. When SQ 1 then
+       fills the tags, ``a_tags_bound`` fires, the command tag free list
+       underflows (``a_free_list_no_underflow``, ``a_pop_free_tag``) and
+       ``a_take_free`` and ``a_dispatch_once`` fire. The first version
+       also failed at one cycle from the doorbell W to the DELETE W, where
+       the three entries were fetched after the DELETE response. Because
+       the specification lets an admission made before the DELETE reaches
+       the arbiter go ahead, the test now only requires that an entry rung
+       after the response is never fetched. This version has not been run.
+
+The three tests are listed in ``dv/known_issues.txt`` until the change
+lands.
 
 Seeds
 ~~~~~

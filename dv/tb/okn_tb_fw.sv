@@ -722,6 +722,11 @@ module okn_tb_fw
         return;
       end
       data_lock();
+      if (job.epoch != reset_epoch) begin
+        data_busy = 1'b0;
+        ok = 1'b0;
+        return;
+      end
       mbx_write(MBX_SLOT_ROW, (32'(row) << 8) | 32'(slot), resp);
       for (int k = 0; k < 16 && 64 * row + 4 * k < length; k++) begin
         value = data_dword(job.serial, offset + 64 * row + 4 * k);
@@ -754,6 +759,14 @@ module okn_tb_fw
     for (int k = 0; k < worker_data[index].size() && 4 * k < length; k++)
       slot_dwords.push_back(worker_data[index][k]);
     data_lock();
+
+    // A reset may have come while the worker waited for the lock, and the slot number may now
+    // name a slot firmware took since.
+    if (job.epoch != reset_epoch) begin
+      data_busy = 1'b0;
+      ok = 1'b0;
+      return;
+    end
     if (!post_cache || task_xfer_written != job.xfer) mbx_set(MBX_TASK_XFER, 32'(job.xfer));
     mbx_set(MBX_TASK_OFFSET, 32'(offset));
     if (!post_cache || task_len_written != length) mbx_set(MBX_TASK_LEN, 32'(length));
@@ -836,11 +849,12 @@ module okn_tb_fw
     rows = (length + 63) / 64;
     for (int row = 0; row < rows; row++) begin
       if (row >= check_rows - 1 && row != rows - 1) continue;
+      data_lock();
       if (job.epoch != reset_epoch) begin
+        data_busy = 1'b0;
         ok = 1'b0;
         return;
       end
-      data_lock();
       mbx_write(MBX_SLOT_ROW, (32'(row) << 8) | 32'(slot), resp);
       for (int k = 0; k < 16 && 64 * row + 4 * k < length; k++) begin
         mbx_read_resp(MBX_SLOT_DATA + 16'(4 * k), value, resp);

@@ -29,6 +29,7 @@ int mix_fw_errors;
 int mix_admin_cycles;
 int mix_events[3];
 bit mix_admin_busy;  // an admin SQ entry is written and not yet rung
+int mix_tasks_lost;  // tasks in flight at rst_n, which never get a done event
 
 // Entries of the admin SQ are rung in order, so an entry written with its ring held back must
 // not be rung early by another writer.
@@ -346,9 +347,7 @@ task automatic mix_bring_up(input bit power);
   u_fw.alloc_strict = 1'b1;
   u_fw.take_spare_slot(mix_spare);
   check(mix_spare >= 0, "no spare firmware slot for the window probe");
-  mix_note(
-      $sformatf(
-      "enabled, %s, spare slot %0d", mix_wrr ? "weighted round robin" : "round robin", mix_spare));
+  mix_note($sformatf("enabled, CC.AMS %0d, spare slot %0d", mix_wrr, mix_spare));
 endtask
 
 function automatic bit mix_event_after(int index, event_kind_e kind, logic [23:0] data,
@@ -479,11 +478,13 @@ task automatic mix_ctrl_reset();
   u_fw.config_read(FW_MBX_SLOT_HELD, value);
   check(value == 0, $sformatf("SLOT_HELD reads %h after the controller reset", value));
   start = cycle;
-  while (u_fw.tasks_done != u_fw.tasks_posted && cycle - start < 20000) @(posedge clk);
-  check(u_fw.tasks_posted == u_fw.tasks_done, $sformatf(
-        "%0d tasks posted and %0d done events after the controller reset",
+  while (u_fw.tasks_posted - u_fw.tasks_done != mix_tasks_lost && cycle - start < 20000)
+    @(posedge clk);
+  check(u_fw.tasks_posted - u_fw.tasks_done == mix_tasks_lost, $sformatf(
+        "%0d tasks posted and %0d done events after the controller reset, %0d lost at rst_n",
         u_fw.tasks_posted,
-        u_fw.tasks_done
+        u_fw.tasks_done,
+        mix_tasks_lost
         ));
   start = cycle;
   do u_fw.config_read(FW_MBX_TASK_BUSY, value); while (value[3:0] != 0 && cycle - start < 20000);
@@ -545,6 +546,7 @@ task automatic mix_power_reset();
   u_drv.bar_busy = 1'b1;
   u_fw.mbx_busy  = 1'b1;
   u_fw.host_reset();
+  mix_tasks_lost = u_fw.tasks_posted - u_fw.tasks_done;
   u_drv.forget_all();
   u_drv.reset_state();
   repeat (4) @(posedge clk);

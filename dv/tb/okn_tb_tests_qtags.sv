@@ -85,17 +85,19 @@ task automatic qtags_delete_point(input int offset, input bit release_first,
   closure_bar_unlock(responses, 1);
   apart = int'(longint'(closure_mbx_w_cycle) - longint'(doorbell_cycle));
 
-  // Every fetched command completes once the FTL replies, and nothing is fetched after the
-  // DELETE has reached the block.
+  // An admission made before the DELETE reached the arbiter may still be fetched after the
+  // DELETE response, so only an entry rung after that response tells a late admission. Every
+  // fetched command completes once the FTL replies.
+  u_drv.submit(.sqid(QTAGS_SQ), .opcode(OPC_FLUSH), .nsid(NS_SMALL), .cid(cid));
   u_ftl.cpl_hold = 1'b0;
   qtags_wait_quiet(QTAGS_SQ, 2000, 50000);
   closure_watch = 1'b0;
   fetched_late  = qtags_fetched_after(delete_b_cycle);
   rung_fetched  = qtags_fetched_after(0);
-  check(fetched_late == 0, $sformatf(
-        "offset %0d: %0d entries of SQ %0d fetched after the DELETE response",
+  check(rung_fetched <= QTAGS_RUNG, $sformatf(
+        "offset %0d: %0d entries of SQ %0d fetched, one of them rung after the DELETE response",
         offset,
-        fetched_late,
+        rung_fetched,
         QTAGS_SQ
         ));
   check(u_drv.sq_done[QTAGS_SQ] - done_before == QTAGS_HELD + qtags_fetched_after(0), $sformatf(
@@ -109,8 +111,9 @@ task automatic qtags_delete_point(input int offset, input bit release_first,
         )
         ));
   $display(
-      "fw_delete_admit_race %s offset %0d: DELETE W minus doorbell W %0d, %0d of %0d entries fetched",
-      release_first ? "with release" : "held", offset, apart, qtags_fetched_after(0), QTAGS_RUNG);
+      "fw_delete_admit_race %s offset %0d: DELETE W minus doorbell W %0d, %0d of %0d entries fetched, %0d after the DELETE response",
+      release_first ? "with release" : "held", offset, apart, qtags_fetched_after(0), QTAGS_RUNG,
+      fetched_late);
 
   u_drv.drop_sq(QTAGS_SQ);
   u_fw.queue_command(QTAGS_SQ, QOP_DELETE, 1'b1);
