@@ -733,6 +733,19 @@ nine seeds, with the same meeting points as on seed 1, and
 After the release in the DELETE cycle was added to the returned count, it
 passes on seed 1 with all 1,024 tags.
 
+On the current main RTL, seeds 4 to 6 of the ten firmware tests and of
+``top_many_queues``, ``top_read_write_flush``, ``top_prp_list``,
+``top_reset_mid_traffic``, ``top_cc_en_toggle`` and
+``top_stop_delete_race`` were run with ``make -f dv/top/run.mk seeds
+SEEDS="4 5 6" TOP_TESTS="..."``, two at a time, on a build with the
+testbench of the first version of ``top_mix_stress``. 44 of the 48 runs
+passed and no assertion fired. ``top_fw_slot_limit_tasks`` failed on all
+three seeds as listed (0.67, 0.66 and 0.64 of the Read rate alone).
+``top_fw_ft01_read_stream`` failed on seed 6, where two Reads of SQ 2 (a
+16 KB and a 4 KB) finished 905 and 948 cycles over their worst time alone,
+against 575, while a continuing task waited for three list reads. On
+seeds 4 and 5 the worst Read was 125 and 38 cycles over its worst alone.
+
 Firmware data tasks
 -------------------
 
