@@ -354,7 +354,7 @@ Tests
        swept around the doorbell that admits three more entries, then all
        1,024 command tags
    * - ``top_fw_create_enabled``
-     - CREATE of an enabled idle SQ as urgent and as high priority, with a
+     - CREATE of a stopped idle SQ as urgent and as high priority, with a
        new ring and size, then all 1,024 command tags
    * - ``top_fw_create_urgent_full``
      - urgent CREATE while SQ 1 and the admin SQ hold every command tag
@@ -546,7 +546,8 @@ The reference model, the ordering and CQ checks of the host memory model
 and the firmware model's checks stay on throughout. A watchdog of 1.2
 million cycles ends a hung run, and ``+MAX_CYCLES`` overrides it.
 
-Seeds 1 to 3 of the first version of the test were run with
+Seeds 1 to 3 of the first version of the test were run on the same
+earlier RTL with
 ``make -f dv/top/run.mk seeds SEEDS="1 2 3 4 5 6" TOP_TESTS=mix_stress``,
 three runs at a time on the shared machine at a load of about 40. None
 passed, and none of the failures is shown to be a design fault.
@@ -598,9 +599,10 @@ of an SQ that firmware makes at the wrong time.
   CQ 2. Each sweep must contain a point with no fetch and one with all
   three fetched. Then SQ 1 and the admin SQ must again reach 1,024
   commands in flight, as in ``top_delete_tag_release``.
-- ``top_fw_create_enabled`` runs ten commands on urgent SQ 2, creates it
-  again while it is idle with a new ring of eight entries, as urgent and
-  in a second pass as high priority, and runs 20 more from tail zero.
+- ``top_fw_create_enabled`` runs ten commands on urgent SQ 2, stops it,
+  waits for Q_INFLIGHT to read zero and creates it again with a new ring
+  of eight entries, as urgent and in a second pass as high priority, and
+  runs 20 more from tail zero.
   Afterwards all 1,024 command tags must be usable again.
 - ``top_fw_create_urgent_full`` fills every command tag with 1,016
   Flushes of SQ 1 and 8 AERs, then creates urgent SQ 2 and rings eight
@@ -608,8 +610,9 @@ of an SQ that firmware makes at the wrong time.
   the FTL has completed eight Flushes of SQ 1. The FTL and firmware may
   never hold more than 1,024 commands between them.
 
-These outcomes come from a change of the queue arbitration that is not
-on main yet. On main, with ``make -f dv/top/run.mk top_<name>`` on seed 1:
+These outcomes come from a change of the queue arbitration. The tests
+were run with ``make -f dv/top/run.mk top_<name>`` on seed 1 against the
+RTL from before that change was merged, and have not been run since:
 
 .. list-table::
    :header-rows: 1
@@ -637,8 +640,10 @@ on main yet. On main, with ``make -f dv/top/run.mk top_<name>`` on seed 1:
        the arbiter go ahead, the test now only requires that an entry rung
        after the response is never fetched. This version has not been run.
 
-The three tests are listed in ``dv/known_issues.txt`` until the change
-lands.
+The three tests stay listed in ``dv/known_issues.txt`` until they have
+passed on the merged RTL. ``top_fw_create_enabled`` now stops the SQ and
+waits for Q_INFLIGHT to read zero before the CREATE, since the
+specification defines an idle SQ that way.
 
 Seeds
 ~~~~~
@@ -733,12 +738,14 @@ nine seeds, with the same meeting points as on seed 1, and
 After the release in the DELETE cycle was added to the returned count, it
 passes on seed 1 with all 1,024 tags.
 
-On the current main RTL, seeds 4 to 6 of the ten firmware tests and of
+On the RTL from before the staging buffer request register and the queue
+arbitration tag change were merged, seeds 4 to 6 of the ten firmware tests and of
 ``top_many_queues``, ``top_read_write_flush``, ``top_prp_list``,
 ``top_reset_mid_traffic``, ``top_cc_en_toggle`` and
 ``top_stop_delete_race`` were run with ``make -f dv/top/run.mk seeds
 SEEDS="4 5 6" TOP_TESTS="..."``, two at a time, on a build with the
-testbench of the first version of ``top_mix_stress``. 44 of the 48 runs
+testbench of the first version of ``top_mix_stress``, and have not been
+run on the merged RTL. 44 of the 48 runs
 passed and no assertion fired. ``top_fw_slot_limit_tasks`` failed on all
 three seeds as listed (0.67, 0.66 and 0.64 of the Read rate alone).
 ``top_fw_ft01_read_stream`` failed on seed 6, where two Reads of SQ 2 (a

@@ -206,6 +206,14 @@ task automatic test_fw_create_enabled();
     for (int k = 0; k < 10; k++) random_io(QTAGS_SQ, 16384);
     end_idle(100000);
 
+    // idle as the specification means it: stopped, with Q_INFLIGHT at zero
+    u_fw.queue_command(QTAGS_SQ, QOP_STOP, 1'b0);
+    polls = 0;
+    do begin
+      u_fw.queue_inflight(QTAGS_SQ, count);
+      polls++;
+    end while (count != 0 && polls < 100);
+    check(count == 0, $sformatf("Q_INFLIGHT of the stopped SQ reads %0d", count));
     qtags_replace(QTAGS_SQ, 8, prios[i]);
     for (int k = 0; k < 20; k++) random_io(QTAGS_SQ, 16384);
     end_idle(100000);
