@@ -704,3 +704,186 @@ first.
        firmware.
      - unit_data_mover (task_turns, turns ahead of each task and task
        turns between two turns of a group)
+
+Regulator allowance after a charge
+----------------------------------
+
+A background operation used to cancel the allowance write of the older
+operation of its group, so a group whose charge followed each admission
+showed an allowance of 1 for 28 cycles after the admission instead of 17.
+Only an admission now cancels. The reviewer worked the ordering of the
+older allowance write against the newer verdict write, two background
+operations of one group, a parameter write in flight, the sweep, an
+admission behind the newer operation at every stage, ``ctrl_all_clear``,
+the byte overshoot bound and MBS, and found no fault. Two points of
+wording were fixed in the note.
+
+Staging buffer request register
+-------------------------------
+
+A request register was put between the ports of ``okn_stage_buf`` and its
+lane RAM macros, so that every macro input comes from a flop, and the media
+return lost one of its two registers to keep the FTL latency at three
+cycles. The reviewer worked the landing, FTL post, slot reuse, window,
+clear and reset cases through the note and found the ordering argument
+sound, since every access is made exactly one cycle after its acceptance.
+The faults below concern the layout goal and rules held in other units,
+and were fixed in the notes first.
+
+Tag pools at DELETE and CREATE
+------------------------------
+
+Two firmware errors upset the shared tag count. A DELETE of a reserved SQ in
+the cycle its admission was output returned the admission's own tags twice,
+and a DELETE in the cycle of its pick let an admission out to the deleted SQ,
+whose commands then returned their own tags as shared tags. A CREATE of an
+enabled reserved SQ took 8 tags from the pool a second time and returned
+none. While working these cases we also found that an urgent CREATE with
+fewer than 8 free tags left the pool below zero while the new SQ could still
+use its own tags, so up to 8 commands per such CREATE went past
+``NUM_CMD_TAGS``. The fix (``doc/queue_arb.rst``, Tag pools) was reviewed
+before its RTL was written. The reviewer confirmed the return arithmetic for
+DELETE and CREATE against P3, P4, P5 and R1 in the same and adjacent cycles,
+and reported the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RA-01
+     - An admission sampled from the older allowance, written after a
+       charge was taken but before that charge's verdict write. The note
+       did not say why the older allowance is still safe.
+     - low
+     - The note says that a charge can only raise the byte allowance at a
+       given time of use, that the sweep changes no verdict, and that a
+       parameter refresh gates the group until its own verdict write.
+     - unit_regulator (allowance after a charge, burst and rate checks of
+       every other case)
+   * - RA-02
+     - The cancel table still read as if a background issue cancelled.
+     - low
+     - The note says above the table that only an admission cancels, and
+       when a background operation can issue.
+     - unit_regulator (allowance after a charge: a charge 0 to 14 cycles
+       after an admission leaves the allowance return at 17 cycles)
+
+   * - SB-01
+     - After clock tree synthesis the 720 macro inputs each see one clock
+       to Q of a flop against the 50 ps macro hold time. If the macro
+       clock pins are reached later than the flops, every pin needs hold
+       buffers, and hold repair gave up on these pins before.
+     - medium
+     - The note states that hold at the macro pins is left to the layout,
+       which must report the worst hold slack at the lane RAM pins on its
+       own, and names the flow change (flops placed with their macro) if
+       it fails.
+     - ``make unitpnr UNIT=okn_stage_buf``, not yet run on the register.
+       Before clock tree synthesis, OpenSTA at BC on the unit netlist finds
+       705 of the 720 pins failing by at most 7.2 ps.
+   * - SB-02
+     - The host latency of three is required by the data mover's return
+       FIFO, which is pushed without a room test. A later added cycle
+       would be caught only by the data mover tests, not where the latency
+       is made.
+     - low
+     - The buffer checker asserts the read latency of each port, and the
+       note names both properties beside the rule.
+     - unit_stage_buf (``a_host_read_due``, ``a_ftl_read_due``,
+       ``a_win_read_due``), and ``a_meta_room`` in unit_data_mover and
+       every top-level run
+   * - SB-03
+     - The readies that depend on the other side's valids make a path from
+       ``ftl_buf_req_valid`` through ``buf_dm_req_ready`` into the data
+       mover. Each unit SDC gives it 30 % of the period on its own side,
+       so no unit run times it whole.
+     - low
+     - The note states that these paths cross two units and are timed only
+       by ``make synth``. They are not changed by the register.
+     - ``make synth`` (last run before the register, no failing
+       endpoint), not run again on the register
+   * - SB-04
+     - The slot window text said a response comes after the buffer accepts
+       the access, which reads as if a read could be answered before its
+       data returns.
+     - low
+     - A write is answered after acceptance and a read after its data has
+       returned.
+     - top_fw_cc_en_tasks (a window read of a row written through the
+       window before the clear), top_fw_identify and top_fw_to_device
+       (slots filled through one port and read through the other)
+
+   * - QT-01
+     - A CREATE meets an SQE read of the SQ that waits for AR or is in
+       flight. The CREATE clears the unfetched count, the later fetched
+       report wraps it, and the new SQ is never admitted again. The SQEs
+       are parsed under the new SQ and complete on its CQ, which reserved no
+       room for them.
+     - high
+     - None in this unit, because the fetch unit and the mailbox decide
+       when a CREATE takes effect. The interface now states that firmware
+       creates an SQ only when it is idle and what happens otherwise.
+       Holding a CREATE in the mailbox until the fetch unit has nothing of
+       the SQ would remove the case, and it is listed as a known issue.
+     - open (known issue)
+   * - QT-02
+     - Entries admitted and not yet issued when a CREATE arrives are
+       dropped by the fetch unit. Their tags and CQ room never return, so
+       another SQ on that CQ can stop for good. An SQ on a fetch ready list
+       at the CREATE issues a read of zero entries.
+     - high
+     - As QT-01.
+     - open (known issue). unit_queue_arb_tag_accounting models the drop
+       and checks that the pool is short by exactly the dropped entries
+   * - QT-03
+     - Taking own tags only while the pool is at zero or above stopped the
+       admin SQ and every urgent SQ after one urgent CREATE found the pool
+       short, against the 64-cycle urgent target.
+     - high
+     - Each reserved CREATE marks its SQ owed, an owed SQ takes no own
+       tags, and every mark is cleared a cycle after the count stage sees
+       the pool at zero or above in a cycle without a reserved CREATE.
+       SQs created while the pool was whole keep their own tags.
+     - unit_queue_arb_tag_accounting (negative pool: an older urgent SQ is
+       admitted 4 cycles after its doorbell, the new one only once the
+       pool is back at zero), a_owed_no_own
+   * - QT-04
+     - A CREATE after a DELETE that left commands in flight forgets the
+       count RAMs, so Q_INFLIGHT of the new SQ reads the new commands less
+       the old ones released after it, wrapped in 11 bits, and may never
+       read zero again.
+     - medium
+     - Stated in the interface. Keeping the counts across a CREATE would
+       split the admission word from its pointer, and firmware that
+       creates only idle SQs never meets the case.
+     - none (stated limit)
+   * - QT-05
+     - The Queues paragraph said no entry is admitted from the DELETE
+       cycle, and the table of requests that meet said an admission in
+       that cycle goes ahead.
+     - low
+     - No entry is admitted after the DELETE cycle, and an admission output
+       in it goes ahead.
+     - unit_queue_arb_tag_accounting (an admission in P4 in the command
+       cycle is kept, none later)
+   * - QT-06
+     - An urgent SQ created again while eight are urgent is demoted to
+       high priority, and firmware gets no sign of it.
+     - low
+     - None. ``okn_sqe_fetch`` counts its reserved fetch tags the same way,
+       and the two units must agree. The interface states the demotion.
+     - none
+   * - QT-07
+     - The pick drop on a CREATE or DELETE of its SQ compares
+       ``ctrl_all_qcfg`` with the count stage pick, ahead of the endpoint
+       of the worst path of the block.
+     - low
+     - None in the RTL. The compare starts at a port and is a few levels
+       deep, while the worst path runs through the count. The unit is
+       synthesized to check that the worst path did not grow.
+     - ``syn/run_flow.sh unit okn_queue_arb pnr`` (see the unit note)

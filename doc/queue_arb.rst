@@ -278,7 +278,8 @@ An SQ is eligible when all of the following hold:
 - the tail is ahead of the admitted pointer
 - fewer than 8 entries are admitted and unfetched
 - its CQ has room (an I/O SQ only, the admin SQ ignores CQ room)
-- the shared pool has a tag, or the SQ is reserved and has one of its own
+- the shared pool has a tag, or the SQ is reserved, is not owed and has
+  one of its own
 - its group is open with a nonzero allowance and no admission of the group
   is waiting for the regulator (I/O SQs only)
 
@@ -346,6 +347,7 @@ stage therefore drops a pick when:
   the class turn it was chosen from has changed
 - the SQ is stopped or disabled, run is low, the sampled verdict is closed,
   or n is zero
+- a CREATE or DELETE of the SQ is on the configuration port in that cycle
 
 Stage 1 leaves out the SQ held in stage 2. Every other value is read
 current in the count stage, so a dropped pick only costs a cycle. With every
@@ -355,24 +357,117 @@ entries per admission is well above the fetch rate of the read channel.
 Tag pools
 ---------
 
-Every enabled admin or urgent SQ holds back 8 command tags. The shared pool
-starts at ``NUM_CMD_TAGS`` and loses 8 at each such CREATE. An admission to
-a reserved SQ takes its own tags first and the rest from the shared pool. A
-release for a reserved SQ with own tags in use returns one of them, and any
-other release returns a shared tag. A DELETE returns the unused own tags one cycle later, which keeps the
-configuration port out of the pool adder. A release that reaches the own
-count of the queue in the DELETE cycle is added to the tags returned,
-because the DELETE clears that count and the decrement would be lost.
+Every enabled admin or urgent SQ holds back 8 command tags of its own. The
+rest form the shared pool, a signed register that starts at
+``NUM_CMD_TAGS``. Per SQ we keep the count of own tags in use, and the
+commands in flight are counted by the admission and release RAMs.
 
-The pool register takes an admission in cycle 4, one cycle after it is
-decided. The count stage and the eligibility check therefore see the pool
-less the shared tags of the admission in cycle 4, which is the value the
-register will hold next.
+- A CREATE that makes the SQ reserved takes 8 from the pool. The register
+  holds the new value from the cycle after the CREATE. The CREATE also
+  marks the SQ as owed (see below).
+- An admission to a reserved SQ that is not owed takes its own tags first
+  and the rest from the shared pool. An owed SQ takes shared tags only.
+- A release for a reserved SQ with own tags in use returns one of them. Any
+  other release returns a shared tag.
+- A DELETE of a reserved SQ, and a CREATE of a reserved SQ that is still
+  enabled, give back the own tags that are not in use. The count is
+  registered and added to the pool one cycle later, which keeps the
+  configuration port and the per-queue counts out of the pool adder.
 
-The shared pool can go below zero when a reserved SQ is created while the
-pool is in use. It is then closed to every SQ without own tags until
-releases bring it back above zero, so the total never exceeds
-``NUM_CMD_TAGS``.
+The pool register takes an admission in P4, one cycle after it is decided.
+The count stage and the eligibility check therefore see the pool less the
+shared tags of the admission in P4, which is the value the register will
+hold next.
+
+These rules keep one sum exact. In every cycle the pool, the commands in
+flight on all SQs, the own tags not in use of every reserved SQ and the own
+tags on their way back add up to ``NUM_CMD_TAGS``.
+
+The pool goes below zero when a reserved SQ is created while fewer than 8
+tags are free. The 8 that SQ holds back were not free, so it must not use
+them until releases have made up the difference. Every reserved CREATE
+therefore sets an owed bit for its SQ. In every cycle without a reserved
+CREATE, the sign of the pool seen by the count stage (less the admission in
+P4) is registered, and a registered value at zero or above clears every
+owed bit one cycle later. A bit set in that cycle stays set. DELETE and
+CREATE clear the bit of their SQ first. The register keeps the owed bit
+enables off the count path, and skipping the CREATE cycle keeps a sample
+taken before the 8 were taken from clearing the new bit.
+
+Shared tags are taken only while the pool is above zero, so the pool never
+falls below -8 times the number of owed SQs, and every owed SQ has its 8 own
+tags unused. The pool plus the unused own tags therefore never goes below
+zero, and the commands in flight never exceed ``NUM_CMD_TAGS``. Admin and
+urgent SQs created while the pool was whole are not owed and keep using
+their own tags, so a short pool delays only the SQ whose CREATE found it
+short. Setting the bit at every reserved CREATE keeps the pool out of the
+CREATE cycle. A bit set while 8 tags were free is cleared at the end of the
+second cycle after the CREATE, which is before the new SQ can reach P3.
+
+DELETE and CREATE of an enabled SQ
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Cycle C is the cycle in which the DELETE or CREATE is on
+``ctrl_all_qcfg``. The flops show the new enable, priority and counts from
+C+1. A return of own tags is formed only when the SQ was reserved in C.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event on the SQ
+     - Outcome
+   * - pick of the SQ in P3 in C
+     - dropped, like a pick of a stopped SQ
+   * - none in C
+     - own count and owed bit cleared, return of 8 less the own count
+   * - release in R1 in C that goes to the own count
+     - the decrement is lost to the clear, so the return is one more
+   * - admission in P4 in C with j own tags
+     - the increment is lost to the clear, so the return is j fewer. Its
+       commands return shared tags when they complete
+   * - admission in P4 in C, and CREATE
+     - the entries level written in P5 is dropped, so the new SQ starts
+       with no entries. The CQ room level is written as usual. The fetch
+       unit drops the entries (see below)
+   * - admission in P5 in C
+     - the own count already holds it
+   * - release in R1 in C+1 or later
+     - the own count is cleared, so a shared tag is returned unless the SQ
+       was created again and has own tags in use
+   * - any, C+1
+     - the return is added to the pool register
+
+A return is never below zero, because an admission never takes more own
+tags than 8 less the own count it was decided with, and the own count
+cannot rise between P3 and P4.
+
+DELETE of a disabled SQ changes nothing. CREATE and DELETE of an SQ that is
+not reserved return nothing. A CREATE of an enabled SQ replaces it, as a
+DELETE followed by a CREATE in the same cycle would. The new SQ takes 8
+from the pool in C if it is reserved, and the old SQ gives back its own
+tags as in the table. The urgent count loses the old SQ and gains the new
+one, so an urgent SQ created again while eight are urgent is demoted to
+high priority. ``okn_sqe_fetch`` counts its reserved fetch tags the same
+way, and the two units must agree.
+
+The replace is clean only for an idle SQ, one with Q_INFLIGHT at zero and
+stopped or deleted. A CREATE does not wait for the fetch unit, which clears
+its pending entries of the SQ at the CREATE:
+
+- Entries admitted and not yet issued as a read are dropped. Their command
+  tags and CQ room are never returned, so the pool stays short and their
+  CQ can stay full.
+- A read already issued, and still waiting for AR or its data, is parsed
+  under the new SQ and completes on its CQ, which reserved no room for it.
+  If that read was not accepted before the CREATE, its fetched report
+  arrives after the unfetched count was cleared, and the count wraps.
+- The admission and release RAMs are forgotten, so Q_INFLIGHT of the new
+  SQ reads its own commands less the old commands released after the
+  CREATE, in 11 bits.
+
+Firmware must therefore create an SQ only when it is idle, after a DELETE
+too. Holding a CREATE in the mailbox until the SQ has nothing left in the
+fetch unit would remove these cases, but it is not part of this unit.
 
 Regulator handshake
 -------------------
@@ -413,11 +508,29 @@ Requests that meet
      - the second takes the count of the first in R2
    * - release of a reserved SQ with own tags in use in R1 and DELETE of
        that SQ
-     - the tag is returned to the shared pool one cycle later with the
-       unused own tags. A release in R1 after the DELETE cycle finds the SQ
-       disabled and returns a shared tag
+     - the tag is returned to the pool a cycle later with the unused own
+       tags. A release in R1 after the DELETE cycle finds the own count
+       cleared and returns a shared tag
+   * - DELETE or CREATE of an enabled SQ and a pick of it in P3
+     - the pick is dropped
+   * - DELETE or CREATE of an enabled reserved SQ and its admission in P4
+     - the admission goes ahead and its own tags come off the tags
+       returned. Its commands return shared tags if they are fetched
+   * - DELETE of a reserved SQ, a release to its own count and its
+       admission in P4, all in one cycle
+     - the return is 8 less the own count, plus one, less the own tags of
+       the admission
+   * - CREATE of an enabled SQ and its admission in P4 or P5
+     - the new SQ starts with no entries, and the fetch unit drops the
+       admitted entries
+   * - DELETE of a disabled SQ
+     - no change to any count
    * - CREATE of a reserved SQ and an admission from the shared pool
      - both apply to the pool
+   * - CREATE of a reserved SQ while the pool holds fewer than 8 tags
+     - the pool goes below zero, the new SQ takes no tag until releases
+       bring it back to zero, and other admin and urgent SQs go on using
+       their own tags
    * - CREATE of a queue and its doorbell in D1
      - the check uses the new size and reads the RAM words as zero
    * - SQ DELETE with rung entries left, then CREATE of the same qid
@@ -476,11 +589,24 @@ setup slack.
      - +115.8
      - ``arb_fetch_admit_valid`` through the count stage drops to
        ``group_state_q``, 35 levels
-   * - state RAMs, release counted at DELETE (as shipped)
+   * - state RAMs, release counted at DELETE
      - 129 queues, 64 groups
      - area
      - +135.4
      - the same path, 33 levels (136,368 cells)
+   * - state RAMs, release counted at DELETE
+     - 9 queues, 64 tags, 8 groups
+     - speed
+     - +86.3
+     - CQ size RAM read address to ``cq_level_q``, 42 levels (17,764
+       cells). ``arb_fetch_admit_valid`` to ``group_state_q`` +689.1
+   * - owed SQs, pick dropped at DELETE and CREATE (as shipped)
+     - 9 queues, 64 tags, 8 groups
+     - speed
+     - +137.1
+     - the same path, 34 levels (17,969 cells).
+       ``arb_fetch_admit_valid`` to ``group_state_q`` +716.9,
+       ``ctrl_all_qcfg`` to ``group_state_q`` +719.2
 
 The first four rows were measured with every pointer and count in flops.
 At release size the speed script then spent over 1.5 hours in ABC on
@@ -490,6 +616,13 @@ twenty 129-way read ports and per-queue write selects. We therefore looked
 for the failing paths at 33 queues with the speed script and checked the
 release size with the single-pass area script, which maps to slower logic
 than the speed script.
+
+The last two rows are at the layout sizes of ``syn/asap7/pnr_params.txt``
+(``syn/run_flow.sh unit okn_queue_arb pnr``). The owed SQs and the pick
+drop have not been synthesized at release sizes. A first version that
+cleared the owed bits straight from the pool sign had
+``arb_fetch_admit_valid`` to ``group_state_q`` at +643.5, so the sign is
+now registered first.
 
 With the state RAMs the unit is 264,187 cells at release sizes, against
 179,780 before, because every RAM copy is below the macro threshold and is
@@ -511,7 +644,12 @@ closed. The port one cycle later can legitimately be narrower, because a
 background verdict write shows an allowance of 1 until the full allowance
 follows. It also checks the event handshake and drops, fetched counts
 against the unfetched count, commands in flight against the tags, releases
-against commands in flight, and the ninth urgent CREATE.
+against commands in flight, and the ninth urgent CREATE. For the tag pools
+it checks that the pool, the commands in flight and the unused own tags of
+the reserved SQs never exceed ``NUM_CMD_TAGS``, and that with a return on
+its way they add up to exactly ``NUM_CMD_TAGS``. It also checks that no SQ
+holds more than 8 own tags, that an SQ that is not reserved holds none, and
+that an owed SQ takes none.
 
 Verification
 ------------
@@ -536,7 +674,7 @@ directed cases below, and takes about 15 seconds after the build.
    * - round robin, 129 busy SQs, burst 1
      - 23 to 24 commands each in 6000 cycles
    * - weighted 6:3:1 (weights 5, 2, 0)
-     - shares 0.600, 0.300, 0.100 of 8267 commands, no class past its turn
+     - shares 0.600, 0.300, 0.100 of 8353 commands, no class past its turn
        while another waited
    * - admin and urgent ahead of the weighted classes
      - no weighted admission while one waited
@@ -566,7 +704,7 @@ Directed cases
 ~~~~~~~~~~~~~~
 
 A second testbench, ``tb_queue_arb_cases``, runs the cases the protocol
-models found, one per run, chosen with ``+TEST``. It has 9 queues, 128 tags
+models and the design reviews found, one per run, chosen with ``+TEST``. It has 9 queues, 128 tags
 and 8 groups. Fetch reports come three cycles after an admission, and the
 regulator model closes a group from the cycle after each admission until a
 write-back, which starts a new grant. Every admission is checked against the
@@ -614,6 +752,21 @@ allows.
        plain SQ is rung with 136 entries and every completion held.
      - The plain SQ is admitted exactly 128 entries each time, so no tag
        was lost or made up.
+   * - ``unit_queue_arb_tag_accounting``
+     - An SQ holds two commands, three more are rung, and a DELETE or a
+       CREATE of the SQ follows the doorbell by 2 to 7 cycles, so that it
+       meets the pick in P3 and the admission in P4 and P5. The sweep runs
+       for urgent and high priority SQs, for CREATE from each priority to
+       each, and again with a release reaching the own count in the command
+       cycle. The fetch model drops the entries a CREATE meets before their
+       fetched report. Then an urgent SQ is created with the pool exhausted
+       while an older urgent SQ and the new one are rung, and the pool is
+       refilled four releases at a time.
+     - The pool and every own tag count equal a model of the tag pool rules
+       in every cycle, nothing is admitted after the command cycle, and the
+       pool measured at the end holds every tag but those of dropped
+       entries. The older urgent SQ is admitted within 64 cycles, and the
+       new one only once the pool is back at zero.
    * - ``unit_queue_arb_group_allowance``
      - Two SQs of one group on their own CQs of eight entries, allowance 1,
        verdict written back two cycles after each admission (also five and

@@ -189,7 +189,8 @@ verdict write of the newest operation of the group.
 
 Operations of one group are serialized except in one case: an admission
 may issue while a background operation of its group is in flight, because
-an admission never waits. The older operation is then cancelled:
+an admission never waits. Only an admission cancels, and the older
+operation is then cancelled as follows:
 
 .. list-table::
    :header-rows: 1
@@ -209,6 +210,7 @@ an admission never waits. The older operation is then cancelled:
    * - at stages 9 to 14
      - the verdict write of stage 9 stands, the allowance write is
        dropped, so the allowance stays 1 until the admission's own
+       allowance write
    * - at stage 15
      - the allowance is written, but the gate hides it and the admission's
        verdict write sets it back to 1
@@ -292,10 +294,25 @@ one 32-bit add or compare. Each 48-bit add is split at bit 24 over two
 stages, every product is a carry-save chain followed by a split add, and
 each 40-bit compare is split at bit 20 with the upper half taken both ways.
 
-Each operation carries a cancel bit, which is set when an operation of the
+Each operation carries a cancel bit, which is set when an admission of the
 same group issues behind it. The state write at stage 6 also counts an
 issue of the same group in that cycle, because that read returns the old
 data.
+
+A background operation never cancels an older one. It issues no earlier
+than stage 10 of the older operation, because the in-flight bit clears at
+the older verdict write, so the older allowance write at stage 15 lands
+before the newer verdict write at its own stage 9 sets the allowance back
+to 1. That allowance was computed without the newer operation's charges.
+It is still safe, because a charge replaces the units reserved for an
+uncharged command by its real count, which can only raise the byte
+allowance at a given time of use, and the sweep moves TATs only up to the
+current time, which changes no verdict. A parameter refresh, the only
+background work that can lower an allowance, gates the group until its own
+verdict write. Cancelling the older allowance write instead would keep a
+group whose charge follows each admission at an allowance of 1 until the
+allowance write of the charge's own operation (28 cycles after the
+admission instead of 17 in the regulator unit test).
 
 .. list-table:: Where two requests meet
    :header-rows: 1

@@ -225,22 +225,31 @@ missing feature is listed here with its reason.
   SQ of two entries it can never have more than one command in flight. The
   slot reuse tests reach 30 held commands on an SQ of three entries and 70
   on an SQ of 16 instead.
-- Two firmware errors upset the count of shared command tags, and neither
-  is fixed or tested. A DELETE of a reserved SQ in the same cycle as an
-  admission to it returns too many tags to the shared pool, and a CREATE of
-  an SQ that is already enabled as reserved takes its own tags from the
-  pool a second time. Firmware stops an SQ and waits for Q_INFLIGHT to read
-  zero before it deletes it, and creates only a deleted SQ.
+- A CREATE of an SQ that is not idle (Q_INFLIGHT not zero, whether the SQ
+  is enabled or was deleted early) drops the admitted entries that the
+  fetch unit has not yet issued, and their command tags and CQ room are
+  never returned. A read of the old SQ still in progress is parsed under
+  the new SQ and completes on its CQ with no room reserved there, which can
+  overwrite an entry the host has not consumed. Firmware must create an SQ
+  only when it is idle. Holding the CREATE in the mailbox until the fetch
+  unit has nothing of the SQ would remove the case (QT-01 and QT-02 in
+  `doc/design_review.rst`).
 - The BAR0 WREADY depends on AWVALID in the same cycle, which is a path
   from an input to an output of the block. A register there would add a
   cycle to the doorbell path, whose idle latency is at its limit.
 - `.ci/run` took 47 minutes on the 8-core machine (lint 20 s, test 16.5 min,
   elab 39 s, mutants 18 min, formal 3 min, coverage 9 min), against an aim
-  of half an hour. Unit layouts and other engineers' builds ran beside it
-  for part of the run. The coverage stage reuses the top-level build and
-  runs of the test stage, and the regulator rate cases run on 20,000
-  commands in CI and on 101,000 in `make rate`. A 2-core machine has not
-  been tried.
+  of half an hour, before the unit suites were shared between the test and
+  coverage stages and the mutant proofs were moved ahead of their suites.
+  It has not been run whole since. Measured in pieces, the top-level build
+  takes 15.4 min of CPU time (`make -f dv/top/run.mk build`), the
+  top-level tests on seeds 1 to 3 take 60.9 min (`make test`) and the
+  mutant stage 78.9 min, 41.1 of it in eqy (`make mutants`). With the unit
+  suites measured so far, a CI run needs at least 90 minutes on a 2-core
+  machine, and lint, elab, formal and some unit suites come on top. The
+  figures are in the Continuous integration section of the verification
+  note. The regulator rate cases run on 20,000 commands in CI and on
+  101,000 in `make rate`.
 - Verilator counts branches inside procedural blocks only, and the top-level
   coverage build has no toggle coverage. Expression and FSM coverage are not
   measured.
