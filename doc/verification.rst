@@ -594,9 +594,9 @@ of an SQ that firmware makes at the wrong time.
   STOP from 4 cycles before to 14 cycles after the W of the doorbell that
   rings them. A second sweep lets the two held Flushes complete first and
   rings at the AW of their first CQE, so the tag releases meet the DELETE
-  as well. At every point no entry of SQ 2 may be fetched after the
-  DELETE's write response, and every fetched command must complete on
-  CQ 2. Each sweep must contain a point with no fetch and one with all
+  as well. At every point one more entry is rung after the DELETE's write
+  response and must never be fetched, and every fetched command must
+  complete on CQ 2. Each sweep must contain a point with no fetch and one with all
   three fetched. Then SQ 1 and the admin SQ must again reach 1,024
   commands in flight, as in ``top_delete_tag_release``.
 - ``top_fw_create_enabled`` runs ten commands on urgent SQ 2, stops it,
