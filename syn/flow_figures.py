@@ -9,7 +9,7 @@ import re
 import sys
 
 CORNERS = ("WC", "BC")
-COLUMNS = ("unit", "sizes", "commit", "pins", "utilization", "cells", "macros", "die_um", "core_um2",
+COLUMNS = ("unit", "sizes", "cut", "commit", "pins", "utilization", "cells", "macros", "die_um", "core_um2",
            "unrouted", "route_drc", "wc_setup_ps", "wc_hold_ps", "bc_setup_ps", "bc_hold_ps", "flow_min",
            "result")
 
@@ -58,6 +58,9 @@ def unit_figures(build, unit):
     sizes = read_text(os.path.join(run, "sizes.txt")).split()
     if not commit or not sizes:
         raise MissingReport(f"no commit or sizes recorded in {run}")
+    # Runs made before units were cut into pieces have no cut.txt.
+    cut_path = os.path.join(run, "cut.txt")
+    cut = read_text(cut_path).split() if os.path.isfile(cut_path) else []
 
     parasitics = field(summary, r"^parasitics (\S+)$", summary_path)
     if parasitics != "extracted":
@@ -70,6 +73,7 @@ def unit_figures(build, unit):
     row = {
         "unit": unit,
         "sizes": ",".join(f"{name}={value}" for name, value in zip(sizes[::2], sizes[1::2])) or sizes[0],
+        "cut": ",".join(cut) or "none",
         "commit": commit,
         "die_um": f"{die_x}x{die_y}",
         "pins": int(field(die, r"^die: (\d+) pins", "die_size.txt")),

@@ -5,16 +5,26 @@ root="$(cd "$(dirname "$0")/.." && pwd)"
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}"
 
 # A unit with a row in pnr_params.txt is laid out at that row's sizes, and
-# every other unit at its release defaults.
-pnr_params() {
+# every other unit at its release defaults. The instances after "cut" are
+# taken out of the unit and laid out as pieces of their own.
+pnr_row() {
   awk -v unit="$1" '$1 == unit { $1 = ""; sub(/^ /, ""); print }' "$root/syn/asap7/pnr_params.txt"
+}
+pnr_params() {
+  pnr_row "$1" | sed 's/ *\bcut\b.*//'
+}
+pnr_cut() {
+  pnr_row "$1" | sed -n 's/.*\bcut\b *//p'
 }
 
 top=okn_top
 target=synth
 PNR_UNITS="${PNR_UNITS:-okn_ctrl_fsm okn_bar_regs okn_axi_rd_mux okn_axi_wr_mux okn_fw_mailbox okn_stage_buf \
-  okn_intr okn_prp okn_parse okn_sqe_fetch okn_cpl okn_data_mover okn_regulator okn_queue_arb}"
+  okn_intr okn_prp okn_prp_cache okn_parse okn_sqe_fetch okn_cpl \
+  okn_data_mover okn_dm_to_host okn_dm_to_dev okn_dm_land \
+  okn_regulator okn_regulator_pipe okn_regulator_verdict okn_gcra okn_queue_arb}"
 params=""
+cut=""
 abc_area="${ABC_AREA:-0}"
 case "$stage" in
   synth)
@@ -22,8 +32,9 @@ case "$stage" in
     ;;
   pnr)
     # Past 40,000 cells the block is laid out unit by unit from the same
-    # config and SDC. A unit whose run stops is reported as missing by the
-    # figures script, so the others still run.
+    # config and SDC, and a unit still past about 30,000 cells at its reduced
+    # sizes in pieces. A run that stops is reported as missing by the figures
+    # script, so the others still run.
     for unit in $PNR_UNITS; do
       "$0" unitpnr "$unit" || echo "unitpnr $unit stopped" >&2
     done
@@ -36,12 +47,16 @@ case "$stage" in
     ;;
   unit)
     top="${2:?unit name missing}"
-    [ "${3:-release}" = pnr ] && params=$(pnr_params "$top")
+    if [ "${3:-release}" = pnr ]; then
+      params=$(pnr_params "$top")
+      cut=$(pnr_cut "$top")
+    fi
     ;;
   unitpnr)
     top="${2:?unit name missing}"
     target=finish
     params=$(pnr_params "$top")
+    cut=$(pnr_cut "$top")
     ;;
   arrays)
     [ "${2:-release}" = pnr ] && params=$(pnr_params okn_top)
@@ -56,7 +71,7 @@ build="${BUILD:-$root/build}/flow_${stage}"
 case "$stage" in
   unit | unitpnr) build="${build}_${top}" ;;
 esac
-[ "$stage" = unit ] && [ -n "$params" ] && build="${build}_pnr"
+[ "$stage" = unit ] && [ -n "$params$cut" ] && build="${build}_pnr"
 mkdir -p "$build"
 
 # SOURCES OF THE RUN
@@ -64,6 +79,7 @@ commit=$(git -C "$root" rev-parse --short=7 HEAD 2>/dev/null || echo unknown)
 [ -n "$(git -C "$root" status --porcelain -- rtl syn 2>/dev/null)" ] && commit="${commit}-modified"
 echo "$commit" >"$build/commit.txt"
 echo "${params:-release}" >"$build/sizes.txt"
+echo "$cut" >"$build/cut.txt"
 
 # CONFIG
 files=$(grep -v '^\s*//' "$root/rtl/okn.f" | grep -v '^\s*$' | sed "s#^#$root/#" | tr '\n' ' ')
@@ -79,7 +95,7 @@ fi
 
 files="$files $root/syn/asap7/okn_ram_1p_asap7.sv $root/syn/asap7/okn_ram_1r1w_asap7.sv"
 sed -e "s#@FILES@#$files#" -e "s#@ROOT@#$root#g" -e "s#@TOP@#$top#g" -e "s#@PARAMS@#$params#" \
-  -e "s#@ABC_AREA@#$abc_area#" \
+  -e "s#@ABC_AREA@#$abc_area#" -e "s#@CUT@#$cut#" \
   "$root/syn/asap7/config.mk.in" >"$build/config.mk"
 
 # FLOW
