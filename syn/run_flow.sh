@@ -20,7 +20,7 @@ pnr_cut() {
 top=okn_top
 target=synth
 PNR_UNITS="${PNR_UNITS:-okn_ctrl_fsm okn_bar_regs okn_axi_rd_mux okn_axi_wr_mux okn_fw_mailbox okn_stage_buf \
-  okn_intr okn_prp okn_prp_cache okn_parse okn_sqe_fetch okn_cpl \
+  okn_intr okn_prp okn_parse okn_sqe_fetch okn_cpl \
   okn_data_mover okn_dm_to_host okn_dm_to_dev okn_dm_land \
   okn_regulator okn_regulator_pipe okn_regulator_verdict okn_gcra okn_queue_arb}"
 params=""
