@@ -22,7 +22,7 @@ same SDC.
      - release
      - synthesis, then OpenSTA at the slow corner
    * - ``make pnr``
-     - every unit of ``okn_top``, one after another
+     - every unit of ``okn_top`` or its pieces, one after another
      - as ``make unitpnr``
      - as ``make unitpnr``, then ``syn/flow_figures.py``
    * - ``syn/run_flow.sh unit NAME``
@@ -971,7 +971,8 @@ The block is laid out unit by unit. At the reduced sizes ``okn_top`` still
 synthesizes to about 423,000 cells, and at the gate sizes to 308,206, both
 far past the 40,000 cells that the flow routes in reasonable time on these
 machines. ``make pnr`` runs ``make unitpnr`` for each unit instanced in
-``okn_top``, one after another, from the same config template and SDC, and
+``okn_top``, or for each piece of a unit that is laid out in pieces, one
+after another, from the same config template and SDC, and
 then prints the figures of every finished run with
 ``syn/flow_figures.py``. Each run goes to ``finish``, and
 ``syn/asap7/signoff_report.tcl`` then reads ``6_final.odb`` with the
@@ -1002,7 +1003,7 @@ maps with the speed script like the layout runs.
    * - ``okn_data_mover``
      - 139,822
      - NUM_CMD_TAGS 64, NUM_DATA_READ_TAGS 16, NUM_GROUPS 8
-     - 74,126
+     - 77,071 in four pieces
    * - ``okn_queue_arb``
      - 134,816
      - NUM_QUEUES 9, NUM_CMD_TAGS 64, NUM_GROUPS 8
@@ -1010,7 +1011,7 @@ maps with the speed script like the layout runs.
    * - ``okn_regulator``
      - 97,735
      - NUM_GROUPS 8
-     - 54,561
+     - 54,599 in four pieces
    * - ``okn_cpl``
      - 89,239
      - NUM_QUEUES 2, NUM_CMD_TAGS 16
@@ -1056,9 +1057,9 @@ maps with the speed script like the layout runs.
      - release
      - as at release
 
-Cells at the layout sizes were measured on the sources of 81a688a, and on
-those of 37c8cf9 for ``okn_data_mover``, ``okn_prp`` and ``okn_regulator``,
-whose RTL changed in between. On 37c8cf9 ``okn_fw_mailbox`` has 33,622
+Cells at the layout sizes were measured on the sources of 81a688a, on
+those of 37c8cf9 for ``okn_prp``, whose RTL changed in between, and on
+7b6abeb for the pieces below. On 37c8cf9 ``okn_fw_mailbox`` has 33,622
 cells at release sizes with the speed script, still under 40,000. The
 trials at smaller sizes below were made on 81a688a. We looked for smaller
 sizes wherever a unit was past about 30,000 cells at the reduced sizes:
@@ -1076,9 +1077,125 @@ sizes wherever a unit was past about 30,000 cells at the reduced sizes:
   its verdict stage (14,501) at any number of groups. At NUM_GROUPS 2 it
   had 55,150 cells against 53,799 at NUM_GROUPS 8.
 - ``okn_prp`` has 33,653 cells, of which the PRP list cache takes 20,291
-  at any number of tags.
+  at any number of tags. The cache has 16 windows, a constant of
+  ``okn_prp``. Synthesized alone with 8 windows, from a trial row that was
+  not kept, it has 10,600 cells.
 
-The rows of these three units stay at the reduced sizes.
+No parameter brings ``okn_data_mover`` or ``okn_regulator`` under about
+30,000 cells, so both are laid out in pieces. ``okn_prp`` is laid out whole
+at the reduced sizes, like ``okn_fw_mailbox`` at a similar size, because
+its only large part is the list cache and that cut fails timing (see
+below).
+
+Pieces
+~~~~~~
+
+A row of ``pnr_params.txt`` can end with ``cut`` and a list of instances
+of the unit. ``syn/asap7/cut_instances.tcl`` runs in the flow's hook after
+elaboration (``SYNTH_CANONICALIZE_TCL``) and applies Yosys
+``expose -evert`` to each of them. The instance is removed and every net
+on its pins becomes a port of the piece, named after the instance and the
+pin (``u_pipe_issue_valid``). The clock pin is dropped, because a clock
+that leaves through an output port would be timed and buffered as data.
+The reset pin stays as an output. Each cut instance is laid out as a unit
+of its own, from a row that gives its module the parameters its parent
+passes at the reduced sizes. Every piece runs with the same config and SDC
+as a whole unit, and ``make pnr`` lays out each of them.
+
+We cut the largest instances until every piece had at most about 30,000
+cells. Each cut is at an instance of the unit or of its direct child, and
+no RTL changed. The cells, port bits and slack before placement come from
+``syn/run_flow.sh unit NAME pnr`` on 7b6abeb.
+The pieces of ``okn_regulator`` add up to 54,599 cells, against 54,561
+for the unit whole on 37c8cf9, whose regulator RTL is the same. Those of
+``okn_data_mover`` add up to 77,071, against 74,126 whole on 7b6abeb (the
+same command with ``cut`` taken off the row). The difference lies in the
+two pieces that contain a cut, because logic at a cut is no longer
+simplified across it. The ``okn_data_mover`` piece has 7,575 cells against
+5,788 in the unit's own module, and ``okn_dm_to_dev`` 22,828 against
+21,755 for its module with the write scheduler and write post.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Sizes
+     - Cut
+     - Cells
+     - Port bits
+     - Slack before placement (ps)
+   * - ``okn_data_mover``
+     - NUM_CMD_TAGS 64, NUM_DATA_READ_TAGS 16, NUM_GROUPS 8
+     - ``u_to_host``, ``u_to_dev``
+     - 7,575
+     - 5,768
+     - 218.7
+   * - ``okn_dm_to_host``
+     - NUM_CMD_TAGS 64
+     - none
+     - 28,306
+     - 1,926
+     - 527.3
+   * - ``okn_dm_to_dev``
+     - NUM_CMD_TAGS 64, NUM_DATA_READ_TAGS 16, NUM_GROUPS 8
+     - ``u_land``
+     - 22,828
+     - 2,307
+     - 235.5
+   * - ``okn_dm_land``
+     - NUM_DATA_READ_TAGS 16
+     - none
+     - 18,362
+     - 901
+     - 619.1
+   * - ``okn_regulator``
+     - NUM_GROUPS 8
+     - ``u_pipe``
+     - 6,297
+     - 478
+     - 202.4
+   * - ``okn_regulator_pipe``
+     - NUM_GROUPS 8
+     - ``u_verdict``, ``u_gcra_byte``
+     - 27,125
+     - 1,215
+     - 311.7
+   * - ``okn_regulator_verdict``
+     - NUM_GROUPS 8
+     - none
+     - 13,935
+     - 622
+     - 501.6
+   * - ``okn_gcra``
+     - COUNT_W 17 (``u_gcra_byte``)
+     - none
+     - 7,242
+     - 271
+     - 384.7
+
+The ``okn_data_mover`` piece is mostly wiring between its two halves and
+the other units, so its die is set by its pins. They need an edge of
+171 um, against 53 um for its cells at 30 % utilization. It is the only
+piece whose die the pin rule enlarges.
+
+A path that crosses a cut is timed as two paths, each against the unit
+port delays of 30 % of the period outside the piece. Their sum is not
+checked after placement, so a layout in pieces does not show that such a
+path meets 1739 ps. It is timed whole only before placement, in the
+synthesis of the unit (``syn/run_flow.sh unit NAME``). A path between two
+units is likewise timed whole only in ``make synth``.
+
+We also tried the cut of ``u_cache`` from ``okn_prp``. ``okn_prp`` then
+had 13,616 cells and ``okn_prp_cache`` 20,888, but the cache missed
+1739 ps before placement by 239 ps on six endpoints. A lookup is a
+combinational round trip through both pieces (``lookup_addr`` in,
+``lookup_hit`` out, ``fetch_valid`` back in, ``lookup_slot`` out), and the
+port delays take 60 % of the period from it. Whole, with its row as it
+now stands, ``okn_prp`` meets 1739 ps before placement by 85 ps, on the
+path from
+``b_where_q`` through the lookup to ``prp_dm_req_ready``. A parameter for
+the number of windows, with the release value of 16, would let the
+reduced sizes take 8 windows and bring the unit to about 24,000 cells.
 
 The die is sized after synthesis. ``syn/run_flow.sh`` reads the unit's cell
 area from the synthesis report and counts its port bits in the netlist.

@@ -87,7 +87,7 @@ Verilog.
 | `make model` | the Murphi models of `dv/model` (outside CI) |
 | `make rate` | the regulator rate cases of `dv/unit/reg_arb` on 101,000 commands per group (outside CI) |
 | `make synth` | the whole block synthesized on ASAP7 and timed before placement (outside CI) |
-| `make pnr` | every unit of `okn_top` laid out on ASAP7, one after another, and the figures of the finished layouts (outside CI) |
+| `make pnr` | every unit of `okn_top`, or its pieces, laid out on ASAP7 one after another, and the figures of the finished layouts (outside CI) |
 | `make unitpnr UNIT=NAME` | one unit laid out on ASAP7 with routed timing at both corners (outside CI) |
 | `make gate` | `okn_top` synthesized at small sizes, its reset check and a directed PRP1-only Read in Icarus Verilog (outside CI) |
 | `make gate UNIT=NAME` | the reset check of a unit's or the release block's netlist in Icarus Verilog (outside CI) |
@@ -151,7 +151,10 @@ The block is laid out unit by unit (`make pnr`), because even at reduced
 sizes it is far past 40,000 cells. A unit of more than 40,000 cells at
 release sizes is laid out at its row of `syn/asap7/pnr_params.txt`
 (the reduced sizes, or the gate sizes for `okn_cpl`), and every other
-unit at release sizes. Five units are laid out and routed with no DRC
+unit at release sizes. `okn_data_mover` and `okn_regulator` stay past
+30,000 cells at any sizes, so each is laid out in four pieces of at most
+28,306 cells, the unit with its largest instances cut out and every cut
+instance as a unit of its own (`cut` in its row). Five units are laid out and routed with no DRC
 violation and positive setup and hold slack at both corners under the
 current SDC (`make unitpnr UNIT=NAME`): `okn_ctrl_fsm`, `okn_bar_regs`,
 `okn_axi_rd_mux` and `okn_axi_wr_mux` at release sizes, and `okn_intr`
@@ -174,12 +177,14 @@ missing feature is listed here with its reason.
   hold repair on the same pins gives up at the flow's buffer limit.
   `okn_fw_mailbox`, `okn_sqe_fetch`, `okn_cpl`, `okn_queue_arb`,
   `okn_parse`, `okn_prp`, `okn_data_mover` and `okn_regulator` have no
-  finished layout. `okn_data_mover` (74,126 cells), `okn_regulator`
-  (54,561) and `okn_prp` (33,653) stay past about 30,000 cells at their
-  reduced sizes, because their wide FIFOs, GCRA stages and PRP list cache
-  do not shrink with the parameters. The SDC takes the port delays from
-  one flop of the unit, so the skew to a neighbouring unit's flops is
-  covered only by the hold uncertainty.
+  finished layout. `okn_prp` is laid out whole at 33,653 cells, because
+  its list cache, the only part that would bring it under 30,000, fails
+  timing as a piece of its own. The layouts of the pieces of
+  `okn_data_mover` and `okn_regulator` time a path across a cut in two
+  parts against the unit port delays, and the whole path only before
+  placement. The SDC takes the port delays from one flop of the unit, so
+  the skew to a neighbouring unit's flops is covered only by the hold
+  uncertainty.
 - The gate-level Read runs at one I/O queue and 16 command tags only.
 - The fakeregfile macros are the only two-port memories in the PDK, so
   narrow two-port RAMs take several 64-bit macros each.
