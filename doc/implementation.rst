@@ -1192,10 +1192,10 @@ combinational round trip through both pieces (``lookup_addr`` in,
 ``lookup_hit`` out, ``fetch_valid`` back in, ``lookup_slot`` out), and the
 port delays take 60 % of the period from it. Whole, with its row as it
 now stands, ``okn_prp`` meets 1739 ps before placement by 85 ps, on the
-path from
-``b_where_q`` through the lookup to ``prp_dm_req_ready``. A parameter for
-the number of windows, with the release value of 16, would let the
-reduced sizes take 8 windows and bring the unit to about 24,000 cells.
+path from ``b_where_q`` through the lookup to ``prp_dm_req_ready``. A
+parameter for the number of windows, with the release value of 16, would
+let the reduced sizes take 8 windows and bring the unit to about 24,000
+cells.
 
 The die is sized after synthesis. ``syn/run_flow.sh`` reads the unit's cell
 area from the synthesis report and counts its port bits in the netlist.
