@@ -1381,8 +1381,19 @@ at WC was 97.7 ps on global-route parasitics. ``okn_cpl`` at the gate sizes
 (37c8cf9) was stopped in global routing, after the same hold repair had
 fixed 93 endpoints with 86 buffers.
 
-``okn_fw_mailbox``, ``okn_queue_arb``, ``okn_parse``, ``okn_prp``,
-``okn_data_mover`` and ``okn_regulator`` have not been laid out under the
+``okn_parse`` at its reduced sizes (9cba99a) stopped in global routing
+(GRT-0116) after 62 minutes of flow time. Hold repair after clock tree
+synthesis had fixed 920 endpoints with 2,695 buffers, and the worst setup
+slack at WC was then 473 ps on placement parasitics. After its 30 extra
+iterations the global router still had five gcells over capacity by one
+track each, all vertical, four on M3 and one on M7. They lie at the left
+edge of the 144 um die, about 62 um up, where the nets of the SQE,
+namespace and completion ports meet those of the command table macros.
+A lower utilization or a pin order that spreads these buses along the
+edge has not been tried.
+
+``okn_fw_mailbox``, ``okn_queue_arb``, ``okn_prp`` and the pieces of
+``okn_data_mover`` and ``okn_regulator`` have no finished layout under the
 current SDC.
 
 Gate-level tests
