@@ -175,8 +175,11 @@ missing feature is listed here with its reason.
   macros with no register between. After placement the path from
   `ftl_buf_req_valid` to the lane RAM write data misses by 1,214 ps, and
   hold repair on the same pins gives up at the flow's buffer limit.
+  `okn_parse` stops in global routing with five gcells over capacity by
+  one track, at the die edge where its SQE, namespace and completion port
+  nets meet the command table macros.
   `okn_fw_mailbox`, `okn_sqe_fetch`, `okn_cpl`, `okn_queue_arb`,
-  `okn_parse`, `okn_prp`, `okn_data_mover` and `okn_regulator` have no
+  `okn_prp`, `okn_data_mover` and `okn_regulator` have no
   finished layout. `okn_prp` is laid out whole at 33,653 cells, because
   its list cache, the only part that would bring it under 30,000, fails
   timing as a piece of its own. The layouts of the pieces of
