@@ -984,8 +984,9 @@ release defaults. A row holds only the parameters the unit has, taken from
 the reduced sizes above, or from the gate sizes where only those bring the
 unit under about 30,000 cells. NUM_QUEUES is NUM_IO_QUEUES + 1, and the
 NUM_VECTORS of ``okn_intr`` equals NUM_QUEUES, as ``okn_top`` connects
-them. ``syn/run_flow.sh`` writes the sizes and the commit of the sources
-into the run's build folder (``sizes.txt``, ``commit.txt``). Every layout
+them. ``syn/run_flow.sh`` writes the sizes, the cut instances and the
+commit of the sources into the run's build folder (``sizes.txt``,
+``cut.txt``, ``commit.txt``). Every layout
 below but one was made from a clone checked out at that commit, so the
 sources did not change under the run.
 
