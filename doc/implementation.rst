@@ -1375,12 +1375,16 @@ buffers. The FTL, mailbox and data mover requests reach the macro pins with
 no register between. A request stage in front of the lane RAMs would take
 the ports off these paths, and the unit has not been run again.
 
-``okn_sqe_fetch`` at its reduced sizes (1f9e2d2) has no routed result yet.
-Hold repair after clock tree synthesis fixed 313 endpoints with 587
-buffers, and after global routing, with no overflow, the worst setup slack
-at WC was 97.7 ps on global-route parasitics. ``okn_cpl`` at the gate sizes
-(37c8cf9) was stopped in global routing, after the same hold repair had
-fixed 93 endpoints with 86 buffers.
+``okn_sqe_fetch`` at its reduced sizes has no routed result yet. On
+9cba99a, as on 1f9e2d2 before, hold repair after clock tree synthesis
+fixed 313 endpoints with 587 buffers, and after global routing, with no
+overflow, the worst setup slack at WC was 97.7 ps on global-route
+parasitics. The detailed router left 4,519 violations after its first
+pass, and the run was stopped in the second. ``okn_cpl`` at the gate sizes
+(9cba99a) routed globally with no overflow and a worst setup slack at WC
+of 321.8 ps, after hold repair had fixed 93 endpoints with 86 buffers. The
+detailed router was killed by signal 9 in its first pass, at 30 % with
+1,148 violations and a peak of 7.9 GB, and its log gives no other cause.
 
 ``okn_parse`` at its reduced sizes (9cba99a) stopped in global routing
 (GRT-0116) after 62 minutes of flow time. Hold repair after clock tree
