@@ -1397,9 +1397,9 @@ namespace and completion ports meet those of the command table macros.
 A lower utilization or a pin order that spreads these buses along the
 edge has not been tried.
 
-The ``okn_regulator`` piece (7b6abeb) reached detailed routing twice and
-was stopped both times, because the memory available on the shared
-machine fell under 3 GB. Its die is 56.7 um on a side at 30 %
+The ``okn_regulator`` piece (7b6abeb) reached detailed routing three
+times and was stopped each time, because the memory available on the
+shared machine fell under 3 GB. Its die is 56.7 um on a side at 30 %
 utilization. Hold repair after clock tree synthesis fixed 115 endpoints
 with 116 buffers, and global routing ended with no overflow and a worst
 setup slack at WC of 83.3 ps on global-route parasitics. The first
