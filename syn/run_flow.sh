@@ -6,15 +6,22 @@ root="$(cd "$(dirname "$0")/.." && pwd)"
 
 # A unit with a row in pnr_params.txt is laid out at that row's sizes, and
 # every other unit at its release defaults. The instances after "cut" are
-# taken out of the unit and laid out as pieces of their own.
+# taken out of the unit and laid out as pieces of their own. "utilization N"
+# places a unit's cells at N % instead of the config's value, for a unit
+# whose global route was left congested at the config's value.
 pnr_row() {
-  awk -v unit="$1" '$1 == unit { $1 = ""; sub(/^ /, ""); print }' "$root/syn/asap7/pnr_params.txt"
+  awk -v unit="$1" '$1 == unit { $1 = ""; sub(/^ /, ""); print }' "$root/syn/asap7/pnr_params.txt" |
+    sed 's/ *\butilization [0-9.]*//'
 }
 pnr_params() {
   pnr_row "$1" | sed 's/ *\bcut\b.*//'
 }
 pnr_cut() {
   pnr_row "$1" | sed -n 's/.*\bcut\b *//p'
+}
+pnr_utilization() {
+  awk -v unit="$1" '$1 == unit { for (i = 2; i < NF; i++) if ($i == "utilization") print $(i + 1) }' \
+    "$root/syn/asap7/pnr_params.txt"
 }
 
 top=okn_top
@@ -115,7 +122,8 @@ flow_make synth
 if [ "$target" = finish ]; then
   netlist="$build/results/asap7/$top/base/1_2_yosys.v"
   area=$(sed -n 's/^ *Chip area for .*: *//p' "$build/reports/asap7/$top/base/synth_stat.txt" | tail -1)
-  utilization=$(sed -n 's/^export CORE_UTILIZATION = //p' "$build/config.mk")
+  utilization=$(pnr_utilization "$top")
+  [ -n "$utilization" ] || utilization=$(sed -n 's/^export CORE_UTILIZATION = //p' "$build/config.mk")
   pins=$(awk -v top="$top" '
     $1 == "module" { name = $2; sub(/\(.*/, "", name); inside = (name == top); next }
     inside && ($1 == "input" || $1 == "output" || $1 == "inout") {
