@@ -579,8 +579,11 @@ before ``rst_n`` could post its task, after the reset, on a slot number
 that firmware had taken again, and so start a task on a stale tag. Workers
 now check the epoch after taking the data lock, and a slot of an earlier
 epoch is not freed. The fixed version has not been run, and seeds 4 to 6
-of the first version were stopped unfinished. The test is listed in
-``dv/known_issues.txt`` until a clean run.
+of the first version were stopped unfinished. The fixed version passes
+seeds 1 and 2 on the RTL with the staging buffer request register, the
+queue arbitration tag change and the refusal of a CREATE of a busy SQ
+(``make -f dv/top/run.mk top_mix_stress`` and ``seed_2_mix_stress``).
+Seeds 3 to 6 of the fixed version have not been run.
 
 Queue commands against admissions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -640,10 +643,11 @@ RTL from before that change was merged, and have not been run since:
        the arbiter go ahead, the test now only requires that an entry rung
        after the response is never fetched. This version has not been run.
 
-The three tests stay listed in ``dv/known_issues.txt`` until they have
-passed on the merged RTL. ``top_fw_create_enabled`` now stops the SQ and
-waits for Q_INFLIGHT to read zero before the CREATE, since the
-specification defines an idle SQ that way.
+``top_fw_create_enabled`` now stops the SQ and waits for Q_INFLIGHT to
+read zero before the CREATE, since the specification defines an idle SQ
+that way. On the RTL with the queue arbitration tag change and the refusal
+of a CREATE of a busy SQ, all three tests pass on seeds 1 and 2
+(``make -f dv/top/run.mk top_<name>`` and ``seed_2_<name>``).
 
 Seeds
 ~~~~~
