@@ -43,7 +43,9 @@ tenant from adding latency to another.
   urgent class and arbitration burst. Queue pointers and counts are kept in
   RAM, and only the bits the arbiter scans every cycle are in flops.
 - Admission separate from fetch, with CQ room reserved at admission, so a
-  stalled CQ only stops its own SQs.
+  stalled CQ only stops its own SQs. The command tag count stays exact when
+  firmware's queue commands meet admissions, and a CREATE of an SQ that is
+  not idle is refused.
 - 64 rate regulator groups. Each has a peak and a sustained GCRA on commands
   and a debt-charged GCRA on bytes, on a 40-bit time base.
 - SQE fetch of up to eight entries per read, with a 64-tag tracker for
@@ -196,16 +198,28 @@ missing feature is listed here with its reason.
   cycle, two of them without a ready, and a wrapped RAM has one write port.
 - A firmware task whose PRP list entries are not cached waits for up to
   three list reads in a row before it moves data, and at most two tasks
-  wait for or hold list windows in `okn_prp` at a time (TW-02 in
-  `doc/design_review.rst`). Fast-path lookups no longer wait behind them.
-- With a task on every firmware slot, the FTL's 128 KB Reads run at 0.67
-  of their rate alone (top_fw_slot_limit_tasks, against 8/9). A
-  device-to-host task goes into the Read ring ahead of the FTL's posts, and
-  host-to-device task data takes the staging buffer's host port as Write
-  data does. The specification states a share for the media port only,
-  which holds (0.99). A ring share of 8 FTL posts to one task raises the
-  figure to 0.81 but lengthens the task phase enough that a Read beside the
-  FT-01 test waits past its bound, so it is not in the block.
+  wait for or hold list windows in `okn_prp` at a time (TW-02 in the
+  design review). Fast-path lookups no longer wait behind them. A task
+  entry that asks for both of its page windows at once cut the wait to one
+  list read, or two behind an uncached chain, in the PRP unit test, but
+  made `okn_prp` miss 1739 ps by 10 ps when synthesized alone, so it is
+  not in the block.
+- With a task on every firmware slot, the FTL's 128 KB Reads run at 0.66
+  of their rate alone on seed 1 (top_fw_slot_limit_tasks, against 8/9).
+  A device-to-host task goes into the Read ring ahead of the FTL's posts,
+  and host-to-device task data takes the staging buffer's host port as
+  Write data does. The specification states a share for the media port
+  only, which holds (0.99). One count of FTL Read chunks shared by the
+  tasks of both directions (a task start for every eight FTL chunks while
+  the FTL waits) raised the figure to 0.87 in a trial build, but Reads
+  beside the FT-01 test then waited 638 and 633 cycles past their time
+  alone on seeds 1 and 2, against that test's bound of 575, and the cause
+  was not found. It is not in the block.
+- In top_fw_ft01_read_stream on seed 6, two Reads of the other tenant
+  finished 905 and 948 cycles past their worst time alone, against half a
+  host round trip (575), while a task of the Get Log Page waited for three
+  list reads. Seeds 1 to 5 pass. This was seen before the staging buffer's
+  request register was added, and seed 6 has not been run since.
 - One queue with a 2 us host latency gets at most eight commands per fetch
   round trip, and the round trip is longer than 8 x 144 cycles, so a
   contract of one command per 144 cycles is 2.14% slow
