@@ -957,6 +957,16 @@ no failing endpoint. Its worst path is in ``okn_queue_arb``, from
 ``arb_fetch_admit_valid`` to ``group_state_q`` through 39 levels. The pin
 buffers add about 21,000 cells over the third run.
 
+A fifth run (46090e9) was made after the staging buffer request register,
+the regulator allowance change, the queue arbitration tag change and the
+refusal of a CREATE of a busy SQ. It has 750,719 cells and 336 macros, its
+synthesis took 35 min on two cores, and it meets 1739 ps before placement
+by 196.9 ps with no failing endpoint. The worst path runs in ``okn_prp``
+from ``b_where_q`` to the parked flags of its task entries (35 levels),
+and the admission path of ``okn_queue_arb`` follows at 199.5 ps (42
+levels). ABC maps each run afresh, so a path can move by tens of ps
+between runs on the same logic.
+
 The paths of an earlier whole-block run that these units no longer show
 are gone since the second timing attempts. This includes the path from
 ``okn_parse`` into ``okn_prp`` (-668 ps), which started at ``tag_s4`` of

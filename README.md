@@ -121,7 +121,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | FTL Read rate while firmware runs data tasks at its slot limit | at least 8/9 of the rate alone | 0.95 of it (30.33 against 31.89 bytes/cycle) | `make test` (top_fw_slot_limit_ftl) |
 | Read of another tenant beside a 128 KB Get Log Page served as 32 tasks, list reads included | no Read held one host round trip (1,150 cycles) past its worst time alone | worst 356, 270, 155 cycles past it on seeds 1 to 3 | `make test` (top_fw_ft01_read_stream) |
 | host-to-device task behind a group 0 Write backlog | no longer than the worst 4 KB Write of another group | 2,848 against 3,639 cycles; group 0 share 0.317 alone, 0.302 with tasks | `make test` (top_fw_h2d_write_backlog) |
-| whole block at release sizes, slow corner before placement | 1739 ps | met by 92 ps, 748,433 cells, no failing endpoint | `make synth` |
+| whole block at release sizes, slow corner before placement | 1739 ps | met by 196.9 ps, 750,719 cells, no failing endpoint | `make synth` |
 | admitted rate, three backlogged dual contracts, behind the real arbiter | within 0.5% of sustained | 1.00000, 1.00000, 1.00000 of contract over 20,000 commands each | `make test` (reg_arb_rate) |
 | admitted rate, one backlogged group with tau_s = 0 at a time, T_s 14, 16, 20 and 24 | within 0.5% of sustained | 0.99996, 1.00000, 0.99710, 0.99972 over 20,000 commands each | `make test` (reg_arb_rate_tau0_short) |
 | same, three groups at once, T_s 33.3, 40.5 and 47 | within 0.5% of sustained | 0.99688, 0.99750, 0.99688 of the whole-cycle rate over 20,000 commands each | `make test` (reg_arb_rate_tau0) |
@@ -145,10 +145,11 @@ before placement (`syn/run_flow.sh unit NAME`), `okn_queue_arb` meets
 both with the task windows, and `okn_data_mover` by 157 ps (135,537 cells
 and 45 register file macros, with the firmware tasks and the registered
 dispatch). The whole block at release sizes (`make synth`) has
-748,433 cells and 336 macros, against 888,108 cells before its queue state
+750,719 cells and 336 macros, against 888,108 cells before its queue state
 and per-unit arrays moved to RAM, and meets 1739 ps at the slow corner
-before placement by 92 ps with no failing endpoint. Its worst path runs
-from the admission valid of `okn_queue_arb` to its group state flops.
+before placement by 196.9 ps with no failing endpoint. Its worst paths run
+in `okn_prp` into its task entries and from the admission valid of
+`okn_queue_arb` to its group state flops.
 The block is laid out unit by unit (`make pnr`), because even at reduced
 sizes it is far past 40,000 cells. A unit of more than 40,000 cells at
 release sizes is laid out at its row of `syn/asap7/pnr_params.txt`
