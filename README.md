@@ -139,8 +139,9 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | one-line RTL mutants | 30, at most two waived | 26 killed, 4 proved equivalent by eqy, none waived | `make mutants` |
 
 Timing at the slow corner is in `doc/implementation.rst`. Synthesized alone
-before placement (`syn/run_flow.sh unit NAME`), `okn_queue_arb` meets
-1739 ps by 98 ps, `okn_regulator` by 178 ps (304 ps with the area script), `okn_cpl` by 147 ps,
+before placement (`syn/run_flow.sh unit NAME`), `okn_queue_arb` met
+1739 ps by 98 ps before the queue command changes (by 91 ps after them, at
+its layout sizes), `okn_stage_buf` meets it by 289 ps, `okn_regulator` by 178 ps (304 ps with the area script), `okn_cpl` by 147 ps,
 `okn_intr` by 527 ps, `okn_fw_mailbox` by 380 ps and `okn_prp` by 25 ps,
 both with the task windows, and `okn_data_mover` by 157 ps (135,537 cells
 and 45 register file macros, with the firmware tasks and the registered
