@@ -1390,7 +1390,10 @@ the ports off these paths, and the unit has not been run again.
 fixed 313 endpoints with 587 buffers, and after global routing, with no
 overflow, the worst setup slack at WC was 97.7 ps on global-route
 parasitics. The detailed router left 4,519 violations after its first
-pass, and the run was stopped in the second. ``okn_cpl`` at the gate sizes
+pass and was at 3,360 halfway through its second, after 2 h 40 min on a
+machine at a load of 35 to 45 and 7.4 GB, when the run was stopped to
+leave memory for other runs. This is the second run of the unit that
+reached detailed routing and did not finish it. ``okn_cpl`` at the gate sizes
 (9cba99a) routed globally with no overflow and a worst setup slack at WC
 of 321.8 ps, after hold repair had fixed 93 endpoints with 86 buffers. The
 detailed router was killed by signal 9 in its first pass, at 30 % with
@@ -1404,8 +1407,13 @@ iterations the global router still had five gcells over capacity by one
 track each, all vertical, four on M3 and one on M7. They lie at the left
 edge of the 144 um die, about 62 um up, where the nets of the SQE,
 namespace and completion ports meet those of the command table macros.
-A lower utilization or a pin order that spreads these buses along the
-edge has not been tried.
+A second run (65d1aa5) placed the cells at 25 % utilization instead of
+30 % (``utilization 25`` in the unit's row of ``pnr_params.txt``), on a
+die of 155 um. Global routing then ended with no overflow and a worst
+setup slack at WC of 436 ps on global-route parasitics. The detailed
+router left 4,798 violations after its first pass and was at 2,137, 80 %
+through its second, when the run was stopped because the memory available
+on the machine fell under 1.5 GB. The router had reached 11.5 GB.
 
 The ``okn_regulator`` piece (7b6abeb) reached detailed routing three
 times and was stopped each time, because the memory available on the
