@@ -173,25 +173,42 @@ output known (`make gate`).
 Failing tests are named in `dv/known_issues.txt`. Every missed target and
 missing feature is listed here with its reason.
 
-- Five of the 14 units of `okn_top` are laid out, and `make pnr` has not
-  been run as a whole. `okn_stage_buf` stops at clock tree synthesis,
-  because its FTL, mailbox and data mover requests reach the lane RAM
-  macros with no register between. After placement the path from
-  `ftl_buf_req_valid` to the lane RAM write data misses by 1,214 ps, and
-  hold repair on the same pins gives up at the flow's buffer limit.
-  `okn_parse` stops in global routing with five gcells over capacity by
-  one track, at the die edge where its SQE, namespace and completion port
-  nets meet the command table macros.
-  `okn_fw_mailbox`, `okn_sqe_fetch`, `okn_cpl`, `okn_queue_arb`,
-  `okn_prp`, `okn_data_mover` and `okn_regulator` have no
-  finished layout. `okn_prp` is laid out whole at 33,653 cells, because
-  its list cache, the only part that would bring it under 30,000, fails
-  timing as a piece of its own. The layouts of the pieces of
-  `okn_data_mover` and `okn_regulator` time a path across a cut in two
-  parts against the unit port delays, and the whole path only before
-  placement. The SDC takes the port delays from one flop of the unit, so
-  the skew to a neighbouring unit's flops is covered only by the hold
-  uncertainty.
+- Five of the 14 units of `okn_top` are laid out clean, and `make pnr`
+  has not been run as a whole. The others have no finished layout:
+  - `okn_stage_buf` now registers every request in front of its lane RAM
+    macros. Its layout passed clock tree synthesis and hold repair and
+    routed globally with no overflow and 5.2 ps of setup slack at WC, and
+    was still in detailed routing when these figures were taken.
+  - `okn_sqe_fetch` and `okn_parse` each stopped twice in detailed
+    routing. Both routed globally with no overflow (97.7 ps and 436 ps
+    of setup slack at WC), and their detailed routers still had 3,360 and
+    2,137 violations in their second pass when the runs were stopped for
+    memory (7.4 GB and 11.5 GB) on the shared machine. `okn_parse` needed
+    25 % utilization to route globally.
+  - `okn_cpl` routed globally with no overflow and 321.8 ps of slack, and
+    its detailed router was killed by signal 9 at 7.9 GB in its first
+    pass.
+  - `okn_fw_mailbox` and `okn_queue_arb` have not been run under the
+    current SDC. `okn_prp` is laid out whole at 33,653 cells, because its
+    list cache, the only part that would bring it under 30,000, fails
+    timing as a piece of its own; a parameter for its number of windows
+    would let the reduced sizes take fewer.
+  - `okn_data_mover` and `okn_regulator` are laid out in pieces. The
+    regulator's largest piece reached detailed routing three times (83.3 ps
+    after global routing) and was stopped each time for memory. The
+    layouts of the pieces time a path across a cut in two parts against
+    the unit port delays, and the whole path only before placement.
+
+  The SDC takes the port delays from one flop of the unit, so the skew to
+  a neighbouring unit's flops is covered only by the hold uncertainty.
+- In top_mix_stress, in the CI build with line coverage, seed 1 fires
+  `a_free_held` and then `a_wr_count` of the staging buffer checker in its
+  third epoch, after a shutdown and a CC.EN clear. The data mover returns
+  a staging slot that is already free. Every check of the testbench and the
+  reference model passes, and seeds 1 and 2 pass in the build without
+  coverage, whose testbench processes run in another order. Whether the
+  design or the testbench makes the double return is not found. A double
+  return would let two users share a slot, so it may be a data corruption.
 - The gate-level Read runs at one I/O queue and 16 command tags only.
 - The fakeregfile macros are the only two-port memories in the PDK, so
   narrow two-port RAMs take several 64-bit macros each.
@@ -220,8 +237,11 @@ missing feature is listed here with its reason.
 - In top_fw_ft01_read_stream on seed 6, two Reads of the other tenant
   finished 905 and 948 cycles past their worst time alone, against half a
   host round trip (575), while a task of the Get Log Page waited for three
-  list reads. Seeds 1 to 5 pass. This was seen before the staging buffer's
-  request register was added, and seed 6 has not been run since.
+  list reads. This was seen before the staging buffer's request register
+  was added, and seed 6 has not been run since. In the CI build with line
+  coverage, seed 1 also holds two Reads past half a round trip, beside a
+  reloading task, while the same seed passes without coverage (226 cycles).
+  The cause is not found.
 - One queue with a 2 us host latency gets at most eight commands per fetch
   round trip, and the round trip is longer than 8 x 144 cycles, so a
   contract of one command per 144 cycles is 2.14% slow
