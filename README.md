@@ -119,7 +119,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | 128 KB Reads, PRP1 offsets 0 and 0x100 | at least 27.4 bytes/cycle | 31.4 | `make test` (top_bw_read) |
 | 128 KB Writes, PRP1 offsets 0 and 0x100 | at least 27.4 bytes/cycle | 27.6 | `make test` (top_bw_write) |
 | FTL Read rate while firmware runs data tasks at its slot limit | at least 8/9 of the rate alone | 0.95 of it (30.33 against 31.89 bytes/cycle) | `make test` (top_fw_slot_limit_ftl) |
-| Read of another tenant beside a 128 KB Get Log Page served as 32 tasks, list reads included | no Read held one host round trip (1,150 cycles) past its worst time alone | worst 356, 270, 155 cycles past it on seeds 1 to 3 | `make test` (top_fw_ft01_read_stream) |
+| Read of another tenant beside a 128 KB Get Log Page served as 32 tasks, list reads included | no Read held one host round trip (1,150 cycles) past its worst time alone, none half of one | worst 649 and 275 cycles past it on seeds 1 and 2 in the CI build (seed 1 misses the half round trip, known issue), 226 on seed 1 without coverage | `make test` (top_fw_ft01_read_stream) |
 | host-to-device task behind a group 0 Write backlog | no longer than the worst 4 KB Write of another group | 2,848 against 3,639 cycles; group 0 share 0.317 alone, 0.302 with tasks | `make test` (top_fw_h2d_write_backlog) |
 | whole block at release sizes, slow corner before placement | 1739 ps | met by 196.9 ps, 750,719 cells, no failing endpoint | `make synth` |
 | admitted rate, three backlogged dual contracts, behind the real arbiter | within 0.5% of sustained | 1.00000, 1.00000, 1.00000 of contract over 20,000 commands each | `make test` (reg_arb_rate) |
