@@ -133,7 +133,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | same, one command per 144 cycles | within 0.5% of contract | 2.14% off over 400 commands | `make test` (top_single_queue_contract_144, known issue) |
 | byte contracts, mixed lengths | byte bound plus one 1 MB transfer per queue | within it | `make test` (reg_arb_bytes) |
 | group idle past 2^39 cycles | conforms | first admission 4 cycles after the doorbell, then at contract | `make test` (reg_arb_idle) |
-| top-level tests over seeds | pass | on the final RTL, seeds 1 to 3 in CI pass every test but the listed ones; seeds 4 to 12 passed every test but the listed 144-cycle case on the sources before the PRP task windows, the registered data mover dispatch and the regulator pick change, and have not been rerun since | `make test` (seeds 1 to 3), `make seeds` (4 to 12) |
+| top-level tests over seeds | pass | on the final RTL, seeds 1 and 2 in CI pass every test but the listed ones. Seeds 4 to 6 of the firmware tests and six others ran on the sources before the staging buffer register and the queue command changes, and failed only the listed slot-limit case and FT-01 on seed 6. Seeds 3 and 7 to 12 have not been run on these sources | `make test` (seeds 1 and 2), `make seeds` |
 | line and branch coverage of rtl/units and rtl/common | 90% each | 99.3% lines, 98.8% branches, 12 of 12 cover points | `make coverage` |
 | formal proofs at two queues and eight tags | pass | 10 of 10 tasks pass (bounded, depth 11 to 16, the CQ room proof with controller reset included; the tag free list proved unbounded) | `make formal` |
 | one-line RTL mutants | 30, at most two waived | 26 killed, 4 proved equivalent by eqy, none waived | `make mutants` |
