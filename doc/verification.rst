@@ -675,11 +675,13 @@ Each verdict names its seed (``TEST FAIL top_<name> seed <N>: reason``). A
 failure that cannot be fixed at once is listed in ``dv/known_issues.txt``
 with its seed in the reason.
 
-``CI_SEEDS`` in ``dv/top/run.mk`` holds seeds 1 and 2. The top-level tests
+``CI_SEEDS`` in ``dv/top/run.mk`` holds seed 1 only. The top-level tests
 have grown to about 20 minutes of CPU time per seed (60.9 minutes for seeds
-1 to 3 in the CI logs of ``make test``, on a loaded machine), and a third
-seed would bring a 2-core machine close to the two hours a CI run may take.
-Seeds 3 and up run in ``make seeds``. The sweeps below ran three tests at a
+1 to 3 in the CI logs of ``make test``, on a loaded machine). A whole
+``.ci/run`` with seeds 1 and 2 took 227 minutes of CPU time (user and
+system) on the shared 8-core machine, which would be close to the two hours
+a CI run may take on a 2-core machine. Seeds 2 and up run in
+``make seeds``. The sweeps below ran three tests at a
 time on a shared machine. At a load of 30 to 55 a seed took 10 to 25 minutes
 of wall time, and seed 11 through ``make seeds`` with ``JOBS=3`` took 3
 minutes at a load of about 20.

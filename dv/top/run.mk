@@ -56,10 +56,10 @@ TOP_FLAGS := --binary --timing --assert -j $(JOBS) --x-initial unique --x-assign
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+1000000
 
 # Seed sweeps: make -f dv/top/run.mk seeds SEEDS="1 2 3"
-# One seed of every test takes about 20 minutes of CPU time. CI runs two seeds so that a 2-core
-# machine stays well inside two hours, and make seeds runs the others.
+# One seed of every test takes about 20 minutes of CPU time. CI runs seed 1 only so that a 2-core
+# machine stays inside two hours, and make seeds runs the others.
 SEEDS ?= 1 2 3 4 5 6 7 8 9 10
-CI_SEEDS := 1 2
+CI_SEEDS := 1
 SEED_RUN_EXTRA ?=
 SEED_RUNS = $(foreach seed,$(SEEDS),$(TOP_TESTS:%=seed_$(seed)_%))
 
