@@ -119,7 +119,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | 128 KB Reads, PRP1 offsets 0 and 0x100 | at least 27.4 bytes/cycle | 31.4 | `make test` (top_bw_read) |
 | 128 KB Writes, PRP1 offsets 0 and 0x100 | at least 27.4 bytes/cycle | 27.6 | `make test` (top_bw_write) |
 | FTL Read rate while firmware runs data tasks at its slot limit | at least 8/9 of the rate alone | 0.95 of it (30.33 against 31.89 bytes/cycle) | `make test` (top_fw_slot_limit_ftl) |
-| Read of another tenant beside a 128 KB Get Log Page served as 32 tasks, list reads included | no Read held one host round trip (1,150 cycles) past its worst time alone, none half of one | worst 649 and 275 cycles past it on seeds 1 and 2 in the CI build (seed 1 misses the half round trip, known issue), 226 on seed 1 without coverage | `make test` (top_fw_ft01_read_stream) |
+| Read of another tenant beside a 128 KB Get Log Page served as 32 tasks, list reads included | no Read held one host round trip (1,150 cycles) past its worst time alone, none half of one | worst 649 and 275 cycles past it on seeds 1 and 2 in the coverage build of CI (seed 1 misses the half round trip, known issue), 226 on seed 1 without coverage | `make test` and `make seeds` (top_fw_ft01_read_stream) |
 | host-to-device task behind a group 0 Write backlog | no longer than the worst 4 KB Write of another group | 2,848 against 3,639 cycles; group 0 share 0.317 alone, 0.302 with tasks | `make test` (top_fw_h2d_write_backlog) |
 | whole block at release sizes, slow corner before placement | 1739 ps | met by 196.9 ps, 750,719 cells, no failing endpoint | `make synth` |
 | admitted rate, three backlogged dual contracts, behind the real arbiter | within 0.5% of sustained | 1.00000, 1.00000, 1.00000 of contract over 20,000 commands each | `make test` (reg_arb_rate) |
@@ -133,7 +133,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | same, one command per 144 cycles | within 0.5% of contract | 2.14% off over 400 commands | `make test` (top_single_queue_contract_144, known issue) |
 | byte contracts, mixed lengths | byte bound plus one 1 MB transfer per queue | within it | `make test` (reg_arb_bytes) |
 | group idle past 2^39 cycles | conforms | first admission 4 cycles after the doorbell, then at contract | `make test` (reg_arb_idle) |
-| top-level tests over seeds | pass | on the final RTL, seeds 1 and 2 in CI pass every test but the listed ones. Seeds 4 to 6 of the firmware tests and six others ran on the sources before the staging buffer register and the queue command changes, and failed only the listed slot-limit case and FT-01 on seed 6. Seeds 3 and 7 to 12 have not been run on these sources | `make test` (seeds 1 and 2), `make seeds` |
+| top-level tests over seeds | pass | on the final RTL, seeds 1 and 2 of the CI build pass every test but the listed ones. Seeds 4 to 6 of the firmware tests and six others ran on the sources before the staging buffer register and the queue command changes, and failed only the listed slot-limit case and FT-01 on seed 6. Seeds 3 and 7 to 12 have not been run on these sources | `make test` (seed 1), `.ci/run` with seeds 1 and 2, `make seeds` |
 | line and branch coverage of rtl/units and rtl/common | 90% each | 99.3% lines, 98.8% branches, 12 of 12 cover points | `make coverage` |
 | formal proofs at two queues and eight tags | pass | 10 of 10 tasks pass (bounded, depth 11 to 16, the CQ room proof with controller reset included; the tag free list proved unbounded) | `make formal` |
 | one-line RTL mutants | 30, at most two waived | 26 killed, 4 proved equivalent by eqy, none waived | `make mutants` |
@@ -278,19 +278,16 @@ missing feature is listed here with its reason.
 - The BAR0 WREADY depends on AWVALID in the same cycle, which is a path
   from an input to an output of the block. A register there would add a
   cycle to the doorbell path, whose idle latency is at its limit.
-- `.ci/run` took 47 minutes on the 8-core machine (lint 20 s, test 16.5 min,
-  elab 39 s, mutants 18 min, formal 3 min, coverage 9 min), against an aim
-  of half an hour, before the unit suites were shared between the test and
-  coverage stages and the mutant proofs were moved ahead of their suites.
-  It has not been run whole since. Measured in pieces, the top-level build
-  takes 15.4 min of CPU time (`make -f dv/top/run.mk build`), the
-  top-level tests on seeds 1 to 3 take 60.9 min (`make test`) and the
-  mutant stage 78.9 min, 41.1 of it in eqy (`make mutants`). With the unit
-  suites measured so far, a CI run needs at least 90 minutes on a 2-core
-  machine, and lint, elab, formal and some unit suites come on top. The
-  figures are in the Continuous integration section of the verification
-  note. The regulator rate cases run on 20,000 commands in CI and on
-  101,000 in `make rate`.
+- `.ci/run` took 63 minutes on the 8-core machine with five test jobs
+  (lint 23 s, test 43 min, elab 41 s, mutants 15 min, formal 3 min,
+  coverage 35 s), against an aim of half an hour. Layout and synthesis runs
+  took up to 16 GB and most of the cores beside it. It ended "218 passed,
+  1 failed", the one failure being top_mix_stress before it was listed. The
+  run took 227 minutes of CPU time, with the top-level tests on seeds 1
+  and 2. CI now runs seed 1 only, which saves about 20 minutes of CPU time,
+  so a 2-core machine would need about 100 minutes, near the two hours a
+  run may take. A 2-core machine has not been tried. The regulator rate
+  cases run on 20,000 commands in CI and on 101,000 in `make rate`.
 - Verilator counts branches inside procedural blocks only, and the top-level
   coverage build has no toggle coverage. Expression and FSM coverage are not
   measured.
