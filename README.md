@@ -177,8 +177,9 @@ missing feature is listed here with its reason.
   has not been run as a whole. The others have no finished layout:
   - `okn_stage_buf` now registers every request in front of its lane RAM
     macros. Its layout passed clock tree synthesis and hold repair and
-    routed globally with no overflow and 5.2 ps of setup slack at WC, and
-    was still in detailed routing when these figures were taken.
+    routed globally with no overflow and 5.2 ps of setup slack at WC. Its
+    detailed router, at 12.3 GB, had 2,365 violations 30 % through its
+    first pass when these figures were taken.
   - `okn_sqe_fetch` and `okn_parse` each stopped twice in detailed
     routing. Both routed globally with no overflow (97.7 ps and 436 ps
     of setup slack at WC), and their detailed routers still had 3,360 and
