@@ -317,7 +317,9 @@ Abort
   During a controller reset the block raises ``nvme_ftl_abort_req``. The FTL
   stops posting and completing, forgets every command and slot it holds, and
   raises ``ftl_nvme_abort_ack``. The block lowers the request at the end of
-  the reset and the FTL then lowers the acknowledge.
+  the reset and the FTL then lowers the acknowledge. While
+  ``nvme_ftl_abort_req`` is high the FTL may withdraw its own offers and
+  need not accept the block's, which the clear withdraws.
 
 A completion status is the 15-bit NVMe status field (DNR, More, CRD, SCT,
 SC). Every tag the block issued is completed exactly once by the FTL, except
@@ -665,7 +667,9 @@ Firmware completions
   CPL_POST with the tag and the 15-bit status. The write response is OKAY
   if the completion was taken and SLVERR if it was refused, in which case
   firmware posts it again later. A post is refused when the admin CQ is
-  full, and when a data task of the same tag is in flight. Completions for
+  full, and when a data task of the same tag is in flight. A completion
+  posted during a controller reset is never written, whether the post is
+  answered OKAY or SLVERR, and firmware does not post it again. Completions for
   I/O queues are never refused, because admission reserved their CQ entry.
   A firmware completion carries no data. For a command with data it is
   posted after the done events of the command's tasks (`Firmware data`_).
@@ -1002,7 +1006,9 @@ reset event, so firmware pops EVT_POP until its valid bit is clear before it
 writes CTRL_ACK[0], or the clear empties the FIFO under it.
 
 The slot window keeps working during the reset. An access to a slot that
-firmware holds is made until the clear, and refused after it.
+firmware holds is made until the clear, and refused after it. A task taken
+during the reset does not hold its slot against window accesses or
+SLOT_FREE.
 
 A shutdown does not stop tasks. They run and report done as usual, and
 firmware acknowledges the shutdown once the tasks of the commands it
@@ -1040,8 +1046,13 @@ Where requests meet
    * - byte charge and admission for one group in one cycle
      - both are applied, one after the other
    * - a doorbell after CC.EN is set and before CSTS.RDY
-     - the queue is not enabled yet: ignored, invalid doorbell register
-       event
+     - a doorbell whose W is accepted earlier than two cycles before
+       CSTS.RDY first reads 1 is ignored with an invalid doorbell register
+       event. One accepted in those two cycles is checked after the admin
+       SQ has been created and rings it. With the W of the CC write in
+       cycle 0 and RDY reading 1 from cycle 4, SQ 0 tail doorbells with W in
+       cycle 2 or 3 ring the admin SQ, while a CSTS read in those cycles
+       returns 0.
    * - a BAR0 or mailbox access in the first cycle after ``rst_n``
      - not accepted in that cycle (ready is low); it is accepted later and
        sees reset values
