@@ -399,6 +399,9 @@ CC, AQA, ASQ, ACQ and the INTMS mask reset to zero under ``rst_n`` and keep
 their values through a controller reset. Every MSI-X entry resets to masked with zero
 address and data.
 
+The MSI-X table has NUM_IO_QUEUES + 1 entries. Entries and PBA bits beyond
+it read as zero and ignore writes.
+
 Setting CC.EN
   The controller checks CC: CSS 0, MPS 0, AMS 0 (round robin) or 1
   (weighted round robin with urgent class), IOSQES 6 and IOCQES 4. If CC is
@@ -491,7 +494,7 @@ Mailbox registers
      - RW
      - [1:0] SQ priority (0 urgent, 1 high, 2 medium, 3 low), [2] CQ
        interrupts enabled, [15:8] CQ of an SQ, [21:16] group of an SQ,
-       [31:24] interrupt vector of a CQ
+       [31:24] interrupt vector of a CQ, below NUM_IO_QUEUES + 1
    * - 0x064
      - Q_CMD
      - WO
@@ -603,7 +606,8 @@ Mailbox registers
      - RW
      - dword k (0 to 15) of row SLOT_ROW of the slot; SLVERR if refused
 
-Undefined offsets read as zero, ignore writes and respond OKAY. Registers
+Undefined offsets read as zero, ignore writes and respond OKAY. Write-only
+registers read as zero. Registers
 that firmware sets (queue attributes, arbitration, groups, namespaces,
 coalescing, tick, slot limits, SLOT_ROW and the TASK_* fields) reset to zero
 under ``rst_n``, except INTR_TICK, SLOT_LIMITS and FW_SLOT_LIMIT, and keep
@@ -724,7 +728,10 @@ tasks, and the CQE then follows the data.
 Slots
   The FW_SLOT_LIMIT slots are reserved out of the FTL grant limit, so the
   limit must be below the FTL grant limit, and the FTL grant limit plus the
-  write slot limit must not exceed 32. FW_SLOT_LIMIT resets to 4, so
+  write slot limit must not exceed NUM_SLOTS. The reset values of the three
+  limits (16, 16 and 4) are for NUM_SLOTS 32 and stay the same at other
+  sizes, so with fewer slots firmware sets SLOT_LIMITS and FW_SLOT_LIMIT
+  before the FTL is started. FW_SLOT_LIMIT resets to 4, so
   firmware has slots for admin data commands (such as Identify) from reset,
   even when the FTL takes every grant it is offered before firmware runs and
   returns none. Firmware that needs more raises the limit, and the extra
@@ -749,9 +756,10 @@ Slot window
   dword alone, whatever the write strobes. Each access is one media access
   of the buffer. A write is answered after the buffer has accepted it, and
   a read after its data has returned, so a read issued after a write's B
-  response sees the written value. A read
-  and a write that wait at once are made in the order they asked, the write
-  first when both asked in the same cycle. An access
+  response sees the written value. While a write waits, a read whose AR is
+  accepted after the cycle in which that write's W was accepted returns the
+  new value, and one accepted in that cycle or earlier returns the old
+  value. An access
   answers SLVERR, reads as zero and makes no media access when firmware
   does not hold the selected slot or a task on it is in flight. Slot
   contents are not cleared between uses.
