@@ -888,8 +888,12 @@ gives the status (status code type 0, DNR set):
        list
      - Invalid PRP Offset (13h)
 
+A command keeps the transfer length and the range check that its parse
+found. NS_* writes apply to commands parsed after them.
+
 Errors found while data moves complete the command with the first error
-that occurred:
+that occurred. Data Transfer Error (04h) and Invalid PRP Offset (13h) are
+given here with DNR clear:
 
 .. list-table:: Data errors
    :header-rows: 1
@@ -947,7 +951,9 @@ firmware completions to the admin CQ can be refused.
 With CC.AMS 0 every SQ, the admin SQ included, shares one round robin. With
 CC.AMS 1 the admin SQ goes first, urgent SQs next, and the high, medium and
 low classes share by their weights, counted in commands. One admission
-covers at most 2^AB entries and never more than eight.
+covers at most 2^AB entries and never more than eight. A fetch read
+carries every entry of the SQ admitted since its previous read, up to
+eight, so it can be larger than one admission of 2^AB entries.
 
 Each enabled admin or urgent SQ holds one fetch tag and eight command tags
 of its own, so a busy block never delays them for lack of tags.
