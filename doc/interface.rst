@@ -178,7 +178,9 @@ PCIe configuration inputs
    * - Signal
      - Meaning
    * - pcie_intr_msix_enable
-     - MSI-X Enable from the MSI-X capability; while low no message is written
+     - MSI-X Enable from the MSI-X capability. While it is low a message
+       sets its PBA bit instead, and raising it writes the pending messages
+       of unmasked vectors.
    * - pcie_intr_function_mask
      - Function Mask from the MSI-X capability; masks every vector
 
@@ -974,16 +976,26 @@ sustained pair admits bursts of at most MBS = 1 + floor(tau_s / (T_s - T_p))
 commands at the peak rate (section 6.1 of the same text), and in any window
 of w cycles at most 1 + (w + tau) / T commands per GCRA.
 
+Admissions fall on whole cycles. With a zero limit a backlogged group is
+therefore admitted every ceil(T) cycles, and a limit of at least one cycle
+gives the rate 1/T.
+
 The byte GCRA counts transfer length in 512-byte units and is charged when
 the SQE has been parsed: TAT_b becomes max(TAT_b, t) + units × T_b, so idle
 time is never credited. Until its charge arrives, an admitted command counts
 as a 1 MB transfer in the byte test. Commands without data count as zero.
+
+A GRP_* write applies to conformance tests made after it. Each GCRA keeps
+its TAT across the write, also while its increment is zero, so a group
+first serves the debt it built up under the old contract.
 
 Interrupts
 ~~~~~~~~~~
 
 Each CQ with interrupts enabled signals its vector. With coalescing off
 (threshold 0 and time 0) the message is written right behind the CQE.
+One message can then cover CQEs whose AWs came before it, and the AW of the
+message covering a CQE follows that CQE's AW by at most 4 cycles.
 Otherwise it is written when threshold + 1 CQEs have been counted or when
 the aggregation time has passed since the first unsignalled CQE. Vector 0 is
 never coalesced. A message for a masked vector sets its PBA bit instead, and
