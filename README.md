@@ -2,9 +2,14 @@
 
 Oakham-NVMe is the host-side NVMe command and data path of a PCIe Gen5 x4
 enterprise SSD controller, written in SystemVerilog for one 575 MHz clock on
-ASAP7. It is built for multi-tenant drives. Per-tenant rate regulators, CQ
-room reserved at admission and a tenant-fair write scheduler keep one noisy
-tenant from adding latency to another.
+ASAP7. It is built for multi-tenant drives, with per-tenant rate regulators,
+CQ room reserved at admission and a tenant-fair write scheduler. Two of the
+latencies that one tenant's traffic adds to another's are bounded. A Write
+chunk waits for at most one 4 KB turn of each other group with Writes
+waiting, besides the turn in progress, and another tenant's Reads beside a
+Get Log Page served as firmware tasks are held to their time alone plus one
+host round trip (see Measured results). No other bound is stated, for
+example for SQE reads and CQE writes on the shared host ports.
 
 ```
    BAR0 (AXI4-Lite)                                   firmware mailbox (AXI4-Lite)
@@ -137,6 +142,13 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | line and branch coverage of rtl/units and rtl/common | 90% each | 99.3% lines, 98.8% branches, 12 of 12 cover points | `make coverage` |
 | formal proofs at two queues and eight tags | pass | 10 of 10 tasks pass (bounded, depth 11 to 16, the CQ room proof with controller reset included; the tag free list proved unbounded) | `make formal` |
 | one-line RTL mutants | 30, at most two waived | 26 killed, 4 proved equivalent by eqy, none waived | `make mutants` |
+
+In the row of another tenant's Reads beside the Get Log Page, the Reads run
+on SQ 2 and alternate two shapes: 4 KB at PRP1 offset 0x100 with PRP2, and
+16 KB at offset 0x200 with a PRP list that starts two entries before its
+page end. One Read is rung every 300 to 899 cycles. The stream runs alone first (40 Reads) and then
+beside the Get Log Page, and each Read beside it is compared with the worst
+time of a Read of the same size and PRP shape in the same stream alone.
 
 Timing at the slow corner is in `doc/implementation.rst`. Synthesized alone
 before placement (`syn/run_flow.sh unit NAME`), `okn_queue_arb` met
