@@ -25,12 +25,23 @@ if {$reference_pin eq {}} {
   error "no flop clock pin to take the port delays from"
 }
 
-# PORT DELAYS
-# Maximum delays leave 70 % of the period to the neighbour. A neighbour's
-# flop changes an input no earlier than its fastest clock to Q (about 20 ps
-# at the fast corner), and an output must hold for the neighbour's hold
-# time (about 10 ps), both measured from the reference pin.
-set io_max [expr {$clk_period * 0.30}]
+# PORT BUDGET
+# A path from a flop of one unit to a flop of another spends time in both
+# units, on the top-level wire and in the skew between the two clocks, and
+# the sum must fit one period less the setup uncertainty. Each unit keeps
+# 35 % of the period on its own side of a port and the port delays give the
+# other 65 % to the outside. Two units then take 1217.3 ps, which leaves
+# 100 ps of wire, 50 ps of skew and 321.7 ps for a feedthrough between them
+# with its second wire. In okn_top the same rule holds the PCIe bridge, the
+# FTL and firmware to 35 % on their side of every port.
+set own_share 0.35
+set wire_delay 100
+set unit_skew 50
+set io_max [expr {$clk_period * (1 - $own_share)}]
+
+# A neighbour's flop changes an input no earlier than its fastest clock to Q
+# (about 20 ps at the fast corner), and an output must hold for the
+# neighbour's hold time (about 10 ps), both measured from the reference pin.
 set input_min 20
 set output_min -10
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
@@ -38,6 +49,22 @@ set_input_delay -clock clk -max $io_max -reference_pin $reference_pin $data_inpu
 set_input_delay -clock clk -min $input_min -reference_pin $reference_pin $data_inputs
 set_output_delay -clock clk -max $io_max -reference_pin $reference_pin [all_outputs]
 set_output_delay -clock clk -min $output_min -reference_pin $reference_pin [all_outputs]
+
+# FEEDTHROUGHS
+# A combinational path from an input to an output (a ready that depends on
+# the other side's valid) gets what the two 35 % sides, two wires and the
+# skew leave of the period, 271.7 ps before the setup uncertainty. The
+# maximum delay counts both port delays, so they are added back.
+set feedthrough_max [expr {$clk_period * (1 - 2 * $own_share) - $unit_skew - 2 * $wire_delay}]
+set_max_delay [expr {2 * $io_max + $feedthrough_max}] -from $data_inputs -to [all_outputs]
+
+# DRIVE AND LOAD
+# The flow buffers every port of a unit with BUFx2, so a neighbour's output
+# reaches an input through one. An output drives the neighbour's port buffer
+# and a few flops, taken as four D pins of DFFHQNx1 (0.52 fF each), plus
+# 100 um of top-level wire at 0.173 fF/um, the wire delay allowed above.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [delete_from_list [all_inputs] [get_ports clk]]
+set_load [expr {4 * 0.52 + 100 * 0.173}] [all_outputs]
 
 # RESET
 # In okn_top the reset port only feeds the synchronizer, whose flops take it

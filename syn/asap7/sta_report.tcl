@@ -26,6 +26,20 @@ report_tns > $out.tns.txt
 report_wns > $out.wns.txt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out.drv.txt
 
+# FEEDTHROUGHS
+set feedthrough_inputs [delete_from_list [all_inputs] [get_ports clk]]
+report_checks -path_delay max -from $feedthrough_inputs -to [all_outputs] -group_path_count 1000 \
+  -endpoint_path_count 1 -format end -digits 1 > $out.feedthrough.txt
+set feedthrough_paths [find_timing_paths -path_delay max -from $feedthrough_inputs -to [all_outputs] \
+  -group_path_count 1000 -endpoint_path_count 1]
+set feedthrough_count [llength $feedthrough_paths]
+if {$feedthrough_count > 0} {
+  set feedthrough_line [format "feedthrough_outputs %d worst_slack_ps %.1f" $feedthrough_count \
+    [get_property [lindex $feedthrough_paths 0] slack]]
+} else {
+  set feedthrough_line "feedthrough_outputs 0"
+}
+
 # PATH SUMMARY
 proc instance_of {pin} {
   set cut [string last "/" $pin]
@@ -93,6 +107,7 @@ puts $summary "design $::env(STA_TOP)"
 puts $summary "worst_slack_ps [format %.1f [worst_slack -max]]"
 puts $summary "tns_ps [format %.1f [total_negative_slack -max]]"
 puts $summary "failing_endpoints $failing_count"
+puts $summary $feedthrough_line
 puts $summary "slack_ps levels startpoint endpoint"
 foreach row [summarize_paths $out.paths.txt] {
   puts $summary [join $row " "]
