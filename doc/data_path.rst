@@ -754,9 +754,12 @@ FTL input, so the block has no path from ``ftl_buf_req_valid`` to
 The paths from ``ftl_buf_req_valid`` and ``mbx_buf_win_req_valid`` to
 ``buf_dm_req_ready`` go on into the data mover's pick lock, window credit,
 FIFO pushes and landing pop. They cross two units, so no unit run times them
-whole, and the unit SDC gives each side its own 30 % of the period. Only
-``make synth`` times them. They are not changed by the request register,
-and the last ``make synth``, run before it, had no failing endpoint.
+whole. The unit SDC gives the part in the staging buffer the feedthrough
+budget and the part in the data mover 35 % of the period, and the two fit
+one period with the FTL or mailbox side (Implementation on ASAP7, Port
+budget). Only ``make synth`` times them whole. They are not changed by the
+request register, and the last ``make synth``, run before it, had no
+failing endpoint.
 
 Where accesses meet
 ~~~~~~~~~~~~~~~~~~~

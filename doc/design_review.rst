@@ -800,8 +800,9 @@ and reported the faults below.
    * - SB-03
      - The readies that depend on the other side's valids make a path from
        ``ftl_buf_req_valid`` through ``buf_dm_req_ready`` into the data
-       mover. Each unit SDC gives it 30 % of the period on its own side,
-       so no unit run times it whole.
+       mover. The unit SDC gives it the feedthrough budget in the staging
+       buffer and 35 % of the period in the data mover, so no unit run
+       times it whole.
      - low
      - The note states that these paths cross two units and are timed only
        by ``make synth``. They are not changed by the register.

@@ -210,15 +210,63 @@ Constraints
    * - clock uncertainty
      - 50 ps setup, 20 ps hold
    * - input delay, data inputs
-     - 521.7 ps max (30 % of the period), 20 ps min
+     - 1130.35 ps max (65 % of the period), 20 ps min
    * - output delay, all outputs
-     - 521.7 ps max, -10 ps min
+     - 1130.35 ps max, -10 ps min
+   * - input to output, max delay
+     - 2532.4 ps, the two port delays and 271.7 ps
    * - reference of the port delays
      - clock pin of one flop of the design
+   * - input drive
+     - ``BUFx2_ASAP7_75t_R``
+   * - output load
+     - 19.4 fF
    * - ``rst_n`` of ``okn_top``
      - false path
    * - ``rst_n`` of a unit
      - as a data input
+
+Port budget
+~~~~~~~~~~~
+
+A path from a flop of one unit to a flop of another crosses both units, a
+top-level wire and the skew between the two units' clocks, and it must fit
+one period less the 50 ps of setup uncertainty. Each unit keeps 35 % of the
+period (608.65 ps) on its own side of a port, and the port delays give the
+other 65 % to the outside. The two sides of a path then take 1217.3 ps of
+the 1689 ps, which leaves 100 ps for the wire, 50 ps for the skew and
+321.7 ps for a feedthrough and its second wire (below). A unit run that meets the SDC therefore meets its share
+of every path that crosses its ports.
+
+A combinational path from an input to an output of a unit (a feedthrough)
+cannot meet that split, because it would need 130 % of the period. Such
+paths get a maximum delay of their own. It is sized so that a launching
+unit, the feedthrough and a capturing unit, each side with its 35 % and a
+wire before and after the feedthrough, still fit one period. That leaves
+271.7 ps for the feedthrough, and OpenSTA takes the setup uncertainty off
+it, so 221.7 ps remain. The maximum delay counts both port delays, which is
+why the SDC adds them back. ``syn/asap7/sta_report.tcl`` lists the
+feedthroughs of every run (``sta_wc.feedthrough.txt``) and puts their
+number and worst slack in the summary. A chain of two feedthroughs is not
+covered by the budget.
+
+Every input is driven by ``BUFx2_ASAP7_75t_R``, because the flow buffers
+every port of a unit with that cell, so a neighbour's output reaches the
+input through one. Every output carries four flop D pins (0.52 fF each,
+for the neighbour's port buffer and a few flops) and 100 um of top-level
+wire at 0.173 fF/um, the average of the flow's RC settings.
+
+In ``okn_top`` the ports face the PCIe bridge, the FTL and firmware. The
+same budget holds each of them to 35 % of the period on its side of a
+port, with 100 ps of wire and 50 ps of skew to the block, and a
+combinational path through one of them from an output of the block back
+to an input of it to 221.7 ps.
+
+The timing figures in the rest of this note, before and after placement,
+were taken with port delays of 521.7 ps (30 % of the period) and no drive
+or load, unless a run names the present SDC. Those port delays left 1217.3 ps inside
+a unit on each side of a port, against 608.65 ps now, so their slacks on
+paths from inputs or to outputs do not carry over.
 
 A unit's ports face flops of the neighbouring units, which hang on the same
 clock tree and see about the same insertion delay as the unit's own flops.
@@ -236,7 +284,8 @@ output of a neighbouring flop (20 ps at the fast corner), and an output must
 hold for the neighbour's hold time (10 ps). The skew between the reference
 and the unit's other flops is timed, because each capturing flop has its
 own propagated clock. The skew between the reference and a neighbour's
-flops is not, beyond the 20 ps of hold uncertainty. Inside
+flops is covered by the 50 ps of skew in the port budget for setup, and
+only by the 20 ps of hold uncertainty for hold. Inside
 ``okn_axi_wr_mux`` the skew is about 45 ps, so a neighbour of that size can
 be off by more than the margin, and only a layout of the units together
 would check it.
@@ -250,8 +299,8 @@ the earlier SDC found 1,249 failing endpoints and stopped at the flow's
 buffer limit (RSZ-0060).
 
 In ``okn_top``, ``rst_n`` only reaches the reset synchronizer, whose flops
-take it asynchronously, so no path from the port is timed. This is the only
-timing exception. A unit laid out alone receives its reset from that
+take it asynchronously, so no path from the port is timed. This and the
+feedthrough delay are the only timing exceptions. A unit laid out alone receives its reset from that
 synchronizer's last flop, so there ``rst_n`` has the input delays of a data
 input and the recovery and removal checks apply.
 
@@ -1190,10 +1239,11 @@ the other units, so its die is set by its pins. They need an edge of
 piece whose die the pin rule enlarges.
 
 A path that crosses a cut is timed as two paths, each against the unit
-port delays of 30 % of the period outside the piece. Their sum is not
-checked after placement, so a layout in pieces does not show that such a
-path meets 1739 ps. It is timed whole only before placement, in the
-synthesis of the unit (``syn/run_flow.sh unit NAME``). A path between two
+port delays of 65 % of the period outside the piece. Under the port budget
+the two parts together fit one period, but the wire and skew between the
+pieces are not checked after placement. Such a path is timed whole only
+before placement, in the synthesis of the unit (``syn/run_flow.sh unit
+NAME``). A path between two
 units is likewise timed whole only in ``make synth``.
 
 We also tried the cut of ``u_cache`` from ``okn_prp``. ``okn_prp`` then
@@ -1201,7 +1251,8 @@ had 13,616 cells and ``okn_prp_cache`` 20,888, but the cache missed
 1739 ps before placement by 239 ps on six endpoints. A lookup is a
 combinational round trip through both pieces (``lookup_addr`` in,
 ``lookup_hit`` out, ``fetch_valid`` back in, ``lookup_slot`` out), and the
-port delays take 60 % of the period from it. Whole, with its row as it
+port delays of that run (30 % of the period on each side) took 60 % of the
+period from it. Whole, with its row as it
 now stands, ``okn_prp`` meets 1739 ps before placement by 85 ps, on the
 path from ``b_where_q`` through the lookup to ``prp_dm_req_ready``. A
 parameter for the number of windows, with the release value of 16, would
