@@ -1,7 +1,8 @@
 # CLOCK
 set clk_period 1739
+set setup_uncertainty 50
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
 # Hold is checked on one edge, so jitter drops out and only the difference
 # between the router's parasitics and the extracted ones is left to cover.
 set_clock_uncertainty -hold 20 [get_clocks clk]
@@ -52,11 +53,20 @@ set_output_delay -clock clk -min $output_min -reference_pin $reference_pin [all_
 
 # FEEDTHROUGHS
 # A combinational path from an input to an output (a ready that depends on
-# the other side's valid) gets what the two 35 % sides, two wires and the
-# skew leave of the period, 271.7 ps before the setup uncertainty. The
-# maximum delay counts both port delays, so they are added back.
-set feedthrough_max [expr {$clk_period * (1 - 2 * $own_share) - $unit_skew - 2 * $wire_delay}]
-set_max_delay [expr {2 * $io_max + $feedthrough_max}] -from $data_inputs -to [all_outputs]
+# the other side's valid) gets what the two 35 % sides, two wires, the skew
+# and the setup uncertainty leave of the period, 221.7 ps. It is timed
+# against an ideal virtual clock of that period. A max delay would not do,
+# because it keeps the reference pin's insertion delay in the arrival and
+# not in the required time, which takes 100 to 250 ps from the budget. The
+# clk check of the same paths would ask for 130 % of the period and is cut.
+set feedthrough_max [expr {$clk_period * (1 - 2 * $own_share) - $setup_uncertainty - $unit_skew \
+  - 2 * $wire_delay}]
+create_clock -name feedthrough -period $feedthrough_max
+set_input_delay -clock feedthrough 0 -add_delay $data_inputs
+set_output_delay -clock feedthrough 0 -add_delay [all_outputs]
+set_false_path -from [get_clocks clk] -to [get_clocks feedthrough]
+set_false_path -from [get_clocks feedthrough] -to [get_clocks clk]
+set_false_path -from [get_clocks clk] -through $data_inputs -through [all_outputs] -to [get_clocks clk]
 
 # DRIVE AND LOAD
 # The flow buffers every port of a unit with BUFx2, so a neighbour's output
