@@ -1,7 +1,8 @@
 # CLOCK
 set clk_period 1739
+set setup_uncertainty 50
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
 # Hold is checked on one edge, so jitter drops out and only the difference
 # between the router's parasitics and the extracted ones is left to cover.
 set_clock_uncertainty -hold 20 [get_clocks clk]
@@ -25,12 +26,23 @@ if {$reference_pin eq {}} {
   error "no flop clock pin to take the port delays from"
 }
 
-# PORT DELAYS
-# Maximum delays leave 70 % of the period to the neighbour. A neighbour's
-# flop changes an input no earlier than its fastest clock to Q (about 20 ps
-# at the fast corner), and an output must hold for the neighbour's hold
-# time (about 10 ps), both measured from the reference pin.
-set io_max [expr {$clk_period * 0.30}]
+# PORT BUDGET
+# A path from a flop of one unit to a flop of another spends time in both
+# units, on the top-level wire and in the skew between the two clocks, and
+# the sum must fit one period less the setup uncertainty. Each unit keeps
+# 35 % of the period on its own side of a port and the port delays give the
+# other 65 % to the outside. Two units then take 1217.3 ps, which leaves
+# 100 ps of wire, 50 ps of skew and 321.7 ps for a feedthrough between them
+# with its second wire. In okn_top the same rule holds the PCIe bridge, the
+# FTL and firmware to 35 % on their side of every port.
+set own_share 0.35
+set wire_delay 100
+set unit_skew 50
+set io_max [expr {$clk_period * (1 - $own_share)}]
+
+# A neighbour's flop changes an input no earlier than its fastest clock to Q
+# (about 20 ps at the fast corner), and an output must hold for the
+# neighbour's hold time (about 10 ps), both measured from the reference pin.
 set input_min 20
 set output_min -10
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
@@ -38,6 +50,31 @@ set_input_delay -clock clk -max $io_max -reference_pin $reference_pin $data_inpu
 set_input_delay -clock clk -min $input_min -reference_pin $reference_pin $data_inputs
 set_output_delay -clock clk -max $io_max -reference_pin $reference_pin [all_outputs]
 set_output_delay -clock clk -min $output_min -reference_pin $reference_pin [all_outputs]
+
+# FEEDTHROUGHS
+# A combinational path from an input to an output (a ready that depends on
+# the other side's valid) gets what the two 35 % sides, two wires, the skew
+# and the setup uncertainty leave of the period, 221.7 ps. It is timed
+# against an ideal virtual clock of that period. A max delay would not do,
+# because it keeps the reference pin's insertion delay in the arrival and
+# not in the required time, which takes 100 to 250 ps from the budget. The
+# clk check of the same paths would ask for 130 % of the period and is cut.
+set feedthrough_max [expr {$clk_period * (1 - 2 * $own_share) - $setup_uncertainty - $unit_skew \
+  - 2 * $wire_delay}]
+create_clock -name feedthrough -period $feedthrough_max
+set_input_delay -clock feedthrough 0 -add_delay $data_inputs
+set_output_delay -clock feedthrough 0 -add_delay [all_outputs]
+set_false_path -from [get_clocks clk] -to [get_clocks feedthrough]
+set_false_path -from [get_clocks feedthrough] -to [get_clocks clk]
+set_false_path -from [get_clocks clk] -through $data_inputs -through [all_outputs] -to [get_clocks clk]
+
+# DRIVE AND LOAD
+# The flow buffers every port of a unit with BUFx2, so a neighbour's output
+# reaches an input through one. An output drives the neighbour's port buffer
+# and a few flops, taken as four D pins of DFFHQNx1 (0.52 fF each), plus
+# 100 um of top-level wire at 0.173 fF/um, the wire delay allowed above.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [delete_from_list [all_inputs] [get_ports clk]]
+set_load [expr {4 * 0.52 + 100 * 0.173}] [all_outputs]
 
 # RESET
 # In okn_top the reset port only feeds the synchronizer, whose flops take it
