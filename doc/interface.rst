@@ -305,8 +305,17 @@ Flush
 Slots
   The block grants slots while fewer than the FTL grant limit are
   outstanding (16 at reset). Write data uses at most the write slot limit
-  (16 at reset, never less than 2). One write slot is held in reserve for
-  reads that cross a chunk boundary. Firmware's slots come out of the FTL's
+  (16 at reset, never less than 2) while the limit is not lowered. One write
+  slot is held in reserve for reads that cross a chunk boundary. A new chunk
+  gets a slot while the write slots held plus one are below the write slot
+  limit. A read that crosses into a Write's next chunk gets that slot while
+  the write slots held are below the crossing limit. The crossing limit
+  takes the write slot limit one cycle later whenever fewer write slots
+  than that limit are held, and otherwise keeps its value, so the Writes
+  under way drain after the limit is lowered. While the crossing limit is
+  above the write slot limit, the FTL grant limit is taken as lower by the
+  difference, and grants the FTL already holds stay with it.
+  Firmware's slots come out of the FTL's
   share: the FTL holds at most the FTL grant limit minus the larger of
   FW_SLOT_LIMIT and the number of slots firmware holds (12 at reset,
   because FW_SLOT_LIMIT resets to 4). A slot that
