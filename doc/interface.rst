@@ -976,7 +976,10 @@ Interrupts
 Each CQ with interrupts enabled signals its vector. With coalescing off
 (threshold 0 and time 0) the message is written right behind the CQE.
 Otherwise it is written when threshold + 1 CQEs have been counted or when
-the aggregation time has passed since the first unsignalled CQE. Vector 0 is
+the aggregation time has passed since the first unsignalled CQE. A time of
+0 has passed at once, so every CQE is signalled right behind it whatever the
+threshold. A message covers every CQE before it, including one written from
+the PBA bit, so counting and timing start again with the next CQE. Vector 0 is
 never coalesced. A message for a masked vector sets its PBA bit instead, and
 unmasking a vector whose PBA bit is set writes the message and clears the
 bit.

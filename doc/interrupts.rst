@@ -126,18 +126,25 @@ and fires those with the PBA bit set that are no longer blocked.
 Aggregation
 -----------
 
-A vector other than 0 aggregates when its threshold or time is not zero.
-Each vector has a CQE count, a timer in ticks and an armed bit, all cleared
-by ``ctrl_all_clear``. A CQE fires when the count of earlier unsignalled
-CQEs has reached the threshold, that is on the (threshold + 1)th. Otherwise
-the count goes up and the first unsignalled CQE arms the timer. A free
-running divider makes one tick every ``mbx_intr_tick`` cycles (a value of
-0 or 1 ticks every cycle), and every armed timer counts ticks. A vector
-expires when its timer reaches its time, and the expiry event fires it if
-it is still armed. A fire clears the count and the timer. The first tick
-can come anywhere in its period, so a message is written between
-(time - 1) × tick and time × tick cycles after the first CQE, plus the
-pipeline.
+A vector other than 0 aggregates when its time is not zero. A time of 0
+means no delay, so every CQE of such a vector fires at once whatever the
+threshold. Each vector has a CQE count, a timer in ticks and an armed bit,
+all cleared by ``ctrl_all_clear``. A CQE fires when the count of earlier
+unsignalled CQEs has reached the threshold, that is on the
+(threshold + 1)th. Otherwise the count goes up and the first unsignalled
+CQE arms the timer. A free running divider makes one tick every ``mbx_intr_tick``
+cycles (a value of 0 or 1 ticks every cycle), and every armed timer counts
+ticks. A vector expires when its timer reaches its time, and the expiry
+event fires it if it is still armed. A vector whose time is set to 0 while
+it is armed expires at once. The first tick can come anywhere in its
+period, so a message is written between (time - 1) × tick and time × tick
+cycles after the first CQE, plus the pipeline.
+
+Every fire clears the count, the timer and the armed bit, whatever made
+it: a CQE at the threshold, an expiry, an unmasking write or the scan.
+This holds also when the fire only sets the PBA bit. The message written
+later from that bit covers the CQEs counted so far, and the next CQE is
+counted and timed from zero.
 
 The expiry event takes the lowest expired vector from a tree of pairs, eight
 levels deep for 129 vectors, in the cycle the compare sees the timer reach
@@ -174,6 +181,11 @@ testbench wrote. Directed parts:
   cycles: exactly one message and a clear PBA bit each time
 - threshold 3 sends on the fourth CQE only; vector 0 ignores its settings
 - aggregation time of 4 ticks of 10 cycles
+- threshold 3 with time 0 sends on every CQE, and a time lowered to 0 with
+  CQEs counted sends at once
+- a vector opened by its mask, the function mask or MSI-X Enable after
+  threshold 1 and time 1 sends exactly one message, and after threshold 3
+  and time 3 a CQE 0 to 60 cycles later is timed from zero
 - clear keeps the table, the mask and a set PBA bit, and table reads
   meeting the clear pulse at four offsets all return their data
 - ``rst_n`` while CQEs and messages are in flight returns the table, masks

@@ -197,8 +197,9 @@ module okn_intr
     end
   end
 
+  // An armed vector whose time was set to 0 expires at once.
   for (genvar v = 0; v < NUM_VECTORS; v++) begin : g_expired
-    assign expired[v] = armed_q[v] && (time_q[v] != '0) && (timer_q[v] >= time_q[v]);
+    assign expired[v] = armed_q[v] && (timer_q[v] >= time_q[v]);
   end
 
   // EXPIRY PICK
@@ -357,36 +358,33 @@ module okn_intr
   assign new_mask = bar_s1.wdata[0];
   assign mask_now = bar_control_write ? new_mask : mask_q[event_vector_s1];
   assign blocked = mask_now || pcie_intr_function_mask || !pcie_intr_msix_enable;
-  assign coalesced = (event_vector_s1 != '0)
-      && ((threshold_q[event_vector_s1] != '0) || (time_q[event_vector_s1] != '0));
+  assign coalesced = (event_vector_s1 != '0) && (time_q[event_vector_s1] != '0);
 
+  // Every fire clears the count and the timer, because its message covers every CQE before it.
   always_comb begin
     want_fire = 1'b0;
     want_send = 1'b0;
     arm_timer = 1'b0;
     count_up  = 1'b0;
-    disarm    = 1'b0;
     if (event_valid_s1) begin
       case (event_kind_s1)
         EV_CQE: begin
           if (!coalesced || (count_q[event_vector_s1] >= threshold_q[event_vector_s1])) begin
             want_fire = 1'b1;
-            disarm    = 1'b1;
           end else begin
             count_up  = 1'b1;
             arm_timer = !armed_q[event_vector_s1];
           end
         end
-        EV_SEND: want_send = 1'b1;
-        EV_EXPIRE: begin
-          want_fire = expired[event_vector_s1];
-          disarm    = expired[event_vector_s1];
-        end
-        EV_SCAN: want_fire = pba_q[event_vector_s1];
-        default: want_fire = bar_control_write && !new_mask && pba_q[event_vector_s1];
+        EV_SEND:   want_send = 1'b1;
+        EV_EXPIRE: want_fire = expired[event_vector_s1];
+        EV_SCAN:   want_fire = pba_q[event_vector_s1];
+        default:   want_fire = bar_control_write && !new_mask && pba_q[event_vector_s1];
       endcase
     end
   end
+
+  assign disarm = want_fire;
 
   // A fire on a vector whose message still waits is covered by that message, which leaves
   // after this CQE because its AW has not been accepted yet. It sets no pending bit either,

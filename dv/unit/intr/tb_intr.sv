@@ -135,10 +135,8 @@ module tb_intr;
   end
 
   function automatic void fail(input string reason);
-    if (failure == "") begin
-      failure = reason;
-      $display("cycle %0d: %s", cycle, reason);
-    end
+    if (failure == "") failure = reason;
+    $display("cycle %0d: %s", cycle, reason);
   endfunction
 
   // MODEL OF THE TABLE AND THE HOST'S VIEW
@@ -252,7 +250,7 @@ module tb_intr;
     mbx_intr_vec_cfg_valid <= 1'b1;
     @(posedge clk);
     mbx_intr_vec_cfg_valid <= 1'b0;
-    vec_coalesced[v] = (v != 0) && (threshold != 0 || time_ticks != 0);
+    vec_coalesced[v] = (v != 0) && (threshold != 0) && (time_ticks != 0);
   endtask
 
   // CQE EVENTS
@@ -519,7 +517,7 @@ module tb_intr;
     automatic int v = 12;
     automatic int sent_before = msg_count[v];
     set_mask(v, 1'b0);
-    set_coalescing(v, 3, 0);
+    set_coalescing(v, 3, 200);
     for (int i = 0; i < 3; i++) begin
       cqe_event(v);
       repeat (6) @(posedge clk);
@@ -553,6 +551,125 @@ module tb_intr;
     if (elapsed < 3 * TICK || elapsed > 4 * TICK + 8)
       fail($sformatf("aggregation time of 4 ticks of %0d fired after %0d cycles", TICK, elapsed));
     set_coalescing(v, 0, 0);
+  endtask
+
+  // Wait up to a bound for the message count of a vector to reach a value.
+  task automatic wait_messages(input int v, input int count, input int limit, output int waited);
+    waited = 0;
+    while (msg_count[v] < count && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  // Time 0 means no delay, so every CQE is signalled at once whatever the threshold.
+  task automatic directed_time_zero();
+    automatic int v = 1;
+    automatic int waited;
+    mbx_intr_tick = 100;
+    set_mask(v, 1'b0);
+    set_coalescing(v, 3, 0);
+    for (int i = 0; i < 2; i++) begin
+      automatic int sent_before = msg_count[v];
+      cqe_event(v);
+      wait_messages(v, sent_before + 1, 20, waited);
+      if (msg_count[v] != sent_before + 1)
+        fail($sformatf("threshold 3 time 0: CQE %0d not signalled at once", i + 1));
+      repeat (20) @(posedge clk);
+    end
+
+    // an armed timer whose time is lowered to 0 has run out
+    v = 2;
+    set_mask(v, 1'b0);
+    set_coalescing(v, 3, 50);
+    begin
+      automatic int sent_before = msg_count[v];
+      cqe_event(v);
+      repeat (10) @(posedge clk);
+      cqe_event(v);
+      repeat (10) @(posedge clk);
+      if (msg_count[v] != sent_before) fail("threshold 3 time 50: message ahead of its time");
+      set_coalescing(v, 3, 0);
+      wait_messages(v, sent_before + 1, 20, waited);
+      if (msg_count[v] != sent_before + 1)
+        fail("time lowered to 0 with CQEs counted: no message");
+      repeat (200) @(posedge clk);
+      if (msg_count[v] != sent_before + 1) fail("time lowered to 0: a second message");
+    end
+    set_coalescing(1, 0, 0);
+    set_coalescing(2, 0, 0);
+    mbx_intr_tick = TICK;
+    repeat (110) @(posedge clk);
+  endtask
+
+  // Block a vector by its mask (0), the function mask (1) or MSI-X Enable (2), and open it.
+  task automatic block_vector(input int v, input int how, input bit block);
+    case (how)
+      0: set_mask(v, block);
+      1: pcie_intr_function_mask <= block;
+      default: pcie_intr_msix_enable <= !block;
+    endcase
+    @(posedge clk);
+  endtask
+
+  // The message written from the pending bit covers every CQE counted before it, so no timer of
+  // those CQEs may fire afterwards, and the next CQE is counted and timed from scratch.
+  task automatic directed_pending_rearm();
+    automatic int v = 14;
+    automatic int waited;
+    for (int how = 0; how < 3; how++) begin
+      automatic int sent_before;
+      mbx_intr_tick = 300;
+      set_coalescing(v, 1, 1);
+      set_mask(v, 1'b0);
+      block_vector(v, how, 1'b1);
+      sent_before = msg_count[v];
+      for (int i = 0; i < 3; i++) begin
+        cqe_event(v);
+        repeat (20) @(posedge clk);
+      end
+      expect_pba(v, 1'b1, $sformatf("threshold 1, opened by %0d", how));
+      block_vector(v, how, 1'b0);
+      wait_messages(v, sent_before + 1, NUM_VECTORS + 20, waited);
+      if (msg_count[v] != sent_before + 1)
+        fail($sformatf("opening a pending vector (%0d) wrote no message", how));
+      repeat (700) @(posedge clk);
+      if (msg_count[v] != sent_before + 1)
+        fail($sformatf("threshold 1 time 1: a second message after opening (%0d) with no CQE",
+                       how));
+    end
+
+    mbx_intr_tick = 100;
+    set_coalescing(v, 3, 3);
+    for (int how = 0; how < 3; how++) begin
+      for (int delay = 0; delay <= 60; delay += 20) begin
+        automatic int sent_before;
+        automatic int start;
+        set_mask(v, 1'b0);
+        block_vector(v, how, 1'b1);
+        sent_before = msg_count[v];
+        for (int i = 0; i < 5; i++) begin
+          cqe_event(v);
+          repeat (10) @(posedge clk);
+        end
+        block_vector(v, how, 1'b0);
+        wait_messages(v, sent_before + 1, NUM_VECTORS + 20, waited);
+        if (msg_count[v] != sent_before + 1)
+          fail($sformatf("opening a pending vector (%0d) wrote no message", how));
+        repeat (delay) @(posedge clk);
+        cqe_event(v);
+        start = cycle;
+        wait_messages(v, sent_before + 2, 400, waited);
+        if (msg_count[v] != sent_before + 2 || cycle - start < 2 * 100
+            || cycle - start > 3 * 100 + 8)
+          fail($sformatf("threshold 3 time 3: CQE %0d cycles after opening (%0d) signalled after %0d cycles",
+                         delay, how, cycle - start));
+        repeat (20) @(posedge clk);
+      end
+    end
+    set_coalescing(v, 0, 0);
+    mbx_intr_tick = TICK;
+    repeat (310) @(posedge clk);
   endtask
 
   task automatic random_traffic(input int events);
@@ -689,6 +806,8 @@ module tb_intr;
     directed_waiting_message();
     directed_threshold();
     directed_time();
+    directed_time_zero();
+    directed_pending_rearm();
     random_traffic(4000);
     check_clear_keeps_table();
     reset_in_traffic();
