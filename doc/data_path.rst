@@ -872,20 +872,39 @@ slot. Without the reservation an idle FTL could hold the slots that a
 crossing read needs while firmware holds the rest, and the turn engine
 would wait for a slot that never comes.
 
+Crossing allocations are tested against a crossing limit
+(``cont_limit_q``) rather than the write limit. The register takes the
+write limit in every cycle in which fewer write slots than that limit are
+held, and otherwise keeps its value. We need it because every unaligned
+Write between its turns holds one carried slot that only its own next turn
+fills, and each of those turns takes one more slot for its crossing read.
+Cutting crossing reads off at a lowered limit would leave the turn engine
+waiting in its crossing state while the other Writes hold their carried
+slots. With the
+crossing limit the Writes under way drain at the old limit, new chunks wait
+for the new one, and once fewer slots than the new limit are held it
+applies to both. The difference between the two limits is taken off the
+FTL cap and off firmware's share test, so the sum of the three counts still
+fits in the two limits that firmware set.
+
 .. list-table::
    :header-rows: 1
 
    * - Rule
      - Value
    * - write slots held (allocated and not released)
-     - at most the write limit, never less than 2
+     - at most the crossing limit, never less than 2
+   * - crossing limit
+     - the write limit one cycle after a cycle with writes held below it,
+       otherwise unchanged
    * - new chunk allocation (``cont`` = 0)
-     - two slots free and writes held + 1 below the limit
+     - two slots free and writes held + 1 below the write limit
    * - crossing allocation (``cont`` = 1)
-     - one slot free and writes held below the limit
+     - one slot free and writes held below the crossing limit
    * - FTL grants held, the grant register included
      - at most the FTL limit minus the larger of FW_SLOT_LIMIT and the
-       firmware slots held
+       firmware slots held, minus the crossing limit's excess over the
+       write limit
    * - owner of a returned slot
      - a per-slot bit, set at grant and cleared at allocation, picks the
        count that falls
@@ -893,8 +912,8 @@ would wait for a slot that never comes.
      - at most FW_SLOT_LIMIT, counted apart from the other two
    * - firmware allocation
      - one slot free, firmware below its limit, FTL grants held at most
-       the FTL limit minus FW_SLOT_LIMIT, two free when the data mover
-       allocates in the same cycle
+       the FTL limit minus FW_SLOT_LIMIT and minus the crossing limit's
+       excess, two free when the data mover allocates in the same cycle
 
 Verification
 ------------
@@ -913,7 +932,11 @@ against the model. The slot window joins the random traffic, and a run with both
 window and the FTL always asking measures the FTL's share. The pool model
 covers firmware allocations and frees, ignored returns of firmware slots by
 the data path, FW_SLOT_LIMIT raised while the FTL holds all its grants,
-and a window read that meets a clear.
+and a window read that meets a clear. A write phase models the turn engine
+on the pool: six Writes of 40 to 60 KB whose every chunk ends in a crossing
+read run at a write limit of 16, the limit falls to 2 with more than two
+slots held, two more Writes arrive later, and every Write must complete
+with every slot released within 40,000 cycles.
 
 The data mover test runs the real staging buffer with behavioural PRP, host
 memory, FTL and completion sides. Host reads return after a random latency

@@ -933,3 +933,39 @@ be created. The points below were reported.
        that firmware learns of it from the reset event.
      - ctrl_fsm unit test (commands while disabled are neither broadcast
        nor refused)
+
+Write slot limit lowered under load
+-----------------------------------
+
+Crossing allocations in ``okn_stage_pool`` now run against a crossing
+limit that follows the write slot limit only once fewer write slots than it
+are held, and the FTL cap shrinks by the difference meanwhile
+(``doc/interface.rst``, FTL protocol, Slots). The change was reviewed
+before its RTL was written. The reviewer worked six carried Writes at a
+limit lowered from 16 to 2, a lowering followed by a raise, a raise below
+the slots held, a lowering and an FTL limit raise in one SLOT_LIMITS write,
+a new chunk in the cycle the count first falls below the new limit, a
+clear, ``rst_n``, limit 1 and a constant limit, and found that the Writes
+under way drain and that no Write started after the lowering is carried at
+the old limit. The point below was reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - WL-01
+     - With limits 16/16/4, the FTL holding 12 grants and Writes holding
+       14 slots, firmware writes a write limit of 2 with an FTL limit of
+       30, then FW_SLOT_LIMIT 18. The firmware share test still passes, so
+       firmware takes the slots the FTL releases until none is free, and
+       the next crossing read waits for good.
+     - medium
+     - The firmware share test also takes off the crossing limit's excess
+       over the write limit, so writes, FTL grants and firmware slots
+       never exceed the two limits together.
+     - stage_buf unit test (pool model with the excess in the share test)

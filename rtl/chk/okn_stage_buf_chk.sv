@@ -22,6 +22,7 @@ module okn_stage_buf_chk
     input slot_t                      cand_high_q,
     input logic       [NUM_SLOTS-1:0] free_q,
     input logic       [     SLOT_W:0] wr_count_q,
+    input logic       [     SLOT_W:0] cont_limit_q,
     input logic       [     SLOT_W:0] ftl_count_q,
     input logic       [          1:0] wr_returns,
     input logic       [          1:0] ftl_returns,
@@ -154,6 +155,10 @@ module okn_stage_buf_chk
   a_ftl_count :
   assert property (@(posedge clk) disable iff (!rst_n) ftl_count_q >= (SLOT_W + 1)'(ftl_returns));
 
+  // WRITE SLOTS WITHIN THE CROSSING LIMIT
+  a_wr_within_cont :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_count_q <= cont_limit_q);
+
 endmodule
 
 bind okn_stage_buf okn_stage_buf_chk #(
@@ -177,6 +182,7 @@ bind okn_stage_buf okn_stage_buf_chk #(
     .cand_high_q            (u_pool.cand_high_q),
     .free_q                 (u_pool.free_q),
     .wr_count_q             (u_pool.wr_count_q),
+    .cont_limit_q           (u_pool.cont_limit_q),
     .ftl_count_q            (u_pool.ftl_count_q),
     .wr_returns             (u_pool.wr_returns),
     .ftl_returns            (u_pool.ftl_returns),

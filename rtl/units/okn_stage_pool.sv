@@ -45,6 +45,7 @@ module okn_stage_pool
   slot_count_t                 wr_count_q;
   slot_count_t                 ftl_count_q;
   slot_count_t                 fw_count_q;
+  slot_count_t                 cont_limit_q;  // write count that crossing reads may reach
   slot_count_t                 ftl_cap_q;  // FTL limit less the firmware share
   logic                        ftl_in_share_q;  // FTL within its limit less FW_SLOT_LIMIT
   logic                        grant_valid_q;
@@ -63,7 +64,7 @@ module okn_stage_pool
   // A new chunk must leave one write slot behind, so a read that crosses into its next chunk can
   // always get that chunk's slot and no set of half-filled slots can wait on each other.
   assign wr_limit = (mbx_buf_wr_limit < MIN_WR_LIMIT) ? MIN_WR_LIMIT : mbx_buf_wr_limit;
-  assign alloc_room_cont = cand_any_q && (wr_count_q < wr_limit);
+  assign alloc_room_cont = cand_any_q && (wr_count_q < cont_limit_q);
   assign alloc_room_new = cand_two_q && ((wr_count_q + 1'b1) < wr_limit);
   assign buf_dm_alloc_ready = dm_buf_alloc_cont ? alloc_room_cont : alloc_room_new;
   assign buf_dm_alloc_slot = cand_low_q;
@@ -180,14 +181,32 @@ module okn_stage_pool
     end
   end
 
+  // CROSSING LIMIT
+  // A lowered write limit reaches crossing reads only once fewer slots than it are held. Writes
+  // under way keep their carried slots until then, and each needs one more slot per crossing, so
+  // cutting them off at the new limit would leave the turn engine waiting for good.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cont_limit_q <= MIN_WR_LIMIT;
+    end else if (ctrl_all_clear || (wr_count_q < wr_limit)) begin
+      cont_limit_q <= wr_limit;
+    end
+  end
+
   // FTL SHARE
   // The cap and the share test come from flops and lag a limit change by a cycle, which the
-  // grant register and SLOT_ALLOC can take.
-  slot_count_t fw_reserved;
-  slot_count_t ftl_cap_next;
+  // grant register and SLOT_ALLOC can take. Both leave out the slots that writes may still take
+  // above a lowered limit, so writes, FTL and firmware never need more than the two limits.
+  slot_count_t             wr_excess;
+  slot_count_t             fw_reserved;
+  logic        [COUNT_W:0] ftl_reserved;
+  slot_count_t             ftl_cap_next;
 
-  assign fw_reserved  = (fw_count_q > mbx_buf_fw_limit) ? fw_count_q : mbx_buf_fw_limit;
-  assign ftl_cap_next = (fw_reserved > mbx_buf_ftl_limit) ? '0 : mbx_buf_ftl_limit - fw_reserved;
+  assign wr_excess = (cont_limit_q > wr_limit) ? cont_limit_q - wr_limit : '0;
+  assign fw_reserved = (fw_count_q > mbx_buf_fw_limit) ? fw_count_q : mbx_buf_fw_limit;
+  assign ftl_reserved = {1'b0, fw_reserved} + {1'b0, wr_excess};
+  assign ftl_cap_next = (ftl_reserved > {1'b0, mbx_buf_ftl_limit}) ? '0 :
+      mbx_buf_ftl_limit - slot_count_t'(ftl_reserved);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,7 +214,8 @@ module okn_stage_pool
       ftl_in_share_q <= 1'b0;
     end else begin
       ftl_cap_q <= ftl_cap_next;
-      ftl_in_share_q <= ({1'b0, ftl_count_q} + {1'b0, mbx_buf_fw_limit}) <= {1'b0, mbx_buf_ftl_limit};
+      ftl_in_share_q <= ({2'b0, ftl_count_q} + {2'b0, mbx_buf_fw_limit} + {2'b0, wr_excess}) <=
+          {2'b0, mbx_buf_ftl_limit};
     end
   end
 

@@ -492,7 +492,10 @@ module tb_stage_buf;
   held_e held[NUM_SLOTS];
   int unsigned model_wr_count = 0;
   int unsigned model_ftl_count = 0;
+  int unsigned model_cont_limit = 2;
+  int unsigned fw_asks_excess = 0;
   bit pool_on = 1'b0;
+  bit writes_on = 1'b0;
   int unsigned allocs = 0;
   int unsigned grants = 0;
   int unsigned cont_allocs = 0;
@@ -513,8 +516,24 @@ module tb_stage_buf;
     return (mbx_buf_wr_limit < 2) ? 2 : int'(mbx_buf_wr_limit);
   endfunction
 
+  // Slots that crossing reads may still take above a lowered write limit
+  function automatic int unsigned wr_excess();
+    return (model_cont_limit > wr_limit_eff()) ? model_cont_limit - wr_limit_eff() : 0;
+  endfunction
+
+  // The crossing limit takes the write limit in every cycle in which fewer slots than it are held.
   always @(posedge clk) begin
-    if (rst_n && pool_on) begin
+    automatic int unsigned count_before = model_wr_count;
+    automatic int unsigned limit_before = wr_limit_eff();
+    if (!rst_n) model_cont_limit = 2;
+    else begin
+      pool_check();
+      if (count_before < limit_before) model_cont_limit = limit_before;
+    end
+  end
+
+  task automatic pool_check();
+    if (pool_on) begin
       bit expect_ready;
       bit share_now;
       int unsigned free_now;
@@ -533,10 +552,10 @@ module tb_stage_buf;
         int unsigned ftl_now;
         ftl_now = (nvme_ftl_grant_valid ? 1 : 0);
         for (int s = 0; s < NUM_SLOTS; s++) if (held[s] == HELD_FTL) ftl_now++;
-        share_saved = ftl_now + int'(mbx_buf_fw_limit) <= int'(mbx_buf_ftl_limit);
+        share_saved = ftl_now + int'(mbx_buf_fw_limit) + wr_excess() <= int'(mbx_buf_ftl_limit);
       end
       if (dm_buf_alloc_cont) begin
-        expect_ready = (free_now >= 1) && (model_wr_count < wr_limit_eff());
+        expect_ready = (free_now >= 1) && (model_wr_count < model_cont_limit);
       end else begin
         expect_ready = (free_now >= 2) && (model_wr_count + 1 < wr_limit_eff());
       end
@@ -552,6 +571,7 @@ module tb_stage_buf;
       end
       if (mbx_buf_fw_alloc_valid) begin
         bit fw_expect;
+        if (wr_excess() > 0) fw_asks_excess++;
         fw_expect = (model_fw_count < int'(mbx_buf_fw_limit)) && (free_now >= 1) && share_now &&
             (!(dm_buf_alloc_valid && buf_dm_alloc_ready) || free_now >= 2);
         if (buf_mbx_fw_alloc_ready !== fw_expect) begin
@@ -608,7 +628,7 @@ module tb_stage_buf;
         end
       end
     end
-  end
+  endtask
 
   // Grants in the grant register count against the FTL limit before they are taken.
   int unsigned ftl_taken = 0;
@@ -622,8 +642,8 @@ module tb_stage_buf;
         ftl_within_cap = 1'b0;
         fw_pool_settle = 1'b0;
       end
-      if (pending + (nvme_ftl_grant_valid ? 1 : 0) + int'(mbx_buf_fw_limit) <= int'(mbx_buf_ftl_limit))
-      begin
+      if (pending + (nvme_ftl_grant_valid ? 1 : 0) + int'(mbx_buf_fw_limit) + wr_excess()
+          <= int'(mbx_buf_ftl_limit)) begin
         ftl_within_cap = 1'b1;
       end else if (ftl_within_cap) begin
         fail("FTL grants beyond the limit less the firmware reservation");
@@ -635,7 +655,9 @@ module tb_stage_buf;
   // Drives allocations, grants, releases and frees from the model state; no two returns of
   // one slot in one cycle.
   always @(negedge clk) begin
-    if (rst_n && pool_on) begin
+    if (writes_on) begin
+      // driven by the write turn model below
+    end else if (rst_n && pool_on) begin
       int unsigned pick;
       int unsigned release_pick;
       int unsigned free_pick;
@@ -673,6 +695,186 @@ module tb_stage_buf;
       mbx_buf_fw_free_valid <= 1'b0;
     end
   end
+
+  // WRITE TURN MODEL
+  // Writes whose every chunk ends in a read crossing into the next chunk, served like the turn
+  // engine: one turn at a time, a new chunk only if the pool grants it at once, and a crossing
+  // read that holds the turn until it has the next chunk's slot.
+  localparam int unsigned NUM_WRITES = 8;
+  localparam int unsigned FILL_CYCLES = 6;
+
+  typedef enum int {
+    TURN_PICK,
+    TURN_NEW,
+    TURN_FILL,
+    TURN_CONT
+  } turn_e;
+
+  typedef struct {
+    slot_t slot;
+    longint unsigned due;
+  } release_t;
+
+  int unsigned write_chunks_left[NUM_WRITES];
+  longint unsigned write_start[NUM_WRITES];
+  bit write_carry[NUM_WRITES];
+  slot_t write_slot[NUM_WRITES];
+  int unsigned writes_done = 0;
+  turn_e turn = TURN_PICK;
+  int unsigned turn_write = 0;
+  int unsigned turn_fill = 0;
+  release_t write_releases[$];
+  bit alloc_taken_q = 1'b0;
+  slot_t alloc_taken_slot_q;
+
+  always @(posedge clk) begin
+    alloc_taken_q <= dm_buf_alloc_valid && buf_dm_alloc_ready;
+    alloc_taken_slot_q <= buf_dm_alloc_slot;
+  end
+
+  function automatic void post_chunk(input slot_t slot);
+    release_t r;
+    r.slot = slot;
+    r.due  = cycle + longint'($urandom_range(10, 40));
+    write_releases.push_back(r);
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && writes_on) begin
+      int unsigned free_pick;
+      dm_buf_alloc_valid <= 1'b0;
+      dm_buf_alloc_cont <= 1'b0;
+      ftl_nvme_grant_ready <= $urandom_range(0, 1);
+      ftl_nvme_release_valid <= 1'b0;
+      dm_buf_free_valid <= 1'b0;
+      mbx_buf_fw_alloc_valid <= $urandom_range(0, 7) == 0;
+      mbx_buf_fw_free_valid <= 1'b0;
+
+      // the FTL returns its grants and releases posted chunks, firmware frees its slots
+      free_pick = $urandom_range(0, NUM_SLOTS - 1);
+      if (held[free_pick] == HELD_FTL && $urandom_range(0, 3) == 0) begin
+        dm_buf_free_valid <= 1'b1;
+        dm_buf_free <= slot_t'(free_pick);
+      end
+      free_pick = $urandom_range(0, NUM_SLOTS - 1);
+      if (held[free_pick] == HELD_FW && $urandom_range(0, 15) == 0) begin
+        mbx_buf_fw_free_valid <= 1'b1;
+        mbx_buf_fw_free <= slot_t'(free_pick);
+      end
+      if (write_releases.size() > 0 && write_releases[0].due <= cycle) begin
+        ftl_nvme_release_valid <= 1'b1;
+        ftl_nvme_release <= write_releases.pop_front().slot;
+      end
+
+      case (turn)
+        TURN_PICK: begin
+          for (int k = 1; k <= NUM_WRITES; k++) begin
+            automatic int unsigned w = (turn_write + k) % NUM_WRITES;
+            if (write_chunks_left[w] > 0 && cycle >= write_start[w]) begin
+              turn_write = w;
+              if (write_carry[w]) begin
+                turn_fill = FILL_CYCLES;
+                turn = TURN_FILL;
+              end else begin
+                dm_buf_alloc_valid <= 1'b1;
+                turn = TURN_NEW;
+              end
+              break;
+            end
+          end
+        end
+        TURN_NEW: begin
+          if (alloc_taken_q) begin
+            write_slot[turn_write] = alloc_taken_slot_q;
+            turn_fill = FILL_CYCLES;
+            turn = TURN_FILL;
+          end else begin
+            turn = TURN_PICK;
+          end
+        end
+        TURN_FILL: begin
+          if (turn_fill > 0) begin
+            turn_fill--;
+          end else if (write_chunks_left[turn_write] == 1) begin
+            post_chunk(write_slot[turn_write]);
+            write_chunks_left[turn_write] = 0;
+            write_carry[turn_write] = 1'b0;
+            writes_done++;
+            turn = TURN_PICK;
+          end else begin
+            dm_buf_alloc_valid <= 1'b1;
+            dm_buf_alloc_cont <= 1'b1;
+            turn = TURN_CONT;
+          end
+        end
+        default: begin
+          if (alloc_taken_q) begin
+            post_chunk(write_slot[turn_write]);
+            write_slot[turn_write] = alloc_taken_slot_q;
+            write_carry[turn_write] = 1'b1;
+            write_chunks_left[turn_write]--;
+            turn = TURN_PICK;
+          end else begin
+            dm_buf_alloc_valid <= 1'b1;
+            dm_buf_alloc_cont <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Six Writes of 40 to 60 KB are under way at a write limit of 16 when it falls to 2, and two
+  // more arrive later. Every Write must complete.
+  task automatic writes_limit_lowered();
+    int unsigned held_at_lowering;
+    longint unsigned lowered_at;
+    @(negedge clk) ctrl_all_clear = 1'b1;
+    @(negedge clk) ctrl_all_clear = 1'b0;
+    for (int s = 0; s < NUM_SLOTS; s++) held[s] = HELD_NONE;
+    model_wr_count = 0;
+    model_ftl_count = 0;
+    model_fw_count = 0;
+    mbx_buf_wr_limit = (SLOT_W + 1)'(16);
+    mbx_buf_ftl_limit = (SLOT_W + 1)'(16);
+    mbx_buf_fw_limit = (SLOT_W + 1)'(4);
+    wait_cycles(2);
+    model_cont_limit = wr_limit_eff();
+    fw_asks_excess = 0;
+    for (int w = 0; w < NUM_WRITES; w++) begin
+      write_chunks_left[w] = 10 + w % 6;
+      write_carry[w] = 1'b0;
+      write_start[w] = (w < 6) ? 0 : cycle + 1000;
+    end
+    writes_done = 0;
+    turn = TURN_PICK;
+    write_releases.delete();
+    @(negedge clk);
+    pool_on = 1'b1;
+    writes_on = 1'b1;
+    wait_cycles(400);
+    @(negedge clk);
+    held_at_lowering = model_wr_count;
+    mbx_buf_wr_limit = (SLOT_W + 1)'(2);
+    fw_pool_settle = 1'b1;
+    lowered_at = cycle;
+    if (held_at_lowering <= 2) fail("fewer write slots held than the lowered limit");
+    while (!(writes_done == NUM_WRITES && model_wr_count == 0) && cycle - lowered_at < 40000)
+      @(posedge clk);
+    if (writes_done != NUM_WRITES || model_wr_count != 0) begin
+      fail($sformatf(
+           "write limit lowered from 16 to 2 with %0d slots held: %0d of %0d Writes done, %0d slots held after %0d cycles",
+           held_at_lowering, writes_done, NUM_WRITES, model_wr_count, cycle - lowered_at));
+    end
+    $display("MEASURE stage_buf_writes_limit_lowered %0d slots held at the lowering, %0d Writes done %0d cycles after it",
+             held_at_lowering, writes_done, cycle - lowered_at);
+    if (fw_asks_excess == 0) fail("no firmware allocation asked while writes were above the limit");
+    @(negedge clk);
+    writes_on = 1'b0;
+    pool_on = 1'b0;
+    wait_cycles(2);
+    mbx_buf_wr_limit = (SLOT_W + 1)'(16);
+    mbx_buf_fw_limit = '0;
+  endtask
 
   // FTL count tracks grants taken and frees
   always @(posedge clk) begin
@@ -758,6 +960,7 @@ module tb_stage_buf;
     // slot pool
     pool_on = 1'b1;
     wait_cycles(POOL_CYCLES / 2);
+    @(negedge clk);
     mbx_buf_wr_limit  = (SLOT_W + 1)'(1);
     mbx_buf_ftl_limit = (SLOT_W + 1)'(30);
     wait_cycles(POOL_CYCLES / 2);
@@ -772,6 +975,7 @@ module tb_stage_buf;
     model_wr_count = 0;
     model_ftl_count = 0;
     model_fw_count = 0;
+    model_cont_limit = wr_limit_eff();
     mbx_buf_wr_limit  = (SLOT_W + 1)'(16);
     mbx_buf_ftl_limit = (SLOT_W + 1)'(16);
     wait_cycles(2);
@@ -804,6 +1008,7 @@ module tb_stage_buf;
     model_wr_count = 0;
     model_ftl_count = 0;
     model_fw_count = 0;
+    model_cont_limit = wr_limit_eff();
     wait_cycles(8);
     if (win_expect.size() != 0) fail("window read lost across the clear");
     if (clear_writes == 0) fail("no write accepted in a clear cycle");
@@ -816,12 +1021,15 @@ module tb_stage_buf;
     model_wr_count = 0;
     model_ftl_count = 0;
     model_fw_count = 0;
+    model_cont_limit = wr_limit_eff();
     mbx_buf_wr_limit = (SLOT_W + 1)'(16);
     mbx_buf_ftl_limit = (SLOT_W + 1)'(16);
     pool_on = 1'b1;
     wait_cycles(2000);
     pool_on = 1'b0;
     wait_cycles(4);
+
+    writes_limit_lowered();
 
     // reset in mid-traffic, then an access in the first cycle after it
     if ($test$plusargs("phases")) $display("reset phase at cycle %0d", cycle);
