@@ -314,7 +314,8 @@ Slots
   than that limit are held, and otherwise keeps its value, so the Writes
   under way drain after the limit is lowered. While the crossing limit is
   above the write slot limit, the FTL grant limit is taken as lower by the
-  difference, and grants the FTL already holds stay with it.
+  difference, for grants and for SLOT_ALLOC, and grants the FTL already
+  holds stay with it.
   Firmware's slots come out of the FTL's
   share: the FTL holds at most the FTL grant limit minus the larger of
   FW_SLOT_LIMIT and the number of slots firmware holds (12 at reset,
