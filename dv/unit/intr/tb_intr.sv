@@ -572,7 +572,7 @@ module tb_intr;
     for (int i = 0; i < 2; i++) begin
       automatic int sent_before = msg_count[v];
       cqe_event(v);
-      wait_messages(v, sent_before + 1, 20, waited);
+      wait_messages(v, sent_before + 1, 10, waited);
       if (msg_count[v] != sent_before + 1)
         fail($sformatf("threshold 3 time 0: CQE %0d not signalled at once", i + 1));
       repeat (20) @(posedge clk);
