@@ -1395,6 +1395,23 @@ module tb_data_mover;
     check_and_retire("sixteen_unaligned_writes");
   endtask
 
+  // Unaligned Writes of 40 to 60 KB in separate groups are under way when the write slot limit
+  // falls from 16 to 2 (six groups), or to 4 (five groups). Every Write must still complete.
+  task automatic scenario_limit_lowered();
+    int unsigned lowered[2] = '{2, 4};
+    int unsigned tenants[2] = '{6, 5};
+    for (int round = 0; round < 2; round++) begin
+      for (int g = 0; g < int'(tenants[round]); g++) begin
+        dispatch(spec_of(1'b0, 512 * $urandom_range(80, 120), 12'h100, g));
+      end
+      repeat ($urandom_range(200, 1500)) @(posedge clk);
+      mbx_buf_wr_limit = (SLOT_W + 1)'(lowered[round]);
+      wait_all_done(400000);
+      check_and_retire($sformatf("write_limit_lowered_to_%0d", lowered[round]));
+      mbx_buf_wr_limit = (SLOT_W + 1)'(16);
+    end
+  endtask
+
   // Tenant 1 queues eight 256 KB Writes, then tenant 2 sends one 4 KB Write. Its chunk must
   // be posted after at most a few chunks of tenant 1.
   task automatic scenario_fairness();
@@ -2063,6 +2080,7 @@ module tb_data_mover;
     if (only == "" || only == "sixteen") scenario_sixteen_writes();
     if (only == "" || only == "outstanding") scenario_outstanding();
     if (only == "" || only == "fairness") scenario_fairness();
+    if (only == "" || only == "limit_lowered") scenario_limit_lowered();
     if (only == "" || only == "quiesce") scenario_quiesce();
     if (only == "" || only == "reset") scenario_reset();
     if (only == "" || only == "tasks") scenario_tasks();
