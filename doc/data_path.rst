@@ -948,6 +948,9 @@ offsets, a chunk boundary inside a host beat, 1 MB transfers, read and PRP
 errors, cancel, sixteen unaligned 8 KB Writes, 64 reads outstanding, tenant
 fairness, a quiesce and clear in traffic, a reset in traffic followed at
 once by new commands, and 128 KB streams at a fixed 1,150-cycle latency.
+The ``limit_lowered`` scenario lowers the write slot limit from 16 to 2
+under six unaligned Writes of 40 to 60 KB in six groups, and from 16 to 4
+under five, and checks that every Write completes.
 The ``tasks`` scenario runs 17 firmware tasks beside fast-path traffic, on
 slots taken through the firmware port and filled or read back through the
 window port: an Identify of 4 KB behind an unaligned PRP1, a 14 KB log page
