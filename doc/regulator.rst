@@ -157,10 +157,11 @@ is units + 2048 u, so no multiplier is needed. That count is added in a
 stage of its own, so the byte release comes a stage after the others. When
 the byte release lies after the updated TAT_b, the reservation alone exceeds
 tau_b and the byte contract is blocked until a charge arrives, whatever the
-time. The test is made on the rounded-up release, so a reservation that
-comes within one cycle of tau_b also counts as blocked. So does a
-reservation whose count and T_b together have more than 46 significant bits,
-because the 48-bit TAT would wrap it.
+time. This test is made at full precision, as TAT_b + tau_b against the TAT
+of the fourth GCRA, because the release rounded up to a whole cycle lies
+after any TAT_b with a fraction even when nothing is reserved. A
+reservation whose count and T_b together have more than 46 significant bits
+is also blocked, because the 48-bit TAT would wrap it.
 
 Operations
 ----------
@@ -277,8 +278,8 @@ Stage n is n cycles after issue.
      - updated TATs and the peak and sustained releases, state write-back,
        compare the two releases with each other and with the counter
    * - 8
-     - byte release, compare it with the other two, with the counter and
-       with TAT_b
+     - byte release and its TAT, compare the release with the other two and
+       with the counter, and the TAT with TAT_b + tau_b
    * - 9
      - pick the latest release, verdict write
    * - 6 to 11
@@ -451,6 +452,12 @@ from the contracts:
      - the group reopens 14 cycles after the write, and 15 only when the
        admission comes three cycles after it, the cycle its held pick
        would issue
+   * - four byte-only groups, twelve commands of 1, 16 and 239 units each
+       in turn, charged 40 cycles late
+     - T_b 1.5, 3.5, 0.5 and 2.25, tau_b 0
+     - all admitted, the twelfth 1,713, 3,275, 956 and 2,298 cycles after
+       the first, each within the byte time of the first eleven plus 70
+       cycles a command
    * - controller reset
      - T_p 30, T_s 120, tau_s 1000
      - closed, reopened from the kept parameters, burst equal to MBS

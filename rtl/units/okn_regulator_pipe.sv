@@ -89,6 +89,7 @@ module okn_regulator_pipe
     rate_t t_s;
     rate_t tau_s;
     rate_t t_b;
+    rate_t tau_b;
   } verdict_param_t;
 
   // carried alongside the GCRA instances
@@ -342,7 +343,6 @@ module okn_regulator_pipe
   logic conform_b_unused;
   logic conform_r_unused;
   okn_time_t release_b_tat_unused;
-  tat_t reserve_tat_unused;
   /* verilator lint_on UNUSEDSIGNAL */
   logic conform_p;
   logic conform_s;
@@ -352,6 +352,7 @@ module okn_regulator_pipe
   okn_time_t release_p_s6;
   okn_time_t release_s_s6;
   okn_time_t release_b_s8;
+  tat_t reserve_tat_s8;
 
   okn_gcra #(
       .COUNT_W(ADMIT_W)
@@ -415,7 +416,6 @@ module okn_regulator_pipe
   tat_t                    tat_b_s2;
   tat_t                    now_s2;
   rate_t                   t_b_s2;
-  rate_t                   tau_b_s2;
   logic  [SUM_UNITS_W-1:0] charge_units_s2;
   tat_t                    tat_b_s3;
   tat_t                    now_s3;
@@ -445,18 +445,18 @@ module okn_regulator_pipe
       side_s2.param.t_s <= param_s1[GP_T_SUST];
       side_s2.param.tau_s <= param_s1[GP_TAU_SUST];
       side_s2.param.t_b <= param_s1[GP_T_BYTE];
+      side_s2.param.tau_b <= param_s1[GP_TAU_BYTE];
       side_s2.allow_time <= {allow_time_s1, RATE_FRAC_W'(0)};
       tat_b_s2 <= state_s1.tat_b;
       now_s2 <= now_s1;
       t_b_s2 <= param_s1[GP_T_BYTE];
-      tau_b_s2 <= param_s1[GP_TAU_BYTE];
       charge_units_s2 <= charge_units_s1;
     end
     if (valid_s2) begin
       tat_b_s3 <= tat_b_s2;
       now_s3 <= now_s2;
       t_b_s3 <= t_b_s2;
-      tau_b_s3 <= tau_b_s2;
+      tau_b_s3 <= side_s2.param.tau_b;
       reserve_count_s3 <= RESERVE_W'(charge_units_s2) +
           (RESERVE_W'(side_s2.uncharged) << MDTS_SHIFT);
     end
@@ -491,7 +491,7 @@ module okn_regulator_pipe
       .in_police   (1'b0),
       .out_valid   (gcra_valid_r),
       .out_conform (conform_r_unused),
-      .out_tat     (reserve_tat_unused),
+      .out_tat     (reserve_tat_s8),
       .out_release (release_b_s8)
   );
 
@@ -565,6 +565,7 @@ module okn_regulator_pipe
       .in_tat_p       (tat_p_s6),
       .in_tat_s       (tat_s_s6),
       .in_tat_b       (tat_b_s6),
+      .in_reserve_tat (reserve_tat_s8),
       .in_release_p   (release_p_s6),
       .in_release_s   (release_s_s6),
       .in_release_b   (release_b_s8),
@@ -574,6 +575,7 @@ module okn_regulator_pipe
       .in_t_s         (side_s6.param.t_s),
       .in_tau_s       (side_s6.param.tau_s),
       .in_t_b         (side_s6.param.t_b),
+      .in_tau_b       (side_s6.param.tau_b),
       .verdict_valid  (verdict_valid),
       .verdict_group  (verdict_group),
       .verdict_release(verdict_release),

@@ -28,6 +28,7 @@ module okn_regulator_verdict
     input logic      [   TAT_W-1:0] in_tat_p,
     input logic      [   TAT_W-1:0] in_tat_s,
     input logic      [   TAT_W-1:0] in_tat_b,
+    input logic      [   TAT_W-1:0] in_reserve_tat,   // stage 8, TAT_b with the reservation
     input okn_time_t                in_release_p,
     input okn_time_t                in_release_s,
     input okn_time_t                in_release_b,     // stage 8
@@ -37,6 +38,7 @@ module okn_regulator_verdict
     input logic      [  RATE_W-1:0] in_t_s,
     input logic      [  RATE_W-1:0] in_tau_s,
     input logic      [  RATE_W-1:0] in_t_b,
+    input logic      [  RATE_W-1:0] in_tau_b,
 
     // VERDICT AT STAGE 9
     output logic                     verdict_valid,
@@ -93,6 +95,21 @@ module okn_regulator_verdict
     return result;
   endfunction
 
+  // the same split at bit 24 for two values with their fraction bits
+  function automatic split_cmp_t compare_split_tat(tat_t a, tat_t b);
+    logic [HALF_W:0] lo;
+    logic [HALF_W-1:0] hi0;
+    logic [HALF_W-1:0] hi1;
+    split_cmp_t result;
+    lo = {1'b0, a[HALF_W-1:0]} - {1'b0, b[HALF_W-1:0]};
+    hi0 = a[TAT_W-1:HALF_W] - b[TAT_W-1:HALF_W];
+    hi1 = a[TAT_W-1:HALF_W] + ~b[TAT_W-1:HALF_W];
+    result.borrow = lo[HALF_W];
+    result.late0 = hi0[HALF_W-1];
+    result.late1 = hi1[HALF_W-1];
+    return result;
+  endfunction
+
   function automatic logic earlier_split(split_cmp_t c);
     return c.borrow ? c.late1 : c.late0;
   endfunction
@@ -142,7 +159,8 @@ module okn_regulator_verdict
   verdict_side_t              vside_s7;
   okn_time_t                  release_p_s7;
   okn_time_t                  release_s_s7;
-  okn_time_t                  tat_b_cycles_s7;
+  logic          [HALF_W-1:0] limit_b_lo_s7;
+  logic                       limit_b_cy_s7;
   split_cmp_t                 cmp_ps_s7;
   split_cmp_t                 cmp_ahead_p_s7;
   split_cmp_t                 cmp_ahead_s_s7;
@@ -159,6 +177,7 @@ module okn_regulator_verdict
   tat_t                       allow_time_s7;
   logic          [HALF_W-1:0] tau_p_hi_s7;
   logic          [HALF_W-1:0] tau_s_hi_s7;
+  rate_t                      tau_b_s7;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,7 +192,7 @@ module okn_regulator_verdict
       vside_s7 <= advance(vside_in);
       release_p_s7 <= release_p_in;
       release_s_s7 <= release_s_in;
-      tat_b_cycles_s7 <= in_tat_b[TAT_W-1:RATE_FRAC_W];
+      {limit_b_cy_s7, limit_b_lo_s7} <= {1'b0, in_tat_b[HALF_W-1:0]} + {1'b0, in_tau_b[HALF_W-1:0]};
       cmp_ps_s7 <= compare_split(release_p_in, release_s_in);
       cmp_ahead_p_s7 <= compare_split(time_ahead_8, release_p_in);
       cmp_ahead_s_s7 <= compare_split(time_ahead_8, release_s_in);
@@ -188,6 +207,7 @@ module okn_regulator_verdict
       allow_time_s7 <= in_allow_time;
       tau_p_hi_s7 <= HALF_W'(in_tau_p >> HALF_W);
       tau_s_hi_s7 <= HALF_W'(in_tau_s >> HALF_W);
+      tau_b_s7 <= in_tau_b;
     end
   end
 
@@ -204,7 +224,8 @@ module okn_regulator_verdict
   verdict_side_t vside_s8;
   okn_time_t     release_p_s8;
   okn_time_t     release_s_s8;
-  okn_time_t     tat_b_cycles_s8;
+  tat_t          limit_b_s8;  // TAT_b + tau_b
+  rate_t         tau_b_s8;
   logic          p_before_s_s8;
   logic          passed_p_s8;
   logic          passed_s_s8;
@@ -227,7 +248,11 @@ module okn_regulator_verdict
       vside_s8 <= advance(vside_s7);
       release_p_s8 <= release_p_s7;
       release_s_s8 <= release_s_s7;
-      tat_b_cycles_s8 <= tat_b_cycles_s7;
+      limit_b_s8 <= {
+        tat_b_s7[TAT_W-1:HALF_W] + HALF_W'(tau_b_s7 >> HALF_W) + HALF_W'(limit_b_cy_s7),
+        limit_b_lo_s7
+      };
+      tau_b_s8 <= tau_b_s7;
       p_before_s_s8 <= earlier_split(cmp_ps_s7);
       passed_p_s8 <= !earlier_split(cmp_ahead_p_s7);
       passed_s_s8 <= !earlier_split(cmp_ahead_s_s7);
@@ -247,26 +272,30 @@ module okn_regulator_verdict
   end
 
   // STAGE 8 INTO 9
-  // The byte release arrives and is compared with the other two, with the counter and with
-  // the updated TAT_b.
-  logic          valid_s9;
-  verdict_side_t vside_s9;
-  okn_time_t     release_p_s9;
-  okn_time_t     release_s_s9;
-  okn_time_t     release_b_s9;
-  logic          p_before_s_s9;
-  logic          passed_p_s9;
-  logic          passed_s_s9;
-  split_cmp_t    cmp_pb_s9;
-  split_cmp_t    cmp_sb_s9;
-  split_cmp_t    cmp_tat_b_s9;
-  split_cmp_t    cmp_ahead_b_s9;
-  tat_t          rel_p_s9;
-  tat_t          rel_s_s9;
-  tat_t          rel_b_s9;
-  tat_t          eval_p_s9;
-  tat_t          eval_s_s9;
-  tat_t          eval_b_s9;
+  // The byte release arrives and is compared with the other two and with the counter. The
+  // blocked test compares the reservation with TAT_b + tau_b at full precision, because the
+  // rounded-up release lies after a fractional TAT_b with nothing reserved.
+  logic                       valid_s9;
+  verdict_side_t              vside_s9;
+  okn_time_t                  release_p_s9;
+  okn_time_t                  release_s_s9;
+  okn_time_t                  release_b_s9;
+  logic                       p_before_s_s9;
+  logic                       passed_p_s9;
+  logic                       passed_s_s9;
+  split_cmp_t                 cmp_pb_s9;
+  split_cmp_t                 cmp_sb_s9;
+  split_cmp_t                 cmp_limit_b_s9;
+  split_cmp_t                 cmp_ahead_b_s9;
+  tat_t                       rel_p_s9;
+  tat_t                       rel_s_s9;
+  logic          [HALF_W-1:0] rel_b_lo_s9;
+  logic                       rel_b_cy_s9;
+  logic          [HALF_W-1:0] reserve_hi_s9;
+  logic          [HALF_W-1:0] tau_b_hi_s9;
+  tat_t                       eval_p_s9;
+  tat_t                       eval_s_s9;
+  tat_t                       eval_b_s9;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -287,11 +316,14 @@ module okn_regulator_verdict
       passed_s_s9 <= passed_s_s8;
       cmp_pb_s9 <= compare_split(release_p_s8, in_release_b);
       cmp_sb_s9 <= compare_split(release_s_s8, in_release_b);
-      cmp_tat_b_s9 <= compare_split(tat_b_cycles_s8, in_release_b);
+      cmp_limit_b_s9 <= compare_split_tat(limit_b_s8, in_reserve_tat);
       cmp_ahead_b_s9 <= compare_split(time_ahead_6, in_release_b);
       rel_p_s9 <= rel_p_s8;
       rel_s_s9 <= rel_s_s8;
-      rel_b_s9 <= {in_release_b, RATE_FRAC_W'(0)};
+      {rel_b_cy_s9, rel_b_lo_s9} <= {1'b0, in_reserve_tat[HALF_W-1:0]} -
+                                    {1'b0, tau_b_s8[HALF_W-1:0]};
+      reserve_hi_s9 <= in_reserve_tat[TAT_W-1:HALF_W];
+      tau_b_hi_s9 <= HALF_W'(tau_b_s8 >> HALF_W);
       eval_p_s9 <= eval_p_s8;
       eval_s_s9 <= eval_s_s8;
       eval_b_s9 <= eval_b_s8;
@@ -318,7 +350,7 @@ module okn_regulator_verdict
   assign sust_latest = vside_s9.on_s && !peak_latest && !(vside_s9.on_b && s_before_b);
   assign passed = (!vside_s9.on_p || passed_p_s9) && (!vside_s9.on_s || passed_s_s9) &&
       (!vside_s9.on_b || passed_b);
-  assign blocked = vside_s9.on_b && (vside_s9.reserve_over || earlier_split(cmp_tat_b_s9));
+  assign blocked = vside_s9.on_b && (vside_s9.reserve_over || earlier_split(cmp_limit_b_s9));
   assign free = !vside_s9.on_p && !vside_s9.on_s && !vside_s9.on_b;
 
   assign verdict_valid = valid_s9 && !vside_s9.cancel;
@@ -359,13 +391,12 @@ module okn_regulator_verdict
       eval_b_hi_s10 <= eval_b_s9[TAT_W-1:HALF_W];
       rel_p_hi_s10 <= rel_p_s9[TAT_W-1:HALF_W];
       rel_s_hi_s10 <= rel_s_s9[TAT_W-1:HALF_W];
-      rel_b_hi_s10 <= rel_b_s9[TAT_W-1:HALF_W];
+      rel_b_hi_s10 <= high_diff(reserve_hi_s9, tau_b_hi_s9, rel_b_cy_s9);
       {slack_p_cy_s10, slack_p_lo_s10} <= {1'b0, eval_p_s9[HALF_W-1:0]} -
                                           {1'b0, rel_p_s9[HALF_W-1:0]};
       {slack_s_cy_s10, slack_s_lo_s10} <= {1'b0, eval_s_s9[HALF_W-1:0]} -
                                           {1'b0, rel_s_s9[HALF_W-1:0]};
-      {slack_b_cy_s10, slack_b_lo_s10} <= {1'b0, eval_b_s9[HALF_W-1:0]} -
-                                          {1'b0, rel_b_s9[HALF_W-1:0]};
+      {slack_b_cy_s10, slack_b_lo_s10} <= {1'b0, eval_b_s9[HALF_W-1:0]} - {1'b0, rel_b_lo_s9};
     end
   end
 

@@ -110,7 +110,7 @@ module tb_regulator;
     bit          charge;
     int unsigned delay_min;
     int unsigned delay_max;
-    int unsigned units_mix;  // 0 none, 1 mixed lengths, 2 4 KB, 3 1 MB
+    int unsigned units_mix;  // 0 none, 1 mixed lengths, 2 4 KB, 3 1 MB, 4 1, 16, 239 in turn
   } contract_t;
 
   contract_t contract[NUM_GROUPS];
@@ -160,11 +160,18 @@ module tb_regulator;
     last_at[g] = 0;
   endtask
 
-  function automatic int unsigned pick_units(int unsigned mix);
+  function automatic int unsigned pick_units(int unsigned mix, longint index);
     int unsigned choice;
     if (mix == 0) return 0;
     if (mix == 2) return 8;
     if (mix == 3) return MDTS_UNITS;
+    if (mix == 4) begin
+      case (index % 3)
+        0: return 1;
+        1: return 16;
+        default: return 239;
+      endcase
+    end
     choice = $urandom_range(0, 9);
     case (choice)
       0: return 0;
@@ -184,7 +191,7 @@ module tb_regulator;
     contract_t c;
     c = contract[g];
     scaled = at * ONE_CYCLE;
-    length_units = pick_units(c.units_mix);
+    length_units = pick_units(c.units_mix, commands[g]);
 
     if (c.t_p != 0) begin
       h = commands[g] * c.t_p - scaled;
@@ -540,6 +547,7 @@ module tb_regulator;
     tightened_limit(5);
     held_pick_admission(20, 21);
     allowance_after_charge(22);
+    fractional_bytes(30);
 
     // controller reset: parameters stay, state starts again
     wait_cycles(200);
@@ -763,6 +771,80 @@ module tb_regulator;
             back
             ));
     end
+  endtask
+
+  // Byte contracts alone with fractional increments and no limit. Each command waits for its
+  // charge and then for TAT_b, so twelve commands must be admitted within their byte time plus
+  // one charge delay and the pipeline each.
+  task automatic fractional_bytes(input int unsigned first);
+    localparam longint FRACTIONAL_T_BYTE[4] = '{384, 896, 128, 576};
+    localparam int unsigned COMMANDS = 12;
+    localparam int unsigned CHARGE_DELAY = 40;
+    localparam longint PIPELINE_CYCLES = 30;
+    localparam longint TIMEOUT_CYCLES = 60_000;
+    contract_t c;
+    longint started;
+    bit done;
+
+    for (int k = 0; k < 4; k++) begin
+      c = '{
+          t_p: 0,
+          tau_p: 0,
+          t_s: 0,
+          tau_s: 0,
+          t_b: FRACTIONAL_T_BYTE[k],
+          tau_b: 0,
+          charge: 1,
+          delay_min: CHARGE_DELAY,
+          delay_max: CHARGE_DELAY,
+          units_mix: 4
+      };
+      set_contract(first + k, c);
+    end
+    wait_cycles(100);
+    for (int k = 0; k < 4; k++) begin
+      reset_checks(first + k);
+      reset_byte_model(first + k);
+      u_admit.backlog[first+k] = COMMANDS;
+    end
+    started = longint'(reg_all_time);
+    done = 1'b0;
+    while (!done && longint'(reg_all_time) < started + TIMEOUT_CYCLES) begin
+      wait_cycles(100);
+      done = 1'b1;
+      for (int k = 0; k < 4; k++) begin
+        if (commands[first+k] != COMMANDS) done = 1'b0;
+      end
+    end
+    for (int k = 0; k < 4; k++) begin
+      int unsigned g;
+      longint budget;
+      g = first + k;
+      u_admit.backlog[g] = 0;
+      budget = 0;
+      for (int j = 0; j < COMMANDS - 1; j++) begin
+        budget += longint'(pick_units(4, j)) * FRACTIONAL_T_BYTE[k];
+      end
+      budget = (budget + ONE_CYCLE - 1) / ONE_CYCLE +
+          longint'(COMMANDS - 1) * (CHARGE_DELAY + PIPELINE_CYCLES);
+      $display(
+          "MEASURE regulator_fractional_bytes group=%0d t_b=%0d commands=%0d span=%0d budget=%0d",
+          g, FRACTIONAL_T_BYTE[k], commands[g], last_at[g] - first_at[g], budget);
+      check(commands[g] == COMMANDS, $sformatf(
+            "group %0d with T_b %0d admitted %0d of %0d commands",
+            g,
+            FRACTIONAL_T_BYTE[k],
+            commands[g],
+            COMMANDS
+            ));
+      check(commands[g] < COMMANDS || last_at[g] - first_at[g] <= budget, $sformatf(
+            "group %0d took %0d cycles for its commands, budget %0d",
+            g,
+            last_at[g] - first_at[g],
+            budget
+            ));
+    end
+    wait_charges();
   endtask
 
   // every configured group closes, then reopens from its kept parameters
