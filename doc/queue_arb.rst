@@ -668,7 +668,8 @@ closed. The port one cycle later can legitimately be narrower, because a
 background verdict write shows an allowance of 1 until the full allowance
 follows. It also checks the event handshake and drops, fetched counts
 against the unfetched count, commands in flight against the tags, releases
-against commands in flight, and the ninth urgent CREATE. For the tag pools
+against commands in flight, and that an urgent CREATE past the limit makes
+a high priority SQ with no own tags. For the tag pools
 it checks that the pool, the commands in flight and the unused own tags of
 the reserved SQs never exceed ``NUM_CMD_TAGS``, and that with a return on
 its way they add up to exactly ``NUM_CMD_TAGS``. It also checks that no SQ
@@ -721,14 +722,13 @@ directed cases below, and takes about 15 seconds after the build.
        ignored with an event
 
 In round robin mode an urgent SQ has no precedence, so the 64-cycle urgent
-target applies to weighted round robin. A ninth urgent CREATE is only
-flagged by an assertion and is not exercised by the testbench.
+target applies to weighted round robin.
 
 Directed cases
 ~~~~~~~~~~~~~~
 
 A second testbench, ``tb_queue_arb_cases``, runs the cases the protocol
-models and the design reviews found, one per run, chosen with ``+TEST``. It has 9 queues, 128 tags
+models and the design reviews found, one per run, chosen with ``+TEST``. It has 10 queues, 128 tags
 and 8 groups. Fetch reports come three cycles after an admission, and the
 regulator model closes a group from the cycle after each admission until a
 write-back, which starts a new grant. Every admission is checked against the
@@ -806,6 +806,12 @@ allows.
        Q_INFLIGHT not zero, in every cycle of every test. Each CREATE is
        refused exactly while the bit is high, and the new SQ starts with
        Q_INFLIGHT zero and admits as usual.
+   * - ``unit_queue_arb_urgent_limit``
+     - Nine I/O SQs created with priority 0, each on its own CQ, then three
+       entries rung on each.
+     - Every CREATE is taken. The first eight SQs are urgent and reserved,
+       the ninth is high priority, holds no own tags and is admitted with
+       the urgent flag clear, and the tag model agrees in every cycle.
    * - ``unit_queue_arb_group_allowance``
      - Two SQs of one group on their own CQs of eight entries, allowance 1,
        verdict written back two cycles after each admission (also five and

@@ -36,6 +36,7 @@ module okn_queue_arb_chk
     input logic                          state_urgent_refused,
     input logic signed  [ CMD_TAG_W+2:0] shared_free_q,
     input logic         [NUM_QUEUES-1:0] sq_reserved,
+    input sq_prio_e     [NUM_QUEUES-1:0] sq_prio,
     input logic         [NUM_QUEUES-1:0] sq_owed,
     input admit_cnt_t   [NUM_QUEUES-1:0] sq_own_used,
     input logic                          state_pool_unhold,
@@ -209,9 +210,22 @@ module okn_queue_arb_chk
     arb_fetch_admit_valid && (take_own_s3 != '0) |-> !owed_d1[arb_fetch_admit.qid])
   else $error("owed SQ took own tags");
 
+  // An urgent CREATE past the limit is taken and makes a high priority SQ without own tags.
+  qid_t cfg_qid_d1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_qid_d1 <= '0;
+    end else begin
+      cfg_qid_d1 <= ctrl_all_qcfg.qid;
+    end
+  end
+
   a_urgent_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) !state_urgent_refused)
-  else $error("ninth urgent SQ created, kept as high priority");
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    state_urgent_refused |=> sq_enable[cfg_qid_d1] && (sq_prio[cfg_qid_d1] == PRIO_HIGH) &&
+        !sq_reserved[cfg_qid_d1] && (sq_own_used[cfg_qid_d1] == '0))
+  else $error("urgent SQ past the limit not made high priority without own tags");
 
   // The controller refuses a CREATE of an SQ that is running or has entries left to fetch.
   a_create_idle :
@@ -259,6 +273,7 @@ bind okn_queue_arb okn_queue_arb_chk #(
     .state_urgent_refused   (state_urgent_refused),
     .shared_free_q          (shared_free_q),
     .sq_reserved            (sq_reserved),
+    .sq_prio                (sq_prio),
     .sq_owed                (sq_owed),
     .sq_own_used            (sq_own_used),
     .state_pool_unhold      (state_pool_unhold),

@@ -10,7 +10,7 @@ RTL := rtl/common/okn_pkg.sv rtl/common/okn_fifo.sv rtl/common/okn_ram_1r1w.sv r
 
 CASES := unit_queue_arb_owed_collision unit_queue_arb_stop_race unit_queue_arb_group_allowance \
 	unit_queue_arb_recreate unit_queue_arb_delete_release unit_queue_arb_tag_accounting \
-	unit_queue_arb_create_busy
+	unit_queue_arb_create_busy unit_queue_arb_urgent_limit
 
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
 	--x-assign unique -CFLAGS -O1

@@ -2,7 +2,7 @@
 module tb_queue_arb_cases;
   import okn_pkg::*;
 
-  localparam int unsigned NUM_QUEUES = 9;
+  localparam int unsigned NUM_QUEUES = 10;
   localparam int unsigned NUM_CMD_TAGS = 128;
   localparam int unsigned NUM_GROUPS = 8;
   localparam longint unsigned WATCHDOG_CYCLES = 20_000;
@@ -131,6 +131,7 @@ module tb_queue_arb_cases;
   int unsigned sq_fetched     [NUM_QUEUES];  // entries reported fetched, never reset
   int unsigned sq_dropped     [NUM_QUEUES];  // admitted entries dropped by a CREATE
   int unsigned sq_refused     [NUM_QUEUES];  // CREATEs refused on the busy bit
+  bit          sq_last_urgent [NUM_QUEUES];  // urgent flag of the last admission
   bit          last_refused;
   longint      sq_create_cycle[NUM_QUEUES];
   bit          auto_cqe;
@@ -188,7 +189,8 @@ module tb_queue_arb_cases;
         job.count = arb_fetch_admit.count;
         fetch_jobs.push_back(job);
         sq_admitted[q] += arb_fetch_admit.count;
-        sq_last_admit[q] = longint'(cycle);
+        sq_last_admit[q]  = longint'(cycle);
+        sq_last_urgent[q] = arb_fetch_admit.urgent;
         if (q != 0) cq_owed[sq_cq[q]] += arb_fetch_admit.count;
         if (sq_admitted[q] > sq_tail[q]) begin
           fail($sformatf("SQ %0d admitted %0d entries with %0d rung", q, sq_admitted[q], sq_tail[q]
@@ -1370,6 +1372,45 @@ module tb_queue_arb_cases;
     $display("[%0d] create busy: %0d refused, %0d busy checks", cycle, sq_refused[5], busy_checks);
   endtask
 
+  // URGENT LIMIT
+  // Nine urgent CREATEs are all taken. The ninth makes a high priority SQ that holds no own
+  // tags, and the tag model follows the pool through it.
+  task automatic test_urgent_limit();
+    int unsigned entries;
+    auto_cqe = 1'b1;
+    create_prio = PRIO_URGENT;
+    for (int unsigned q = 1; q <= 9; q++) begin
+      create_cq(q, 63);
+      create_sq(q, 31, q, q % NUM_GROUPS);
+    end
+    for (int unsigned q = 1; q <= 9; q++) begin
+      bit urgent;
+      urgent = (q <= MAX_URGENT_QUEUES);
+      if (u_dut.sq_enable[q] !== 1'b1) fail($sformatf("SQ %0d not enabled", q));
+      if ((u_dut.sq_prio[q] == PRIO_URGENT) != urgent) begin
+        fail($sformatf("SQ %0d created with priority %0d", q, u_dut.sq_prio[q]));
+      end
+      if (u_dut.sq_reserved[q] != urgent) begin
+        fail($sformatf("SQ %0d reserved bit %0d", q, u_dut.sq_reserved[q]));
+      end
+    end
+    if (u_dut.sq_prio[9] != PRIO_HIGH) fail("ninth urgent SQ is not high priority");
+
+    for (int unsigned q = 1; q <= 9; q++) begin
+      next_cycle();
+      ring_sq(q, 3);
+      admitted_within(q, 16, entries);
+      if (entries != 3) fail($sformatf("SQ %0d: %0d of 3 entries admitted", q, entries));
+      if (sq_last_urgent[q] != (q <= MAX_URGENT_QUEUES)) begin
+        fail($sformatf("SQ %0d admitted with urgent flag %0d", q, sq_last_urgent[q]));
+      end
+      if (u_dut.sq_own_used[9] != '0) fail("ninth SQ took own tags");
+    end
+    wait_cycles(FETCH_DELAY + CPL_DELAY + 10);
+    $display("[%0d] urgent limit: SQ 9 priority %0d, own tags %0d", cycle, u_dut.sq_prio[9],
+             u_dut.sq_own_used[9]);
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "unit_queue_arb_owed_collision";
@@ -1416,6 +1457,7 @@ module tb_queue_arb_cases;
       sq_fetched[q] = 0;
       sq_dropped[q] = 0;
       sq_refused[q] = 0;
+      sq_last_urgent[q] = 1'b0;
       sq_create_cycle[q] = -1;
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -1437,6 +1479,7 @@ module tb_queue_arb_cases;
       "unit_queue_arb_delete_release": test_delete_release();
       "unit_queue_arb_tag_accounting": test_tag_accounting();
       "unit_queue_arb_create_busy": test_create_busy();
+      "unit_queue_arb_urgent_limit": test_urgent_limit();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(10);
