@@ -933,3 +933,51 @@ be created. The points below were reported.
        that firmware learns of it from the reset event.
      - ctrl_fsm unit test (commands while disabled are neither broadcast
        nor refused)
+
+Doorbell writes held for invalid doorbell events
+------------------------------------------------
+
+The doorbell path used to push invalid doorbell events into a small FIFO
+that never stalled, so a mailbox FIFO left full by slow firmware lost
+events. BAR0 now holds a doorbell W off while the queue arbitration has no
+room for the events its doorbells may raise, through a ready flop that
+counts every doorbell in flight against an eight-entry FIFO (Queue state
+and arbitration, Doorbells). The change was reviewed before its RTL was
+written. The reviewer worked the bound cycle by cycle with the FIFO full
+and nearly full, 45 invalid doorbells with no pops, a controller reset
+with the stages full and a W in the clear cycle, the first cycle after
+``rst_n``, an AW alone while ready is low, and CC.EN cleared behind a held
+W, and found no lost event and no hold with an empty FIFO. The points below
+were reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DB-01
+     - Four events wait in the doorbell FIFO with the mailbox not taking
+       them, and valid doorbells are offered every cycle. One W in five is
+       held although half of the FIFO is free, so the proposed rule that a
+       valid doorbell is never held while there is room was false.
+     - low
+     - The interface now states an observable rule: a doorbell write is
+       held only while four or more invalid doorbell events wait in the
+       block. The ready flop takes the pop of its own cycle into account,
+       so the FIFO level alone gives that bound.
+     - unit_queue_arb (event hold phase, and the bound checker on every
+       doorbell)
+   * - DB-02
+     - Tenant A rings 45 invalid doorbells while firmware is busy. A bridge
+       that keeps PCIe ordering holds the read completions of the block
+       behind the held W, so SQE fetches and Write data of every tenant
+       stop, not only their doorbells.
+     - medium
+     - Not avoidable under the rule that no event is lost. The interface
+       states the cost, with the bridge ordering, and that firmware which
+       keeps EVT_POP serviced avoids it.
+     - none (stated in the interface)

@@ -102,8 +102,10 @@ PCIe controller's AXI bridge.
 
 Accesses are 32-bit and dword aligned; address bits 1:0 are ignored. A 64-bit
 register is accessed as two dwords, low dword first for writes. One write can
-be accepted per cycle. Undefined offsets read as zero, ignore writes and
-respond OKAY.
+be accepted per cycle. Writes are accepted in order, and a doorbell write can
+be held off (WREADY low) as given under Doorbells, in which case every later
+write waits behind it. Reads are still served. Undefined offsets read as
+zero, ignore writes and respond OKAY.
 
 Host memory master
 ~~~~~~~~~~~~~~~~~~
@@ -411,6 +413,21 @@ Doorbells
   block has posted and the host has not yet consumed, the write is ignored
   and firmware gets an invalid doorbell value event. A tail equal to the
   current tail is legal and changes nothing.
+
+  No event is lost. While firmware does not pop EVT_POP and the mailbox
+  event FIFO is full, further invalid doorbell events wait in the block, and
+  doorbell writes are held off by WREADY until there is room. A doorbell
+  write is held only while four or more invalid doorbell events wait in the
+  block for the mailbox event FIFO.
+
+  Because BAR0 writes are taken in order, invalid doorbells from one tenant
+  while firmware is slow to pop events hold up the doorbells of every other
+  tenant, and every later BAR0 write, until firmware pops. A PCIe bridge
+  that keeps the PCIe ordering rules, under which a completion does not pass
+  a posted write, can also hold the block's host read data (SQE fetches, PRP
+  lists and Write data) behind the held write, so the commands of every
+  tenant then wait as well. Firmware that keeps EVT_POP serviced avoids
+  this.
 
 Mailbox registers
 -----------------
@@ -1042,6 +1059,10 @@ Where requests meet
    * - a doorbell after CC.EN is set and before CSTS.RDY
      - the queue is not enabled yet: ignored, invalid doorbell register
        event
+   * - invalid doorbells while the mailbox event FIFO is full, and a later
+       doorbell of any queue
+     - the later doorbell waits behind the held write and takes effect in
+       order once firmware pops events; no event is lost
    * - a BAR0 or mailbox access in the first cycle after ``rst_n``
      - not accepted in that cycle (ready is low); it is accepted later and
        sees reset values

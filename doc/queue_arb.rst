@@ -45,7 +45,12 @@ Ports
    * - ``bar_arb_db_valid``, ``bar_arb_db``
      - in
      - ``doorbell_t``
-     - one doorbell per cycle at most
+     - one doorbell per cycle at most, only in a cycle after one with
+       ``arb_bar_db_ready`` high
+   * - ``arb_bar_db_ready``
+     - out
+     - logic
+     - flop, the BAR0 slave may take a doorbell W in this cycle
    * - ``arb_mbx_event_*``
      - out
      - ``fw_event_t``
@@ -270,9 +275,29 @@ pick that counts zero entries.
      - the pointer is written, a tail equal to the current tail changes nothing
 
 Event data carries the qid in bits 7:0 and is_cq in bit 8. Events are pushed
-in D3 into a four-entry FIFO, which waits while the mailbox is not ready.
-The doorbell path cannot stall, so an event that finds the FIFO full is
-dropped and counted, and the bound checker fails on any drop.
+in D3 into an eight-entry FIFO, which waits while the mailbox is not ready.
+
+No event is dropped. The BAR0 slave takes a doorbell W only in a cycle where
+``arb_bar_db_ready`` is high, and the doorbell reaches this unit one cycle
+later. The ready is a flop, so that no path runs from one unit through the
+other and back, and it reserves a FIFO entry for every doorbell that may
+still raise an event. It is set for the next cycle when::
+
+    count + push + D2 + D1 + port + ready - pop < 8
+
+Here count is the FIFO level, push the event register, D2 and D1 the
+valid bits of the doorbell stages, port ``bar_arb_db_valid``, ready the
+flop itself and pop a handshake with the mailbox in this cycle. The flop
+term stands for a W that the slave may take in the cycle the flop is high,
+because that doorbell reaches the port only in the next cycle. Every
+doorbell is counted whether or not it will fail its check, which keeps the
+RAM read and the check out of the ready logic.
+
+The sum is at most 5 with an empty FIFO and a doorbell every cycle, so the
+ready only falls once four or more events wait in the FIFO, which happens
+only while the mailbox event FIFO is full. The reset value is low, so no W
+is taken in the first cycle after ``rst_n``. ``ctrl_all_clear`` empties the
+stages and the FIFO, and the sum stays an upper bound through it.
 
 Eligibility and count
 ---------------------
@@ -666,10 +691,12 @@ checks that the admission fits the open bit and allowance the port showed
 sampled, and that a group is not admitted again before its verdict has read
 closed. The port one cycle later can legitimately be narrower, because a
 background verdict write shows an allowance of 1 until the full allowance
-follows. It also checks the event handshake and drops, fetched counts
-against the unfetched count, commands in flight against the tags, releases
-against commands in flight, and that an urgent CREATE past the limit makes
-a high priority SQ with no own tags. For the tag pools
+follows. It also checks the event handshake, that no event is pushed into
+a full FIFO, that a doorbell arrives only after a cycle with
+``arb_bar_db_ready`` high, fetched counts against the unfetched count,
+commands in flight against the tags, releases against commands in flight,
+and that an urgent CREATE past the limit makes a high priority SQ with no
+own tags. For the tag pools
 it checks that the pool, the commands in flight and the unused own tags of
 the reserved SQs never exceed ``NUM_CMD_TAGS``, and that with a return on
 its way they add up to exactly ``NUM_CMD_TAGS``. It also checks that no SQ
@@ -713,12 +740,17 @@ directed cases below, and takes about 15 seconds after the build.
      - 900 commands, none lost
    * - bad doorbells (value, head, disabled and missing queues)
      - ignored with the expected events in order
+   * - 45 doorbells to missing queues with no event taken, then a tail
+       doorbell of SQ 3, then the mailbox ready 30% of cycles
+     - 8 presented and the rest held with the port ready low, the tail
+       doorbell applied after them, all 45 events in order
    * - a tail doorbell every cycle on an SQ being admitted
      - 600 of 600 entries admitted
    * - STOP, in-flight count to zero, START, DELETE
      - no admission after stop, Q_INFLIGHT reads zero
    * - run low, controller reset clear and ``rst_n`` in mid-traffic
-     - no admission while low, all counts zero after, first-cycle doorbell
+     - no admission while low, all counts zero after, ready low in the first
+       cycle after ``rst_n``, the waiting doorbell presented in the next and
        ignored with an event
 
 In round robin mode an urgent SQ has no precedence, so the 64-cycle urgent

@@ -24,6 +24,12 @@ which gives the doorbell path its fixed latency:
 - ``bar_ctrl_cc_write`` pulses in cycle 1 of a CC write, with the new value
   already on ``bar_ctrl_cc``.
 
+A W to the doorbell region is accepted only in a cycle where
+``arb_bar_db_ready`` from ``okn_queue_arb`` is high. That flop is low only
+while the queue arbitration has no room left for the invalid doorbell
+events its doorbells may raise, so events are never dropped. A held W holds
+every later write, because writes are taken in order.
+
 Every BAR0 write answers OKAY, so the slave keeps only a count of the B
 responses owed (up to three) instead of a response queue. Writes stop while
 three are owed.
@@ -371,7 +377,9 @@ consistent.
        (registers, strobes, undefined offsets, doorbells, MSI-X table and
        PBA with a random-latency stub), doorbell qid 255 saturation, 64
        back-to-back doorbell writes one per cycle, each valid one cycle after
-       its W, AW and W as separate streams with random gaps, overlapped
+       its W, a doorbell W held while ``arb_bar_db_ready`` is low with a read
+       served beside it, random doorbell ready during the random accesses,
+       AW and W as separate streams with random gaps, overlapped
        reads and writes through the shared MSI-X request register, outputs
        during ``rst_n``, and ``rst_n`` alone
    * - ``ctrl_fsm``

@@ -272,6 +272,10 @@ Tests
      - 128 SQs in weighted round robin, random commands and backpressure
    * - ``top_tail_beyond_size``
      - invalid doorbell values and registers, then traffic
+   * - ``top_event_hold``
+     - 45 doorbells of missing queues while firmware pops no event, then
+       firmware popping again: writes held, all 45 events in order, then
+       traffic
    * - ``top_queue_size_two_wrap``
      - two queues of two entries under load
    * - ``top_cq_full_one_at_a_time``

@@ -273,6 +273,7 @@ module okn_top
 
   // DOORBELLS, QUEUE POINTERS, MSI-X ACCESS
   logic                                bar_arb_db_valid;
+  logic                                arb_bar_db_ready;
   doorbell_t                           bar_arb_db;
   qptr_t          [    NUM_QUEUES-1:0] arb_cpl_cq_head;
   qptr_t          [    NUM_QUEUES-1:0] cpl_arb_cq_tail;
@@ -457,6 +458,7 @@ module okn_top
       .bar_ctrl_acq        (bar_ctrl_acq),
       .ctrl_bar_csts       (ctrl_bar_csts),
       .bar_arb_db_valid    (bar_arb_db_valid),
+      .arb_bar_db_ready    (arb_bar_db_ready),
       .bar_arb_db          (bar_arb_db),
       .bar_intr_req_valid  (bar_intr_req_valid),
       .intr_bar_req_ready  (intr_bar_req_ready),
@@ -619,6 +621,7 @@ module okn_top
       .ctrl_all_qcfg          (ctrl_all_qcfg),
       .mbx_arb_cfg            (mbx_arb_cfg),
       .bar_arb_db_valid       (bar_arb_db_valid),
+      .arb_bar_db_ready       (arb_bar_db_ready),
       .bar_arb_db             (bar_arb_db),
       .arb_mbx_event_valid    (arb_mbx_event_valid),
       .mbx_arb_event_ready    (mbx_arb_event_ready),

@@ -387,6 +387,47 @@ task automatic test_tail_beyond_size();
         "FTL took %0d commands, expected %0d", u_ftl.cmds_taken - taken, 40));
 endtask
 
+// Firmware pops no event while the host rings 45 doorbells of queues that do not exist. The
+// writes are held once the event path is full, and every event arrives once firmware pops again.
+task automatic test_event_hold();
+  localparam int DOORBELLS = 45;
+  localparam int FIRST_QID = 200;
+  int written;
+  int seen;
+  bring_up();
+  u_drv.create_io_queue(1, 16);
+  repeat (200) @(posedge clk);
+  u_fw.auto_on = 1'b0;
+  u_fw.events.delete();
+  written = 0;
+  fork
+    for (int k = 0; k < DOORBELLS; k++) begin
+      u_drv.bar_write(BAR_DOORBELL + 16'(8 * (FIRST_QID + k)), 32'd1);
+      written++;
+    end
+  join_none
+  repeat (3000) @(posedge clk);
+  $display("event hold: %0d of %0d doorbell writes taken with no event popped", written, DOORBELLS);
+  check(written < DOORBELLS, "every doorbell write taken while firmware popped no event");
+
+  u_fw.auto_on = 1'b1;
+  for (int i = 0; i < 20000 && written < DOORBELLS; i++) @(posedge clk);
+  check(written == DOORBELLS, $sformatf("%0d of %0d doorbell writes taken", written, DOORBELLS));
+  repeat (2000) @(posedge clk);
+  seen = 0;
+  foreach (u_fw.events[i]) begin
+    if (u_fw.events[i].kind == EVT_DB_REGISTER) begin
+      check(u_fw.events[i].data[7:0] == 8'(FIRST_QID + seen), $sformatf(
+            "event %0d names qid %0d", seen, u_fw.events[i].data[7:0]));
+      seen++;
+    end
+  end
+  check(seen == DOORBELLS, $sformatf("%0d of %0d invalid doorbell events seen", seen, DOORBELLS));
+
+  for (int i = 0; i < 8; i++) io(1, OPC_READ, 4096, 0, NS_SMALL, 64'(i * 8));
+  end_idle(100000);
+endtask
+
 task automatic test_queue_size_two_wrap();
   bring_up();
   u_drv.create_io_queue(1, 2);
@@ -1134,6 +1175,15 @@ initial begin
   if (test_name == "tail_beyond_size") begin
     test_known = 1'b1;
     test_tail_beyond_size();
+    test_done = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_go);
+  if (test_name == "event_hold") begin
+    test_known = 1'b1;
+    test_event_hold();
     test_done = 1'b1;
   end
 end

@@ -11,7 +11,7 @@ TOP_OUT := $(BUILD)/top
 TOP_BIN := $(TOP_OUT)/obj/Vokn_tb_top
 
 TOP_TESTS := smoke_read read_write_flush prp2_two_page unaligned_prp1 chunk_in_beat prp_list \
-	parse_errors admin_forward many_queues tail_beyond_size queue_size_two_wrap \
+	parse_errors admin_forward many_queues tail_beyond_size event_hold queue_size_two_wrap \
 	cq_full_one_at_a_time data_read_tags axi_errors ftl_error_read reset_first_cycle \
 	reset_mid_traffic cc_en_toggle shutdown two_tenants msix_mask_coalesce lat_doorbell_idle \
 	lat_doorbell_urgent lat_parse lat_cpl lat_msix bw_read bw_write

@@ -17,6 +17,10 @@ module okn_queue_arb_chk
     input queue_cfg_t                    ctrl_all_qcfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         [NUM_QUEUES-1:0] sq_stop,
+    input logic                          bar_arb_db_valid,
+    input logic                          arb_bar_db_ready,
+    input logic                          event_push,
+    input logic                          event_push_ready,
     input logic                          arb_mbx_event_valid,
     input logic                          mbx_arb_event_ready,
     input fw_event_t                     arb_mbx_event,
@@ -32,7 +36,6 @@ module okn_queue_arb_chk
     input logic         [NUM_QUEUES-1:0] sq_enable,
     input logic                          cpl_all_release_valid,
     input logic         [   CMD_TAG_W:0] arb_ctrl_inflight,
-    input logic         [          15:0] state_event_drops,
     input logic                          state_urgent_refused,
     input logic signed  [ CMD_TAG_W+2:0] shared_free_q,
     input logic         [NUM_QUEUES-1:0] sq_reserved,
@@ -115,8 +118,13 @@ module okn_queue_arb_chk
   else $error("event changed before it was taken");
 
   a_event_no_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) state_event_drops == '0)
-  else $error("doorbell event dropped");
+  assert property (@(posedge clk) disable iff (!rst_n) !(event_push && !event_push_ready))
+  else $error("doorbell event pushed into a full FIFO");
+
+  // The BAR0 slave takes a doorbell W only in a cycle with ready high.
+  a_db_after_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) bar_arb_db_valid |-> $past(arb_bar_db_ready))
+  else $error("doorbell without ready in the cycle before");
 
   // ADMISSION
   a_admit_count :
@@ -254,6 +262,10 @@ bind okn_queue_arb okn_queue_arb_chk #(
     .ctrl_all_qcfg_valid    (ctrl_all_qcfg_valid),
     .ctrl_all_qcfg          (ctrl_all_qcfg),
     .sq_stop                (sq_stop),
+    .bar_arb_db_valid       (bar_arb_db_valid),
+    .arb_bar_db_ready       (arb_bar_db_ready),
+    .event_push             (u_state.u_doorbell.event_push),
+    .event_push_ready       (u_state.u_doorbell.event_push_ready),
     .arb_mbx_event_valid    (arb_mbx_event_valid),
     .mbx_arb_event_ready    (mbx_arb_event_ready),
     .arb_mbx_event          (arb_mbx_event),
@@ -269,7 +281,6 @@ bind okn_queue_arb okn_queue_arb_chk #(
     .sq_enable              (sq_enable),
     .cpl_all_release_valid  (cpl_all_release_valid),
     .arb_ctrl_inflight      (arb_ctrl_inflight),
-    .state_event_drops      (state_event_drops),
     .state_urgent_refused   (state_urgent_refused),
     .shared_free_q          (shared_free_q),
     .sq_reserved            (sq_reserved),

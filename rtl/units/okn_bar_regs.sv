@@ -34,6 +34,7 @@ module okn_bar_regs
 
     // DOORBELLS
     output logic      bar_arb_db_valid,
+    input  logic      arb_bar_db_ready,
     output doorbell_t bar_arb_db,
 
     // MSI-X TABLE AND PBA
@@ -132,7 +133,9 @@ module okn_bar_regs
   assign write_dword = write_addr;
   assign write_data = host_bar_w.data;
   assign write_strb = host_bar_w.strb;
-  assign write_allowed = (b_count_q != B_COUNT_MAX) && !((write_region == REGION_MSIX) && msix_valid_q);
+  assign write_allowed = (b_count_q != B_COUNT_MAX) &&
+      !((write_region == REGION_MSIX) && msix_valid_q) &&
+      !((write_region == REGION_DOORBELL) && !arb_bar_db_ready);
   assign write_fire = write_aw_valid && host_bar_wvalid && write_allowed;
   assign write_msix_fire = write_fire && (write_region == REGION_MSIX);
 

@@ -19,6 +19,7 @@ module okn_queue_arb
 
     // DOORBELLS AND EVENTS
     input  logic                       bar_arb_db_valid,
+    output logic                       arb_bar_db_ready,
     input  doorbell_t                  bar_arb_db,
     output logic                       arb_mbx_event_valid,
     input  logic                       mbx_arb_event_ready,
@@ -98,7 +99,6 @@ module okn_queue_arb
   admit_cnt_t                  state_pool_unhold_count;
   // read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [          15:0] state_event_drops;
   logic                        state_urgent_refused;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -169,6 +169,8 @@ module okn_queue_arb
       .ctrl_all_clear         (ctrl_all_clear),
       .ctrl_all_qcfg_valid    (ctrl_all_qcfg_valid),
       .ctrl_all_qcfg          (ctrl_all_qcfg),
+      .arb_state_db_early     (bar_arb_db_valid),
+      .state_arb_db_ready     (arb_bar_db_ready),
       .arb_state_db_valid     (db_valid_s1),
       .arb_state_db           (db_s1),
       .arb_mbx_event_valid    (arb_mbx_event_valid),
@@ -176,7 +178,6 @@ module okn_queue_arb
       .arb_mbx_event          (arb_mbx_event),
       .arb_state_db_cq_tail   (db_cq_tail_s1),
       .arb_cpl_cq_head        (arb_cpl_cq_head),
-      .state_event_drops      (state_event_drops),
       .arb_state_lookup_valid (chosen_valid_s2),
       .arb_state_lookup_qid   (QID_W'(chosen_index_s2)),
       .arb_state_lookup_cqid  (chosen_cqid_s2),

@@ -3,7 +3,7 @@ module okn_queue_doorbell
   import okn_pkg::*;
 #(
     parameter  int unsigned NUM_QUEUES  = 129,
-    localparam int unsigned EVENT_DEPTH = 4,
+    localparam int unsigned EVENT_DEPTH = 8,
     localparam int unsigned QIDX_W      = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1
 ) (
     input logic clk,
@@ -11,9 +11,11 @@ module okn_queue_doorbell
     input logic ctrl_all_clear,
 
     // DOORBELL
-    input logic      arb_state_db_valid,
-    input doorbell_t arb_state_db,
-    input qptr_t     arb_state_db_cq_tail,
+    input  logic      arb_state_db_early,   // at the unit port, a cycle ahead
+    output logic      state_arb_db_ready,
+    input  logic      arb_state_db_valid,
+    input  doorbell_t arb_state_db,
+    input  qptr_t     arb_state_db_cq_tail,
 
     // CREATE AND ADMISSION IN THE READ CYCLE
     input logic               cfg_create,
@@ -47,15 +49,12 @@ module okn_queue_doorbell
     output admit_cnt_t                  db_level,
 
     // EVENTS
-    output logic             arb_mbx_event_valid,
-    input  logic             mbx_arb_event_ready,
-    output fw_event_t        arb_mbx_event,
-    output logic      [15:0] state_event_drops
+    output logic      arb_mbx_event_valid,
+    input  logic      mbx_arb_event_ready,
+    output fw_event_t arb_mbx_event
 );
 
   typedef logic [QIDX_W-1:0] qidx_t;
-
-  logic [15:0] event_drops_q;
 
   // DOORBELL STAGE 1
   logic db_in_range_s1;
@@ -158,11 +157,11 @@ module okn_queue_doorbell
 
   // EVENTS
   logic                                  event_push;
-  logic                                  event_push_ready;
   fw_event_t                             event_data;
-  // fill level is not needed, push_ready already tells when the FIFO is full
-  /* verilator lint_off UNUSEDSIGNAL */
   logic      [$clog2(EVENT_DEPTH+1)-1:0] event_count;
+  // the FIFO never meets a push while full, which the bound checker asserts
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                  event_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // events are pushed a cycle after the check, off the doorbell path
@@ -199,17 +198,29 @@ module okn_queue_doorbell
       .count     (event_count)
   );
 
-  // Events past the FIFO are dropped and counted because the doorbell path has no stall.
+  // DOORBELL READY
+  // The BAR0 slave takes a doorbell W on this flop alone, so the flop reserves a FIFO entry
+  // for every doorbell that may still raise an event: the stages, the port, and a W that may
+  // have been taken in the current cycle whenever the flop is high.
+  localparam int unsigned CLAIM_W = $clog2(EVENT_DEPTH + 6);
+
+  logic               db_ready_q;
+  logic               event_pop;
+  logic [CLAIM_W-1:0] event_claimed;
+
+  assign event_pop = arb_mbx_event_valid && mbx_arb_event_ready;
+  assign event_claimed = CLAIM_W'(event_count) + CLAIM_W'(event_push) + CLAIM_W'(db_valid_s2) +
+      CLAIM_W'(arb_state_db_valid) + CLAIM_W'(arb_state_db_early) + CLAIM_W'(db_ready_q) -
+      CLAIM_W'(event_pop);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_drops_q <= '0;
-    end else if (ctrl_all_clear) begin
-      event_drops_q <= '0;
-    end else if (event_push && !event_push_ready && (event_drops_q != '1)) begin
-      event_drops_q <= event_drops_q + 1'b1;
+      db_ready_q <= 1'b0;
+    end else begin
+      db_ready_q <= (event_claimed < CLAIM_W'(EVENT_DEPTH));
     end
   end
 
-  assign state_event_drops = event_drops_q;
+  assign state_arb_db_ready = db_ready_q;
 
 endmodule

@@ -14,6 +14,8 @@ module okn_queue_state
     /* verilator lint_off UNUSEDSIGNAL */
     input  queue_cfg_t                  ctrl_all_qcfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                        arb_state_db_early,    // at the unit port
+    output logic                        state_arb_db_ready,
     input  logic                        arb_state_db_valid,
     input  doorbell_t                   arb_state_db,
     output logic                        arb_mbx_event_valid,
@@ -21,7 +23,6 @@ module okn_queue_state
     output fw_event_t                   arb_mbx_event,
     input  qptr_t                       arb_state_db_cq_tail,  // CQ tail when the doorbell came
     output qptr_t      [NUM_QUEUES-1:0] arb_cpl_cq_head,
-    output logic       [          15:0] state_event_drops,
 
     // ADMISSION LOOKUP AND COMMIT
     input logic       arb_state_lookup_valid,  // pick in the count stage
@@ -366,6 +367,8 @@ module okn_queue_state
       .clk                 (clk),
       .rst_n               (rst_n),
       .ctrl_all_clear      (ctrl_all_clear),
+      .arb_state_db_early  (arb_state_db_early),
+      .state_arb_db_ready  (state_arb_db_ready),
       .arb_state_db_valid  (arb_state_db_valid),
       .arb_state_db        (arb_state_db),
       .arb_state_db_cq_tail(arb_state_db_cq_tail),
@@ -396,8 +399,7 @@ module okn_queue_state
       .db_level            (db_level),
       .arb_mbx_event_valid (arb_mbx_event_valid),
       .mbx_arb_event_ready (mbx_arb_event_ready),
-      .arb_mbx_event       (arb_mbx_event),
-      .state_event_drops   (state_event_drops)
+      .arb_mbx_event       (arb_mbx_event)
   );
 
   assign tail_write = db_sq_write;

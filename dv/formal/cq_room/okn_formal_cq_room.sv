@@ -46,6 +46,8 @@ module okn_formal_cq_room
   queue_cfg_t                     ctrl_all_qcfg;
   arb_cfg_t                       mbx_arb_cfg;
   logic                           bar_arb_db_valid;
+  logic                           arb_bar_db_ready;
+  logic                           db_ready_q;  // ready of the cycle before
   doorbell_t                      bar_arb_db;
   logic                           arb_mbx_event_valid;
   logic                           mbx_arb_event_ready;
@@ -181,7 +183,16 @@ module okn_formal_cq_room
     end
   end
 
-  assign bar_arb_db_valid = rst_n && !clear && choose_db;
+  // The BAR0 slave takes a doorbell W only while the ready flop is high.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      db_ready_q <= 1'b0;
+    end else begin
+      db_ready_q <= arb_bar_db_ready;
+    end
+  end
+
+  assign bar_arb_db_valid = rst_n && !clear && choose_db && db_ready_q;
   assign bar_arb_db = '{
           is_cq: choose_db_is_cq,
           qid: db_qid,
@@ -290,6 +301,7 @@ module okn_formal_cq_room
       .ctrl_all_qcfg          (ctrl_all_qcfg),
       .mbx_arb_cfg            (mbx_arb_cfg),
       .bar_arb_db_valid       (bar_arb_db_valid),
+      .arb_bar_db_ready       (arb_bar_db_ready),
       .bar_arb_db             (bar_arb_db),
       .arb_mbx_event_valid    (arb_mbx_event_valid),
       .mbx_arb_event_ready    (mbx_arb_event_ready),

@@ -28,6 +28,7 @@ module tb_bar_regs;
   logic         [63:0] bar_ctrl_acq;
   logic         [31:0] ctrl_bar_csts;
   logic                bar_arb_db_valid;
+  logic                arb_bar_db_ready;
   doorbell_t           bar_arb_db;
   logic                bar_intr_req_valid;
   logic                intr_bar_req_ready;
@@ -62,6 +63,7 @@ module tb_bar_regs;
       .bar_ctrl_acq        (bar_ctrl_acq),
       .ctrl_bar_csts       (ctrl_bar_csts),
       .bar_arb_db_valid    (bar_arb_db_valid),
+      .arb_bar_db_ready    (arb_bar_db_ready),
       .bar_arb_db          (bar_arb_db),
       .bar_intr_req_valid  (bar_intr_req_valid),
       .intr_bar_req_ready  (intr_bar_req_ready),
@@ -436,6 +438,50 @@ module tb_bar_regs;
     m_bready_percent = 75;
   endtask
 
+  // DOORBELL HOLD
+  // A doorbell W waits while the doorbell port is not ready, and reads are still served. During
+  // random traffic the port ready is a random flop.
+  bit db_ready_random;
+
+  always @(negedge clk) begin
+    if (db_ready_random) arb_bar_db_ready <= ($urandom_range(0, 99) < 70);
+  end
+
+  task automatic check_doorbell_hold();
+    int unsigned db_before;
+    logic [31:0] data;
+    logic [1:0] resp;
+    db_before = db_seen.size();
+    @(negedge clk);
+    arb_bar_db_ready = 1'b0;
+    fork
+      m_write(16'h1010, 32'h0000_0007, 4'hF, resp);
+    join_none
+    repeat (24) begin
+      @(negedge clk);
+      #1;
+      if (m_wvalid && m_wready) fail("doorbell W taken while the port was not ready");
+    end
+    m_read(16'h0008, data, resp);
+    if (data != EXP_VS) fail($sformatf("VS read %h beside a held doorbell", data));
+    if (db_seen.size() != db_before) fail("doorbell passed while the port was not ready");
+    @(negedge clk);
+    arb_bar_db_ready = 1'b1;
+    wait fork;
+    repeat (2) @(negedge clk);
+    if (db_seen.size() != db_before + 1) begin
+      fail($sformatf("held doorbell gave %0d doorbells", db_seen.size() - db_before));
+    end else if (db_seen[$].cycle != m_last_w_cycle + 1 || db_seen[$].db.qid != qid_t'(2) ||
+                 db_seen[$].db.value != 16'd7) begin
+      fail($sformatf(
+           "held doorbell seen as %p in cycle %0d, W in cycle %0d",
+           db_seen[$].db,
+           db_seen[$].cycle,
+           m_last_w_cycle
+           ));
+    end
+  endtask
+
   // AW and W run as separate streams, so several AWs can wait ahead of their Ws and the other way round.
   task automatic decoupled_channels(input int unsigned count);
     int unsigned first_seen;
@@ -603,6 +649,8 @@ module tb_bar_regs;
     intr_bar_rdata_valid = 1'b0;
     intr_bar_rdata = '0;
     intr_bar_req_ready = 1'b0;
+    arb_bar_db_ready = 1'b1;
+    db_ready_random = 1'b0;
     ctrl_bar_csts = 32'h0000_0009;
     model_reset();
     repeat (2) @(negedge clk);
@@ -627,8 +675,10 @@ module tb_bar_regs;
     for (int i = 0; i < 14; i++) check_read(DEFINED_REGS[i]);
 
     check_doorbell_burst();
+    check_doorbell_hold();
 
     // random traffic
+    db_ready_random = 1'b1;
     for (int op = 0; op < RANDOM_OPS; op++) begin
       logic [15:0] addr;
       addr = random_addr();
@@ -639,6 +689,10 @@ module tb_bar_regs;
         check_read(addr);
       end
     end
+
+    db_ready_random = 1'b0;
+    @(negedge clk);
+    arb_bar_db_ready = 1'b1;
 
     concurrent_traffic();
     decoupled_channels(400);

@@ -45,6 +45,7 @@ module tb_okn_queue_arb;
   queue_cfg_t                     ctrl_all_qcfg;
   arb_cfg_t                       mbx_arb_cfg;
   logic                           bar_arb_db_valid;
+  logic                           arb_bar_db_ready;
   doorbell_t                      bar_arb_db;
   logic                           arb_mbx_event_valid;
   logic                           mbx_arb_event_ready;
@@ -83,6 +84,7 @@ module tb_okn_queue_arb;
       .ctrl_all_qcfg          (ctrl_all_qcfg),
       .mbx_arb_cfg            (mbx_arb_cfg),
       .bar_arb_db_valid       (bar_arb_db_valid),
+      .arb_bar_db_ready       (arb_bar_db_ready),
       .bar_arb_db             (bar_arb_db),
       .arb_mbx_event_valid    (arb_mbx_event_valid),
       .mbx_arb_event_ready    (mbx_arb_event_ready),
@@ -164,12 +166,13 @@ module tb_okn_queue_arb;
   endfunction
 
   // DOORBELL DRIVER
+  // As the BAR0 slave does, a doorbell is presented only in the cycle after one with ready high.
   doorbell_t doorbell_queue[$];
 
   always @(posedge clk) begin
     if (!rst_n || ctrl_all_clear) begin
       bar_arb_db_valid <= 1'b0;
-    end else if (doorbell_queue.size() != 0) begin
+    end else if (doorbell_queue.size() != 0 && arb_bar_db_ready) begin
       doorbell_t db;
       db = doorbell_queue.pop_front();
       bar_arb_db_valid <= 1'b1;
@@ -1059,6 +1062,51 @@ module tb_okn_queue_arb;
     check_inflight_zero();
   endtask
 
+  // Invalid doorbells while the mailbox takes no event. The port holds them off once the event
+  // FIFO has no room left, and every event arrives in order once the mailbox takes them again.
+  task automatic phase_event_hold();
+    localparam int unsigned DOORBELLS = 45;
+    doorbell_t   db;
+    int unsigned presented;
+    int unsigned low_cycles;
+    start_phase("event hold", 1'b0, 7);
+    event_ready_percent = 0;
+    create_cq(3, 15);
+    create_sq(3, 15, 3, PRIO_HIGH, 3);
+    wait_cycles(5);
+    for (int unsigned k = 0; k < DOORBELLS; k++) begin
+      db = '{is_cq: k[0], qid: 8'(NUM_QUEUES + k), value: 16'(k)};
+      doorbell_queue.push_back(db);
+    end
+    low_cycles = 0;
+    for (int k = 0; k < 300; k++) begin
+      @(negedge clk);
+      if (!arb_bar_db_ready) low_cycles++;
+    end
+    presented = DOORBELLS - doorbell_queue.size();
+    $display("[%0d] event hold: %0d of %0d doorbells presented with no event taken", cycle,
+             presented, DOORBELLS);
+    if (presented < 4 || presented > 8) fail($sformatf("%0d doorbells presented", presented));
+    if (low_cycles < 290) fail($sformatf("ready low for only %0d of 300 cycles", low_cycles));
+
+    // a valid doorbell behind the held ones waits for them and then applies
+    db = '{is_cq: 1'b0, qid: 8'd3, value: 16'd2};
+    doorbell_queue.push_back(db);
+    host_tail[3] = 2;
+    wait_cycles(50);
+    if (admitted_total[3] != 0) fail("doorbell admitted ahead of the held ones");
+    event_ready_percent = 30;
+    wait_cycles(600);
+    if (doorbell_queue.size() != 0)
+      fail($sformatf("%0d doorbells still held", doorbell_queue.size()));
+    if (admitted_total[3] != 2) fail($sformatf("SQ 3 admitted %0d, expected 2", admitted_total[3]));
+    if (seen_events.size() != DOORBELLS) fail($sformatf("%0d events seen", seen_events.size()));
+    check_events();
+    event_ready_percent = 80;
+    wait_drained(2000);
+    check_inflight_zero();
+  endtask
+
   task automatic phase_same_cycle();
     start_phase("doorbell during admission", 1'b0, 7);
     fetch_delay_min = 1;
@@ -1261,13 +1309,18 @@ module tb_okn_queue_arb;
       end
     end
 
-    // a doorbell presented in the first cycle after reset
+    // a doorbell waiting in the first cycle after reset, presented once ready has risen
     db = '{is_cq: 1'b0, qid: 8'd1, value: 16'd1};
     doorbell_queue.push_back(db);
+    if (arb_bar_db_ready) fail("doorbell ready in reset");
     rst_n = 1'b1;
     @(posedge clk);
     @(negedge clk);
-    if (!bar_arb_db_valid) fail("doorbell not presented in the first cycle after reset");
+    if (bar_arb_db_valid) fail("doorbell presented without ready in the first cycle after reset");
+    if (!arb_bar_db_ready) fail("doorbell ready low in the second cycle after reset");
+    @(posedge clk);
+    @(negedge clk);
+    if (!bar_arb_db_valid) fail("doorbell not presented once ready rose");
     if (arb_fetch_admit_valid || arb_mbx_event_valid) fail("outputs active after reset");
     wait_cycles(40);
     check_events();
@@ -1319,6 +1372,7 @@ module tb_okn_queue_arb;
 
     phase_latency();
     phase_bad_doorbells();
+    phase_event_hold();
     phase_same_cycle();
     phase_burst();
     phase_small_ring();

@@ -48,6 +48,7 @@ module tb_queue_arb_cases;
   queue_cfg_t                     ctrl_all_qcfg;
   arb_cfg_t                       mbx_arb_cfg;
   logic                           bar_arb_db_valid;
+  logic                           arb_bar_db_ready;  // always high, the mailbox takes every event
   doorbell_t                      bar_arb_db;
   logic                           arb_mbx_event_valid;
   logic                           mbx_arb_event_ready;
@@ -87,6 +88,7 @@ module tb_queue_arb_cases;
       .ctrl_all_qcfg          (ctrl_all_qcfg),
       .mbx_arb_cfg            (mbx_arb_cfg),
       .bar_arb_db_valid       (bar_arb_db_valid),
+      .arb_bar_db_ready       (arb_bar_db_ready),
       .bar_arb_db             (bar_arb_db),
       .arb_mbx_event_valid    (arb_mbx_event_valid),
       .mbx_arb_event_ready    (mbx_arb_event_ready),

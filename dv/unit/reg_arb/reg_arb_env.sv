@@ -18,6 +18,7 @@ module reg_arb_env
 
     // DOORBELLS AND EVENTS
     output logic                       bar_arb_db_valid,
+    input  logic                       arb_bar_db_ready,
     output doorbell_t                  bar_arb_db,
     input  logic                       arb_mbx_event_valid,
     output logic                       mbx_arb_event_ready,
@@ -380,9 +381,9 @@ module reg_arb_env
         want_cq_ring(q);
       end
 
-      // doorbells, one a cycle, stale requests skipped
+      // doorbells, one a cycle while ready, stale requests skipped
       bar_arb_db_valid <= 1'b0;
-      while (rings.size() != 0) begin
+      while (arb_bar_db_ready && rings.size() != 0) begin
         ring_t r;
         int unsigned q;
         r = rings.pop_front();

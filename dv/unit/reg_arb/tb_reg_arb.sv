@@ -59,6 +59,7 @@ module tb_reg_arb;
   queue_cfg_t                     ctrl_all_qcfg;
   arb_cfg_t                       mbx_arb_cfg;
   logic                           bar_arb_db_valid;
+  logic                           arb_bar_db_ready;
   doorbell_t                      bar_arb_db;
   logic                           arb_mbx_event_valid;
   logic                           mbx_arb_event_ready;
@@ -100,6 +101,7 @@ module tb_reg_arb;
       .ctrl_all_qcfg          (ctrl_all_qcfg),
       .mbx_arb_cfg            (mbx_arb_cfg),
       .bar_arb_db_valid       (bar_arb_db_valid),
+      .arb_bar_db_ready       (arb_bar_db_ready),
       .bar_arb_db             (bar_arb_db),
       .arb_mbx_event_valid    (arb_mbx_event_valid),
       .mbx_arb_event_ready    (mbx_arb_event_ready),
@@ -155,6 +157,7 @@ module tb_reg_arb;
       .mbx_reg_cfg_valid      (mbx_reg_cfg_valid),
       .mbx_reg_cfg            (mbx_reg_cfg),
       .bar_arb_db_valid       (bar_arb_db_valid),
+      .arb_bar_db_ready       (arb_bar_db_ready),
       .bar_arb_db             (bar_arb_db),
       .arb_mbx_event_valid    (arb_mbx_event_valid),
       .mbx_arb_event_ready    (mbx_arb_event_ready),
