@@ -486,10 +486,10 @@ does not change them.
      - 0
      - area
    * - ``okn_regulator``
-     - 91,833
-     - 15,134
+     - 93,499
+     - 15,364
      - 9
-     - 178
+     - 161
      - 0
      - speed
    * - ``okn_sqe_fetch``
@@ -690,14 +690,18 @@ timing under both scripts:
      - 509
      - 0
    * - ``NUM_CORES=1 ABC_AREA=0 syn/run_flow.sh unit okn_regulator``
-     - 91,833
-     - 15,134
-     - 178
+     - 93,499
+     - 15,364
+     - 161
      - 443
      - 0
 
-The worst path of both runs is the one above, from ``arb_reg_admit_valid``
-to ``cancel_group_q`` (19 and 21 levels), and the path into the pick now
+The speed run is of the sources with the byte blocked test at full
+precision, and the area run was not repeated on them. It has 1,666 cells
+more than the run before that change, and the paths of the new compare and
+of the exact byte release keep 861 ps or more of slack. The worst path of both runs is the one above, from
+``arb_reg_admit_valid`` to ``cancel_group_q`` (19 and 22 levels), and the
+path into the pick now
 starts at the ``arb_reg_admit`` input. OpenSTA finds no path from
 ``ctrl_all_clear`` to ``pick_group_q``. Both runs were made with the macro
 pin buffers but before the wrappers buffered their inputs.
