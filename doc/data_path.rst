@@ -286,6 +286,18 @@ posted when all its reads are issued and have landed and the previous
 chunk has been posted, so posts of one command leave in chunk order. The
 done of a Write follows the handshake of its final post.
 
+The cancel bit is set three cycles after ``okn_cpl`` takes the FTL's
+completion (F), so the post pick also watches the completion itself. The
+top registers the tag of every FTL completion handshake for two cycles, and
+the pick holds a record whose tag matches the completion at the port in F
+or a registered one in F+1 and F+2. A held record neither posts nor frees,
+and the records behind it wait. From F+3 the cancel bit turns it into a
+free. Any completion holds the pick, whatever its status, because a
+compliant FTL completes a Write with success only after taking its last
+post, and the status test would lengthen the path from the port. The hold
+lasts three cycles at most, and a completion that waits for its ready holds
+nothing.
+
 PRP lists
 ---------
 
@@ -541,7 +553,8 @@ Errors and cancel
        in flight
    * - ``cpl_dm_cancel`` on a Write
      - No new chunk. Chunks in flight wait for their reads and are freed
-       (``dm_buf_free``) instead of posted, and the done follows the newest
+       (``dm_buf_free``) instead of posted, and the done follows the newest.
+       No post is offered after the cycle of the FTL completion
 
 The FTL never posts a Read chunk after its error
 completion, so the ring holds every chunk a cancel has to wait for.

@@ -295,8 +295,10 @@ Write
   on ``ftl_nvme_release``. A post with ``error`` set carries no valid data
   (the host read failed); the FTL still releases its slot. The FTL completes
   the command after it has taken the post of the last chunk, or earlier with
-  an error status. After an error completion the block posts no further
-  chunk of that command, and the FTL still releases every slot posted to it.
+  an error status. After the cycle in which an error completion is accepted
+  the block offers no post of that command. A post already valid in that
+  cycle stays valid until the FTL takes it, and the FTL still releases every
+  slot posted to it.
 
 Flush
   No data. The FTL completes it when its write cache is flushed. NSID
@@ -1031,6 +1033,10 @@ Where requests meet
      - both take effect; room is never negative
    * - FTL completion and data-done of one tag in one cycle
      - one CQE
+   * - an FTL error completion of a Write accepted while a post of that
+       command is valid
+     - the post stays valid until the FTL takes it, and no later post of
+       that command is offered
    * - two completions to one CQ in back-to-back cycles
      - consecutive entries in the order they left the completion pipeline
    * - firmware completion and a fast-path completion to one CQ
