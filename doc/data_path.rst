@@ -286,6 +286,21 @@ posted when all its reads are issued and have landed and the previous
 chunk has been posted, so posts of one command leave in chunk order. The
 done of a Write follows the handshake of its final post.
 
+The cancel bit is set three cycles after ``okn_cpl`` takes the FTL's
+completion (F), so the post pick also watches the completion itself. The
+top registers the tag of every FTL completion handshake for two cycles, and
+the pick holds a record whose tag matches the completion offered at the
+port or a registered one in F+1 and F+2. A held record neither posts nor
+frees, and the records behind it wait. From F+3 the cancel bit turns it
+into a free.
+
+Two choices keep the path from the port short. The port term uses
+``ftl_nvme_cpl_valid`` without the ready, so ``okn_cpl`` is not on it, and a
+completion that waits for its ready holds the pick while it waits. Any
+completion holds the pick, whatever its status, because a compliant FTL
+completes a Write with success only after taking its last post. Once a
+completion is taken, the hold lasts three cycles at most.
+
 PRP lists
 ---------
 
@@ -541,7 +556,8 @@ Errors and cancel
        in flight
    * - ``cpl_dm_cancel`` on a Write
      - No new chunk. Chunks in flight wait for their reads and are freed
-       (``dm_buf_free``) instead of posted, and the done follows the newest
+       (``dm_buf_free``) instead of posted, and the done follows the newest.
+       No post is offered after the cycle of the FTL completion
 
 The FTL never posts a Read chunk after its error
 completion, so the ring holds every chunk a cancel has to wait for.
@@ -615,8 +631,13 @@ Device to host
   slot, bytes}. From the next cycle it is offered to the Read ring ahead of
   ``ftl_nvme_rd_post``, which is held not ready while it waits. The planner
   reads the context in D+2 at the earliest, a cycle after the dispatch
-  register wrote it, so no bypass is needed. The beat generator frees the slot as usual, and the
-  pool ignores the free because firmware owns the slot.
+  register wrote it, so no bypass is needed. The planner also reads the
+  tag's task bit, and the beat generator never returns a task's slot.
+  Firmware frees the slot after the done event, and the done of a chunk
+  that is dropped for a PRP error leaves when its descriptor does, while
+  the drop job may still wait behind write jobs of other commands. A
+  return from the data path would then reach the pool after firmware's
+  free.
 
 Host to device
   The dispatch register loads a one-entry enqueue register with the tag in
@@ -987,6 +1008,19 @@ Counters at the ports check that every case was reached in its cycle.
 The ``error_order`` scenario forces two error reports of one Write onto the
 report nets in consecutive cycles and checks that the first decides the
 status.
+The ``cpl_after_post`` scenario runs 24 Writes of six chunks. The FTL
+completes each with an error 0 to 2 cycles after it takes the post of
+chunk k (k = 1 to 4), and the cancel follows two cycles after the
+completion handshake, as ``okn_cpl`` sends it. Any post of that tag newly
+offered after the handshake fails the test. In half of the Writes the post
+ready drops right after chunk k, so that the next post waits through the
+completion, and the test requires that at least one such post is then
+taken.
+The ``task_drop_free`` scenario holds W back behind three 512-byte writes
+of a Read and posts a device-to-host task whose PRP lookup fails. Its done
+arrives while the drop job still waits behind the write jobs, firmware
+frees the slot at once, and the bound checker of the buffer fails on any
+later return of that slot.
 For the Write stream the FTL releases slots without reading them, and the
 host returns reads oldest first.
 
