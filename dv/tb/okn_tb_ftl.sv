@@ -53,6 +53,12 @@ module okn_tb_ftl
   logic [14:0] inject_status[longint unsigned];
   int inject_chunks[longint unsigned];
 
+  // ERROR ON A WRITE POST: the post of this chunk of a Write at this SLBA is answered with an error
+  // completion, offered this many cycles after the first cycle the model can answer in
+  logic [14:0] post_error_status[longint unsigned];
+  int post_error_chunk[longint unsigned];
+  int post_error_delay[longint unsigned];
+
   // NAMESPACE FORMATS
   bit ns_lba_4k[MAX_NAMESPACES+1];
 
@@ -63,6 +69,13 @@ module okn_tb_ftl
   function automatic void inject(longint unsigned slba, int chunks, logic [14:0] status);
     inject_status[slba] = status;
     inject_chunks[slba] = chunks;
+  endfunction
+
+  function automatic void inject_post_error(longint unsigned slba, int chunk, int delay,
+                                            logic [14:0] status);
+    post_error_status[slba] = status;
+    post_error_chunk[slba]  = chunk;
+    post_error_delay[slba]  = delay;
   endfunction
 
   // COMMANDS IN THE FTL
@@ -77,6 +90,9 @@ module okn_tb_ftl
 
   cmd_rec_t cmds[int];
   int read_q[$];
+  longint unsigned completed_cycle[int];  // completion taken, until the tag is issued again
+  longint unsigned post_offered;  // cycle the Write post now on the channel was first valid
+  bit post_waiting;  // a Write post was valid and not taken at the last edge
 
   // OUTPUT QUEUES
   typedef struct {
@@ -141,6 +157,7 @@ module okn_tb_ftl
   int grants_taken;
   int slots_released;
   int aborts;
+  int posts_after_cpl;
   longint unsigned media_rows;
   longint unsigned grant_wait_cycles;
 
@@ -202,6 +219,7 @@ module okn_tb_ftl
     rec.next_chunk = 0;
     rec.error_cpl = 1'b0;
     cmds[tag] = rec;
+    completed_cycle.delete(tag);
     cmds_taken++;
     case (cmd.opcode)
       OPC_READ:  read_q.push_back(tag);
@@ -222,6 +240,25 @@ module okn_tb_ftl
     media_rec_t media;
     return_rec_t ret;
     tag = int'(post.tag);
+
+    // A post already valid when the completion was taken may still be taken. Any later one is an
+    // error, and its slot is still released so that it does not also hang the write path.
+    if (!cmds.exists(tag) && completed_cycle.exists(tag)) begin
+      if (post_offered <= completed_cycle[tag]) begin
+        finish_write_chunk(tag, int'(post.chunk), post.slot);
+        return;
+      end
+      posts_after_cpl++;
+      okn_tb_top.tb_error($sformatf(
+                          "write post for tag %0d chunk %0d offered in cycle %0d, after the FTL completed the tag in cycle %0d",
+                          tag,
+                          post.chunk,
+                          post_offered,
+                          completed_cycle[tag]
+                          ));
+      finish_write_chunk(tag, int'(post.chunk), post.slot);
+      return;
+    end
     if (!cmds.exists(tag) || cmds[tag].cmd.opcode != OPC_WRITE) begin
       okn_tb_top.tb_error($sformatf("write post for tag %0d that is no Write", tag));
       return;
@@ -242,6 +279,12 @@ module okn_tb_ftl
                           )
                           ));
     cmds[tag].next_chunk = int'(post.chunk) + 1;
+    if (post_error_status.exists(cmds[tag].cmd.slba) && !cmds[tag].error_cpl &&
+        post_error_chunk[cmds[tag].cmd.slba] == int'(post.chunk)) begin
+      cmds[tag].error_cpl = 1'b1;
+      push_cpl(tag, post_error_status[cmds[tag].cmd.slba],
+               1 + post_error_delay[cmds[tag].cmd.slba]);
+    end
     if (post.error) begin
       finish_write_chunk(tag, int'(post.chunk), post.slot);
       return;
@@ -381,6 +424,7 @@ module okn_tb_ftl
     cpl_q.delete();
     release_q.delete();
     granted.delete();
+    completed_cycle.delete();
     fill_tag  = -1;
     fill_slot = -1;
   endfunction
@@ -418,8 +462,10 @@ module okn_tb_ftl
       ftl_nvme_grant_ready <= aborting || chance(grant_ready_pct);
 
       // write posts
+      if (nvme_ftl_wr_post_valid && !post_waiting) post_offered = okn_tb_top.cycle;
       if (nvme_ftl_wr_post_valid && ftl_nvme_wr_post_ready && !aborting)
         take_wr_post(nvme_ftl_wr_post);
+      post_waiting = nvme_ftl_wr_post_valid && !ftl_nvme_wr_post_ready;
       ftl_nvme_wr_post_ready <= aborting || chance(wr_post_ready_pct);
 
       // media port, then read data three cycles later
@@ -469,6 +515,7 @@ module okn_tb_ftl
         if (!cmds.exists(int'(sent.cpl.tag)))
           okn_tb_top.tb_error($sformatf("FTL completed tag %0d twice", sent.cpl.tag));
         cmds.delete(int'(sent.cpl.tag));
+        completed_cycle[int'(sent.cpl.tag)] = okn_tb_top.cycle;
       end
       ftl_nvme_cpl_valid <= cpl_q.size() != 0 && cpl_q[0].due <= cycle + 1 && !aborting &&
           (!cpl_hold || cpl_pass > 0 || (ftl_nvme_cpl_valid && !nvme_ftl_cpl_ready));
