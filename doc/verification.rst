@@ -190,7 +190,9 @@ Models
      - Takes commands with random ready, fills granted slots with the data
        pattern and posts chunks in order, reads back and checks posted Write
        chunks, releases slots, completes after the last chunk, injects
-       error completions and answers the abort handshake. At an abort it
+       error completions (after a chosen chunk is read back, or a set number
+       of cycles after the post of a chosen Write chunk) and answers the
+       abort handshake. At an abort it
        drops every media request not yet taken and waits only for read data
        already owed to it.
    * - Firmware
@@ -238,7 +240,8 @@ Checks
   as in the reference model, exactly once. The reference model checks the
   same stream independently.
 - FTL: each tag is completed exactly once, Write chunks arrive in order with
-  the right byte count, and a post after an error completion is an error.
+  the right byte count, and a post after the FTL has completed the tag is an
+  error. The FTL model still releases the slot of such a post.
 
 Tests
 ~~~~~
@@ -358,6 +361,33 @@ Tests
        new ring and size, then all 1,024 command tags
    * - ``top_fw_create_urgent_full``
      - urgent CREATE while SQ 1 and the admin SQ hold every command tag
+   * - ``top_write_error_no_post``
+     - a 24 KB Write whose FTL error completion is offered 0 to 2 cycles
+       after the post of chunk 1 to 4, twelve runs; no post of the tag may be
+       offered after the cycle the completion was accepted
+   * - ``top_byte_rate_fraction``
+     - four groups with GRP_T_BYTE 384, 896, 128 and 576 (1.5 to 3.5 cycles
+       per 512-byte unit), twelve Reads and Writes of 1, 16 and 239 units on
+       each SQ, each SQ admitted within its byte budget plus a parse delay per
+       command
+   * - ``top_coalesce_time_zero``
+     - threshold 3 with aggregation time 0, a message within 4 cycles of each
+       CQE AW
+   * - ``top_write_limit_lowered``
+     - the write slot limit lowered from 16 to 2 under six Writes with PRP1
+       offset 0x100, and from 16 to 4 under five, 200 to 1,500 cycles after the
+       doorbells; every Write completes
+   * - ``top_unmask_disarm``
+     - a coalesced vector unmasked with its PBA bit set and its timer armed;
+       one message at the unmask and none after, and a CQE 0 to 60 cycles
+       later counted and timed from scratch
+   * - ``top_invalid_doorbell_events``
+     - 45 doorbells to queues that do not exist while firmware does not pop
+       EVT_POP, then pops until its valid bit is clear; all 45 events in order
+   * - ``top_urgent_ninth``
+     - nine urgent SQ CREATEs; the ninth SQ is served after urgent SQ 2 on a
+       shared CQ, takes no tags of its own while SQ 10 holds every shared tag,
+       and its commands complete
    * - ``top_lat_*``, ``top_bw_*``
      - the latency and bandwidth targets, host memory in fixed mode
 
@@ -673,7 +703,12 @@ ends with the counts.
 
 Each verdict names its seed (``TEST FAIL top_<name> seed <N>: reason``). A
 failure that cannot be fixed at once is listed in ``dv/known_issues.txt``
-with its seed in the reason.
+as the test, the seed, a text of its failure line and the reason, split by
+tabs. The runner counts a failure as known only when an entry has its test
+and seed and the failure line contains the entry's text. A line without
+``seed <N>`` has the seed of its suite's makefile (``SEED``), or ``-`` when
+the makefile sets none. Any other failure fails the run, and the runner
+prints each entry of that test that it missed and why.
 
 ``CI_SEEDS`` in ``dv/top/run.mk`` holds seed 1 only. The top-level tests
 have grown to about 20 minutes of CPU time per seed (60.9 minutes for seeds

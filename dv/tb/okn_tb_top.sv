@@ -330,6 +330,7 @@ module okn_tb_top;
   `include "okn_tb_tests_closure.sv"
   `include "okn_tb_tests_mix.sv"
   `include "okn_tb_tests_qtags.sv"
+  `include "okn_tb_tests_defects.sv"
 
   // TEST SELECTION
   initial begin

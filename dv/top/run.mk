@@ -42,9 +42,15 @@ TOP_TESTS += $(TOP_TESTS_MIX)
 TOP_TESTS_QTAGS := fw_delete_admit_race fw_create_enabled fw_create_urgent_full
 TOP_TESTS += $(TOP_TESTS_QTAGS)
 
+# Defects of the write post, byte regulator, coalescing, slot limit, event FIFO and urgent limit
+TOP_TESTS_DEFECTS := write_error_no_post byte_rate_fraction coalesce_time_zero write_limit_lowered \
+	unmask_disarm invalid_doorbell_events urgent_ninth
+TOP_TESTS += $(TOP_TESTS_DEFECTS)
+
 TB_INCS := dv/tb/okn_tb_tests.sv dv/tb/okn_tb_tests_model.sv dv/tb/okn_tb_tests_review.sv \
 	dv/tb/okn_tb_tests_reuse.sv dv/tb/okn_tb_tests_fw.sv dv/tb/okn_tb_tests_closure.sv \
-	dv/tb/okn_tb_tests_mix.sv dv/tb/okn_tb_tests_qtags.sv
+	dv/tb/okn_tb_tests_mix.sv dv/tb/okn_tb_tests_qtags.sv \
+	dv/tb/okn_tb_tests_defects.sv
 
 TB_SRCS := dv/tb/okn_ref_model.sv dv/tb/okn_tb_host_mem.sv dv/tb/okn_tb_host_drv.sv \
 	dv/tb/okn_tb_ftl.sv dv/tb/okn_tb_fw.sv dv/tb/okn_tb_top.sv
