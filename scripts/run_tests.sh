@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Runs every unit and top-level suite and counts TEST PASS / TEST FAIL lines.
-# A failing test named in dv/known_issues.txt is reported as known and does not fail the run.
+# A failure that an entry of dv/known_issues.txt names is reported as known and does not fail the run.
 set -u
 build="${BUILD:-build}"
 mkdir -p "$build/test"
@@ -98,10 +98,14 @@ done
 wait
 
 # VERDICTS
+# Each failure is kept with the seed of its suite, for lines that do not name their own seed.
+failures="$build/test/failures.txt"
+: >"$failures"
 for mk in "${suites[@]}"; do
   name=$(basename "$(dirname "$mk")")
   slog="$build/test/$name.log"
   rc=$(cat "$build/test/$name.rc" 2>/dev/null || echo 1)
+  suite_seed=$(make_var "$mk" SEED 2>/dev/null)
   grep -E '^(TEST (PASS|FAIL)|MEASURE) ' "$slog" | tee -a "$log"
   if [ "$rc" -ne 0 ] && ! grep -q '^TEST FAIL' "$slog"; then
     echo "TEST FAIL suite_$name: exited $rc without a test verdict" | tee -a "$log"
@@ -109,20 +113,45 @@ for mk in "${suites[@]}"; do
   elif ! grep -qE '^TEST (PASS|FAIL)' "$slog"; then
     echo "TEST FAIL suite_$name: no test ran" | tee -a "$log"
   fi
+  grep -E '^TEST FAIL ' "$slog" | sed "s/^/${suite_seed:--}\t/" >>"$failures"
 done
+grep -E '^TEST FAIL suite_' "$log" | sed 's/^/-\t/' >>"$failures"
+
+# KNOWN ISSUES
+# An entry is a test, a seed and a text, split by tabs. It covers a failure of that test on that
+# seed whose TEST FAIL line contains the text, and nothing else.
+known_entry() {
+  local test_name="$1" seed="$2" line="$3" missed=""
+  local entry_test entry_seed entry_text reason why
+  [ -f "$known_file" ] || return 1
+  while IFS=$'\t' read -r entry_test entry_seed entry_text reason; do
+    [ "$entry_test" = "$test_name" ] || continue
+    if [ "$entry_seed" = "$seed" ] && [ -n "$entry_text" ] && [[ "$line" == *"$entry_text"* ]]; then
+      return 0
+    fi
+    if [ "$entry_seed" != "$seed" ]; then why="listed for seed $entry_seed"
+    else why="the failure line does not contain its text"; fi
+    missed+="  missed entry: $entry_test seed $entry_seed \"$entry_text\", $why"$'\n'
+  done < <(grep -v '^#' "$known_file")
+  [ -n "$missed" ] && printf 'NOT KNOWN %s seed %s, the entries of the test do not match it:\n%s' \
+    "$test_name" "$seed" "$missed"
+  return 1
+}
 
 passed=$(grep -c '^TEST PASS' "$log")
 failed=0
 known=0
-while read -r line; do
+while IFS=$'\t' read -r suite_seed line; do
   test_name=$(echo "$line" | sed -E 's/^TEST FAIL ([^: ]+).*/\1/')
-  if [ -f "$known_file" ] && grep -qE "^${test_name}([[:space:]]|$)" "$known_file"; then
+  seed=$(echo "$line" | sed -nE 's/^TEST FAIL [^: ]+ seed ([0-9]+):.*/\1/p')
+  seed="${seed:-$suite_seed}"
+  if known_entry "$test_name" "$seed" "$line"; then
     known=$((known + 1))
-    echo "KNOWN ISSUE $test_name"
+    echo "KNOWN ISSUE $test_name seed $seed"
   else
     failed=$((failed + 1))
   fi
-done < <(grep '^TEST FAIL' "$log")
+done <"$failures"
 
 echo "known issues failing: $known (listed in dv/known_issues.txt)"
 echo "$passed passed, $failed failed"
