@@ -240,8 +240,8 @@ Checks
   as in the reference model, exactly once. The reference model checks the
   same stream independently.
 - FTL: each tag is completed exactly once, Write chunks arrive in order with
-  the right byte count, and a post after the FTL has completed the tag is an
-  error. The FTL model still releases the slot of such a post.
+  the right byte count, and a post first offered after the FTL has completed
+  the tag is an error. The FTL model still releases the slot of such a post.
 
 Tests
 ~~~~~

@@ -128,9 +128,12 @@ task automatic defect_hold_flushes(input int q, input int count);
 endtask
 
 // WRITE POSTS AFTER AN ERROR COMPLETION
+// The host reads of chunk k are held until the later chunks have landed, so the posts after
+// chunk k are ready to go when the FTL answers the post of chunk k with an error.
 task automatic test_write_error_no_post();
   int cid;
   longint unsigned slba;
+  longint unsigned start;
   bring_up();
   u_drv.create_io_queue(1, 64);
   u_mem.fixed_mode = 1'b1;
@@ -144,7 +147,16 @@ task automatic test_write_error_no_post();
       u_ftl.inject_post_error(slba, chunk, delay, STATUS_WRITE_FAULT);
       defect_clear();
       u_drv.submit(.sqid(1), .opcode(OPC_WRITE), .nsid(NS_SMALL), .slba(slba), .nlb(47),
-                   .exp_status(STATUS_WRITE_FAULT), .cid(cid));
+                   .exp_status(STATUS_WRITE_FAULT), .ring(1'b0), .cid(cid));
+      u_mem.add_hold(u_drv.cmd_page[longint'(u_drv.cmd_key(1, cid))*512+chunk], PAGE_BYTES);
+      u_drv.ring_sq(1);
+      start = cycle;
+      while (u_mem.held_reads() < PAGE_BYTES / 512 && cycle - start < 5000) @(posedge clk);
+      check(u_mem.held_reads() == PAGE_BYTES / 512, $sformatf(
+            "chunk %0d delay %0d: %0d host reads of chunk %0d held", chunk, delay,
+            u_mem.held_reads(), chunk));
+      repeat (1000) @(posedge clk);
+      u_mem.release_holds();
       end_idle(50000);
       foreach (defect_last_post[tag])
       $display(
