@@ -213,8 +213,8 @@ Constraints
      - 1130.35 ps max (65 % of the period), 20 ps min
    * - output delay, all outputs
      - 1130.35 ps max, -10 ps min
-   * - input to output, max delay
-     - 2532.4 ps, the two port delays and 271.7 ps
+   * - input to output (feedthrough)
+     - 221.7 ps, against the virtual clock ``feedthrough``
    * - reference of the port delays
      - clock pin of one flop of the design
    * - input drive
@@ -234,21 +234,24 @@ top-level wire and the skew between the two units' clocks, and it must fit
 one period less the 50 ps of setup uncertainty. Each unit keeps 35 % of the
 period (608.65 ps) on its own side of a port, and the port delays give the
 other 65 % to the outside. The two sides of a path then take 1217.3 ps of
-the 1689 ps, which leaves 100 ps for the wire, 50 ps for the skew and
-321.7 ps for a feedthrough and its second wire (below). A unit run that meets the SDC therefore meets its share
-of every path that crosses its ports.
+the 1689 ps, which leaves 100 ps for the wire, 50 ps for the skew and 321.7
+ps for a feedthrough and its second wire (below). A unit run that meets the
+SDC therefore meets its share of every path that crosses its ports.
 
 A combinational path from an input to an output of a unit (a feedthrough)
 cannot meet that split, because it would need 130 % of the period. Such
-paths get a maximum delay of their own. It is sized so that a launching
-unit, the feedthrough and a capturing unit, each side with its 35 % and a
-wire before and after the feedthrough, still fit one period. That leaves
-271.7 ps for the feedthrough, and OpenSTA takes the setup uncertainty off
-it, so 221.7 ps remain. The maximum delay counts both port delays, which is
-why the SDC adds them back. ``syn/asap7/sta_report.tcl`` lists the
-feedthroughs of every run (``sta_wc.feedthrough.txt``) and puts their
-number and worst slack in the summary. A chain of two feedthroughs is not
-covered by the budget.
+paths get a budget of their own, sized so that a launching unit, the
+feedthrough and a capturing unit, each with its 35 % and a wire before and
+after the feedthrough, still fit one period less the uncertainty. That
+leaves 221.7 ps. The SDC times them against an ideal virtual clock
+(``feedthrough``) of that period, with port delays of zero against it, and
+cuts their check against ``clk``. A ``set_max_delay`` between the ports
+would not work, because OpenSTA keeps the insertion delay of the reference
+pin in the arrival at the input but leaves it out of the required time at
+the output, which after clock tree synthesis takes 100 to 250 ps from the
+budget. ``syn/asap7/sta_report.tcl`` lists the feedthroughs of every run
+(``sta_wc.feedthrough.txt``) and puts their number and worst slack in the
+summary. A chain of two feedthroughs is not covered by the budget.
 
 Every input is driven by ``BUFx2_ASAP7_75t_R``, because the flow buffers
 every port of a unit with that cell, so a neighbour's output reaches the
@@ -299,13 +302,15 @@ the earlier SDC found 1,249 failing endpoints and stopped at the flow's
 buffer limit (RSZ-0060).
 
 In ``okn_top``, ``rst_n`` only reaches the reset synchronizer, whose flops
-take it asynchronously, so no path from the port is timed. This and the
-feedthrough delay are the only timing exceptions. A unit laid out alone receives its reset from that
-synchronizer's last flop, so there ``rst_n`` has the input delays of a data
-input and the recovery and removal checks apply.
+take it asynchronously, so no path from the port is timed. This and the cut
+``clk`` check of the feedthroughs are the only timing exceptions. A unit
+laid out alone receives its reset from that synchronizer's last flop, so
+there ``rst_n`` has the input delays of a data input and the recovery and
+removal checks apply.
 
 Before placement we time the netlist with OpenSTA at the slow corner (WC
-libraries, RVT), with no wire load and no parasitics. Recovery and removal
+libraries, RVT), with the port drive and load of the SDC but no wire load
+and no parasitics. Recovery and removal
 checks are switched off there, because the reset nets are not yet buffered
 and their fanout would hide the data paths. ``syn/asap7/sta_report.tcl``
 writes the worst five paths with their logic levels, the failing endpoint
