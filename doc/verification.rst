@@ -1606,14 +1606,15 @@ host port in ``cpl_order``, including same-cycle halves and errors. They do
 not reach the reuse of a tag or long interleavings of many commands, which
 only the SVA twins see.
 
-In ``cq_room`` an SQ doorbell can be presented in cycle 2 and is admitted
-four cycles later. The cover task reaches a CQ shared by both SQs full with
-completions owed at step 8, a controller reset with completions owed on
-both CQs at step 10, and an admission to CQ 1 after it was full and a head
-doorbell returned room at step 16. Depth 16 (steps 0 to 15) therefore
+In ``cq_room`` an SQ doorbell can be presented in cycle 3, the first cycle
+after ``arb_bar_db_ready`` has been high, and is admitted four cycles
+later. The cover task, at depth 18, reaches a CQ shared by both SQs full
+with completions owed at step 9, a controller reset with completions owed
+on both CQs at step 10, and an admission to CQ 1 after it was full and a
+head doorbell returned room at step 17. Depth 16 (steps 0 to 15) therefore
 follows a CQ from empty to full and through a head doorbell that meets an
 admission to the same CQ, with both SQs active and a controller reset
-possible in any cycle. It stops one step short of the admission that uses
+possible in any cycle. It stops two steps short of the admission that uses
 the returned room, which only the twin reaches. A deeper run reached its
 600-second limit while solving step 16, on a shared machine where the task
 at depth 16 took 376 seconds.

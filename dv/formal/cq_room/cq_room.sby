@@ -6,7 +6,7 @@ cover
 bmc: mode bmc
 bmc: depth 16
 cover: mode cover
-cover: depth 17
+cover: depth 18
 timeout 1800
 
 [engines]
