@@ -648,6 +648,12 @@ setup slack.
        cells). ``arb_fetch_admit_valid`` to ``group_state_q`` +683.2,
        ``ctrl_all_qcfg`` to ``group_state_q`` +719.0, to
        ``arb_ctrl_stat_busy`` +574.6
+   * - doorbell ready for the event FIFO
+     - 9 queues, 64 tags, 8 groups
+     - speed
+     - +150.4
+     - CQ size RAM read address to ``cq_level_q``, 38 levels (18,572
+       cells). Into the ready flop +745.4, into the event register +522.9
 
 The first four rows were measured with every pointer and count in flops.
 At release size the speed script then spent over 1.5 hours in ABC on
@@ -658,7 +664,7 @@ for the failing paths at 33 queues with the speed script and checked the
 release size with the single-pass area script, which maps to slower logic
 than the speed script.
 
-The last three rows are at the layout sizes of ``syn/asap7/pnr_params.txt``
+The last four rows are at the layout sizes of ``syn/asap7/pnr_params.txt``
 (``syn/run_flow.sh unit okn_queue_arb pnr``). The owed SQs and the pick
 drop have not been synthesized at release sizes. A first version that
 cleared the owed bits straight from the pool sign had
