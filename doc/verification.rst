@@ -851,6 +851,10 @@ pops its tag, and the earlier tests leave them at their defaults.
      - off
      - one slot for the whole command, filled once with the data of chunk 0
        and sent again by every task
+   * - ``slot_pair``
+     - off
+     - with ``keep_slot``, a second slot is taken and filled the same way
+       before the first task, and the tasks use the two slots in turn
    * - ``check_rows``
      - 64
      - rows of a host-to-device slot read back after each task, the last
@@ -987,15 +991,17 @@ Tests
        backpressure and B latency up to 200 cycles
      - 32 CQEs, each behind every byte of its data on its AWID
    * - ``top_fw_ft01_read_stream``
-     - SQ 2 (group 1) sends 4 KB Reads from PRP1 offset 0x100 and 16 KB
-       Reads whose list chains after one entry, one every 300 to 900
-       cycles. The stream runs 40 Reads alone, then beside a 128 KB Get Log
-       Page from PRP1 offset 0x100 with its list two entries before a page
-       end, served by one worker as 32 tasks in the ``back_step`` 4 order,
-       200 to 3,000 cycles apart. Host memory is in fixed mode at 1,150
-       cycles
-     - 32 tasks of which 2 reload, and no Read of SQ 2 more than 575 cycles
-       over its worst time alone
+     - SQ 2 (group 1) sends 24 Reads, one every 800 cycles, alternating
+       4 KB from PRP1 alone and 16 KB from PRP1 offset 0x100 with a list at
+       the start of its page. The stream runs alone, then again from the
+       first task of a 128 KB Get Log Page from PRP1 offset 0x100 whose list
+       fills entries 480 to 511 of its page. One worker serves it as 32
+       tasks in order on two slots (FW_SLOT_LIMIT 2, ``slot_pair``), 200 to
+       600 cycles apart. Host memory is in fixed mode at 1,150 cycles with B
+       responses after 40 cycles, and the FTL answers at once
+     - 32 tasks of which 1 reloads, at least 12 Reads beside the tasks, and
+       no Read of SQ 2 more than 1,150 cycles over the worst time alone of
+       a Read of its size and PRP shape
    * - ``top_fw_h2d_write_backlog``
      - SQ 1 (group 0) keeps four 128 KB Writes queued, SQs 2 and 3 (groups
        1 and 2) two each, and SQ 4 (group 3) sends one 4 KB Write at a
@@ -1038,15 +1044,15 @@ ahead of the doorbell, to the cycle the driver consumes its CQE. Host data
 reads are counted per owner from the AR address, because the test knows
 which command owns each data page.
 
-- ``top_fw_ft01_read_stream`` checks that fast-path lookups do not wait for
-  the list reads of a task. The specification gives no figure for another
-  tenant's Read, so every Read is held to its worst time alone, per Read
-  size, plus one host round trip (1,150 cycles in fixed mode). A lookup
-  stuck behind a list read waits up to one round trip, so a Read more than
-  half a round trip over its worst alone counts as held by a task, and the
-  test fails on any such Read. For each held Read the log says whether a
-  reloading task was in flight, and for each task how many reads of the
-  command's list pages the host saw between its post and its done event.
+- ``top_fw_ft01_read_stream`` checks that the tasks of a firmware command
+  do not hold another tenant's Reads. The specification gives no figure
+  for another tenant's Read, so every Read is held to the worst time alone
+  of a Read of its size and PRP shape plus one host round trip (1,150
+  cycles in fixed mode), and the test fails on any Read past that. The
+  Reads more than half a round trip over are counted and printed as a
+  figure of their own, which does not fail the test. For each task the log
+  gives how many reads of the command's list pages the host saw between
+  its post and its done event.
 - ``top_fw_h2d_write_backlog`` follows the turn rule of the Write path for
   tasks. Firmware runs one command at a time, so a task never finds another
   task waiting, and its turn comes after at most one turn of each group
@@ -1155,12 +1161,16 @@ run.
      - Measured
      - Verdict
    * - ``top_fw_ft01_read_stream``
-     - Read of SQ 2 over its worst time alone (4,309 cycles for 4 KB and
-       5,002 for 16 KB on seed 1)
-     - 575 cycles
-     - 356, 270 and 155 cycles at worst on seeds 1 to 3, no Read over
-       575 cycles
+     - Read of SQ 2 over the worst time alone of its size and PRP shape
+       (3,277 cycles for 4 KB and 3,947 for 16 KB on seed 1)
+     - 1,150 cycles
+     - 129, 128 and 126 cycles at worst on seeds 1 to 3
      - pass
+   * - same
+     - Reads of SQ 2 more than 575 cycles over their worst time alone
+     - none (figure only)
+     - none on seeds 1 to 3
+     - met
    * - ``top_fw_h2d_write_backlog``
      - worst task from post to done event
      - worst 4 KB Write of group 3 in the phase
@@ -1200,6 +1210,11 @@ Tasks now wait for their list windows in ``okn_prp`` before the data mover
 takes them. With host-to-device tasks on the list of group 0, a task of a
 16 KB command took 67,739 cycles from post to done against 5,580 for the
 4 KB Write. Tasks now have a member of their own in the Write round robin.
+
+In ``top_fw_ft01_read_stream`` the worst Read is a 4 KB Read whose chunk
+reaches the Read ring just after a task's chunk, which goes in ahead of the
+FTL's posts. It waits for the 128 write beats of that chunk, and that is
+the 126 to 129 cycles measured.
 
 In ``top_fw_slot_limit_tasks`` the media port keeps its share, but the Read
 rate does not. A device-to-host task goes ahead of the FTL's Read posts

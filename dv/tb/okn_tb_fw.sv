@@ -136,6 +136,7 @@ module okn_tb_fw
   int task_gap_max = 0;
   int back_step = 0;  // chunks a command takes last, so one task goes back in its list
   bit keep_slot = 1'b0;  // one slot and one fill for the whole command
+  bit slot_pair = 1'b0;  // with keep_slot, two slots filled alike and used in turn
   int check_rows = 64;  // rows of a host-to-device slot read back after each task
   bit post_cache = 1'b0;  // TASK_XFER and TASK_LEN written only when they change
   bit queue_admin_on = 1'b0;  // Create and Delete I/O SQ and CQ served through Q_CMD
@@ -154,6 +155,7 @@ module okn_tb_fw
     int power_epoch;
     int back_step;
     bit keep_slot;
+    bit slot_pair;
   } data_job_t;
 
   typedef struct {
@@ -599,6 +601,7 @@ module okn_tb_fw
     job.power_epoch = power_epoch;
     job.back_step = back_step;
     job.keep_slot = keep_slot;
+    job.slot_pair = keep_slot && slot_pair;
     data_jobs.push_back(job);
   endfunction
 
@@ -894,6 +897,8 @@ module okn_tb_fw
 
   task automatic run_job(input int index, input data_job_t job);
     int slot;
+    int spare;
+    int swap_slot;
     int result;
     int length;
     int offset;
@@ -901,13 +906,29 @@ module okn_tb_fw
     int order[$];
     bit ok;
     bit filled;
+    bit spare_filled;
+    bit swap_filled;
     logic [14:0] status;
     pending_t entry;
     status = '0;
     slot = -1;
+    spare = -1;
     filled = 1'b0;
+    spare_filled = 1'b0;
     previous = -1;
     job_order(job, order);
+
+    // the second slot of a pair is taken and filled before the first task
+    if (job.slot_pair) begin
+      slot_take(job, spare, ok);
+      if (!ok) return;
+      if (job.to_host) begin
+        fill_slot(index, job, spare, 0, job.xfer < PAGE_BYTES ? job.xfer : PAGE_BYTES, ok);
+        if (!ok) return;
+      end
+      spare_filled = 1'b1;
+    end
+
     foreach (order[i]) begin
       offset = order[i] * PAGE_BYTES;
       length = job.xfer - offset < PAGE_BYTES ? job.xfer - offset : PAGE_BYTES;
@@ -941,6 +962,15 @@ module okn_tb_fw
       if (!job.keep_slot || result != TASK_RESULT_DONE || i == order.size() - 1) begin
         slot_free(slot, job.epoch);
         slot = -1;
+        if (spare >= 0) slot_free(spare, job.epoch);
+        spare = -1;
+      end else if (job.slot_pair) begin
+        swap_slot = slot;
+        swap_filled = filled;
+        slot = spare;
+        filled = spare_filled;
+        spare = swap_slot;
+        spare_filled = swap_filled;
       end
       if (result != TASK_RESULT_DONE) begin
         tasks_failed++;
