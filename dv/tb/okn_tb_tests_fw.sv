@@ -530,9 +530,8 @@ task automatic fw_wait_timed(input int timeout);
 endtask
 
 // FT-01: ANOTHER TENANT'S READS BESIDE A GET LOG PAGE SERVED AS TASKS
-// The specification gives no figure for another tenant's Read, so every Read is held to the worst
-// time alone of a Read of its size and PRP shape plus one host round trip. The Reads more than half
-// a round trip over are counted and printed, and do not fail the test.
+// Every Read is compared with the worst time alone of a Read of its size and PRP shape. None may
+// be held one host round trip past it, and none half of one.
 localparam int FT01_HOST_LATENCY = 1150;
 localparam int FT01_B_LATENCY = 40;
 localparam int FT01_READ_GAP = 800;
@@ -687,6 +686,8 @@ task automatic test_fw_ft01_read_stream();
   end
   measure("fw_ft01_read_worst_over_alone", real'(worst_extra), "cycles", real'(FT01_HOST_LATENCY),
           1'b1);
+  check(held == 0, $sformatf(
+        "%0d Reads held more than half a host round trip over their worst alone", held));
   u_fw.keep_slot = 1'b0;
   u_fw.slot_pair = 1'b0;
   u_fw.task_gap_min = 0;
