@@ -196,6 +196,7 @@ module okn_dm_write_post
       if (cpl_hold_valid[i] && (cpl_hold_tag[i] == rec_tag_q[pick_slot_s1])) pick_hold = 1'b1;
     end
   end
+
   assign retire_fire = retire_free || retire_post;
   assign retire_slot = pick_slot_s1;
   assign free_valid  = pick_s1 && pick_cancel && !(pick_final && done_busy);
