@@ -289,14 +289,17 @@ done of a Write follows the handshake of its final post.
 The cancel bit is set three cycles after ``okn_cpl`` takes the FTL's
 completion (F), so the post pick also watches the completion itself. The
 top registers the tag of every FTL completion handshake for two cycles, and
-the pick holds a record whose tag matches the completion at the port in F
-or a registered one in F+1 and F+2. A held record neither posts nor frees,
-and the records behind it wait. From F+3 the cancel bit turns it into a
-free. Any completion holds the pick, whatever its status, because a
-compliant FTL completes a Write with success only after taking its last
-post, and the status test would lengthen the path from the port. The hold
-lasts three cycles at most, and a completion that waits for its ready holds
-nothing.
+the pick holds a record whose tag matches the completion offered at the
+port or a registered one in F+1 and F+2. A held record neither posts nor
+frees, and the records behind it wait. From F+3 the cancel bit turns it
+into a free.
+
+Two choices keep the path from the port short. The port term uses
+``ftl_nvme_cpl_valid`` without the ready, so ``okn_cpl`` is not on it, and a
+completion that waits for its ready holds the pick while it waits. Any
+completion holds the pick, whatever its status, because a compliant FTL
+completes a Write with success only after taking its last post. Once a
+completion is taken, the hold lasts three cycles at most.
 
 PRP lists
 ---------
@@ -971,6 +974,14 @@ Counters at the ports check that every case was reached in its cycle.
 The ``error_order`` scenario forces two error reports of one Write onto the
 report nets in consecutive cycles and checks that the first decides the
 status.
+The ``cpl_after_post`` scenario runs 24 Writes of six chunks. The FTL
+completes each with an error 0 to 2 cycles after it takes the post of
+chunk k (k = 1 to 4), and the cancel follows two cycles after the
+completion handshake, as ``okn_cpl`` sends it. Any post of that tag newly
+offered after the handshake fails the test. In half of the Writes the post
+ready drops right after chunk k, so that the next post waits through the
+completion, and the test requires that at least one such post is then
+taken.
 For the Write stream the FTL releases slots without reading them, and the
 host returns reads oldest first.
 

@@ -933,3 +933,47 @@ be created. The points below were reported.
        that firmware learns of it from the reset event.
      - ctrl_fsm unit test (commands while disabled are neither broadcast
        nor refused)
+
+Write posts after an FTL error completion
+-----------------------------------------
+
+The Write post pick read only the cancel bit, which lands three cycles
+after ``okn_cpl`` takes the FTL's completion, so a chunk picked in those
+cycles was posted after an error completion. The pick now also holds a
+record whose tag is at the FTL completion port or was taken there in the
+two cycles before (``doc/data_path.rst``, Write direction). The change was
+reviewed before its RTL was written. The reviewer worked the cancel's trip
+against the RTL, a pick on the next chunk in the completion cycle and one
+cycle later, a post waiting through the completion, a final post racing
+the cancel, turns started during the trip, back-to-back completions of two
+tags, a success completion, both resets and tag reuse, and found no post
+after the completion. The points below were reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - WP-01
+     - The port term of the hold used ``nvme_ftl_cpl_ready``, so a path
+       ran from the occupancy compare of ``okn_cpl`` through the tag
+       compare into ``retire_post`` and the record flops of the data
+       mover. Each unit layout times it only against its own port budget.
+     - low
+     - The port term uses ``ftl_nvme_cpl_valid`` alone and only the
+       registered terms use the handshake. A completion that waits for its
+       ready also holds the pick.
+     - data_mover unit test (cpl_after_post)
+   * - WP-02
+     - The proposed checker, no post newly offered for a tag completed in
+       an earlier cycle, fails on the first Write that reuses a completed
+       tag unless its state is cleared at the tag's next command.
+     - low
+     - ``a_no_wr_post_after_cpl`` looks back three cycles only, and after
+       that tests the cancel bit, which dispatch clears.
+     - ``a_no_wr_post_after_cpl`` in the data mover unit and top-level
+       runs

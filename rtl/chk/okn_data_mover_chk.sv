@@ -70,6 +70,9 @@ module okn_data_mover_chk
     input logic                                          cancel_accept,
     input cmd_tag_t                                      cpl_dm_cancel,
     input logic                                          cpl_dm_cancel_valid,
+    input logic                                          ftl_nvme_cpl_valid,
+    input logic                                          nvme_ftl_cpl_ready,
+    input cmd_tag_t                                      ftl_nvme_cpl_tag,
     input logic          [            NUM_GROUPS:0]      sched_busy_q,
     input logic                                          sched_pop_fire,
     input logic          [$clog2(NUM_GROUPS+1)-1:0]      sched_pop_member,
@@ -218,6 +221,42 @@ module okn_data_mover_chk
       !tag_cancel_q[rd_post_tag[TAG_IDX_W-1:0]] &&
       !(cancel_accept && (cpl_dm_cancel == rd_post_tag)));
 
+  // No Write post is newly offered after the FTL completion of its tag. A post already waiting
+  // when the completion is taken may still go. Later cycles are covered by the cancel bit.
+  logic                           wr_post_waiting_q;
+  logic     [CPL_CANCEL_LEAD-1:0] cpl_taken_valid_q;
+  cmd_tag_t [CPL_CANCEL_LEAD-1:0] cpl_taken_tag_q;
+  logic                           wr_post_after_cpl;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_post_waiting_q <= 1'b0;
+      cpl_taken_valid_q <= '0;
+    end else begin
+      wr_post_waiting_q <= nvme_ftl_wr_post_valid && !ftl_nvme_wr_post_ready;
+      cpl_taken_valid_q <= {
+        cpl_taken_valid_q[CPL_CANCEL_LEAD-2:0], ftl_nvme_cpl_valid && nvme_ftl_cpl_ready
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cpl_taken_tag_q <= {cpl_taken_tag_q[CPL_CANCEL_LEAD-2:0], ftl_nvme_cpl_tag};
+  end
+
+  always_comb begin
+    wr_post_after_cpl = tag_cancel_q[nvme_ftl_wr_post.tag[TAG_IDX_W-1:0]];
+    for (int i = 0; i < CPL_CANCEL_LEAD; i++) begin
+      if (cpl_taken_valid_q[i] && (cpl_taken_tag_q[i] == nvme_ftl_wr_post.tag)) begin
+        wr_post_after_cpl = 1'b1;
+      end
+    end
+  end
+
+  a_no_wr_post_after_cpl :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      nvme_ftl_wr_post_valid && !wr_post_waiting_q |-> !wr_post_after_cpl);
+
   // WRITE TURNS IN ROUND ROBIN ORDER
   // The groups and then the firmware task list take turns. The expected member is searched from
   // the member after the last one served, as a plain loop.
@@ -323,6 +362,9 @@ bind okn_data_mover okn_data_mover_chk #(
     .cancel_accept         (cancel_accept),
     .cpl_dm_cancel_valid   (cpl_dm_cancel_valid),
     .cpl_dm_cancel         (cpl_dm_cancel),
+    .ftl_nvme_cpl_valid    (ftl_nvme_cpl_valid),
+    .nvme_ftl_cpl_ready    (nvme_ftl_cpl_ready),
+    .ftl_nvme_cpl_tag      (ftl_nvme_cpl_tag),
     .sched_busy_q          (u_to_dev.u_sched.busy_q),
     .sched_pop_fire        (u_to_dev.u_sched.pop_fire),
     .sched_pop_member      (u_to_dev.u_sched.pick_q),

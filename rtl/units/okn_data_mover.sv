@@ -27,6 +27,9 @@ module okn_data_mover
 
     input logic     cpl_dm_cancel_valid,
     input cmd_tag_t cpl_dm_cancel,
+    input logic     ftl_nvme_cpl_valid,
+    input logic     nvme_ftl_cpl_ready,
+    input cmd_tag_t ftl_nvme_cpl_tag,
 
     output logic     dm_prp_req_valid,
     input  logic     prp_dm_req_ready,
@@ -253,6 +256,43 @@ module okn_data_mover
       end
     end
   end
+
+  // FTL COMPLETIONS AHEAD OF THEIR CANCEL
+  // The cancel bit lands CPL_CANCEL_LEAD cycles after okn_cpl takes an FTL completion, so the
+  // Write post pick also holds a record whose tag is at the completion port or was taken there
+  // since. The ready is left out of the port term to keep okn_cpl off the path, so a completion
+  // that waits for it holds the pick too.
+  logic                           cpl_taken;
+  logic     [CPL_CANCEL_LEAD-1:0] cpl_hold_valid;  // port, then one and two cycles after
+  cmd_tag_t [CPL_CANCEL_LEAD-1:0] cpl_hold_tag;
+  logic     [CPL_CANCEL_LEAD-1:1] cpl_taken_valid_q;
+  cmd_tag_t [CPL_CANCEL_LEAD-1:1] cpl_taken_tag_q;
+
+  assign cpl_taken = ftl_nvme_cpl_valid && nvme_ftl_cpl_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_taken_valid_q <= '0;
+    end else if (ctrl_all_clear) begin
+      cpl_taken_valid_q <= '0;
+    end else begin
+      if (cpl_taken || cpl_taken_valid_q[1]) cpl_taken_valid_q[1] <= cpl_taken;
+      for (int i = 2; i < CPL_CANCEL_LEAD; i++) begin
+        if (cpl_taken_valid_q[i-1] || cpl_taken_valid_q[i]) begin
+          cpl_taken_valid_q[i] <= cpl_taken_valid_q[i-1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 1; i < CPL_CANCEL_LEAD; i++) begin
+      if (cpl_hold_valid[i-1]) cpl_taken_tag_q[i] <= cpl_hold_tag[i-1];
+    end
+  end
+
+  assign cpl_hold_valid = {cpl_taken_valid_q, ftl_nvme_cpl_valid};
+  assign cpl_hold_tag   = {cpl_taken_tag_q, ftl_nvme_cpl_tag};
 
   // PRP PORT
   // Each side keeps at most two lookups open and takes every response, so the response channel
@@ -548,6 +588,8 @@ module okn_data_mover
       .parse_dm_write        (parse_dm_write),
       .tag_cancel            (tag_cancel_q),
       .tag_err_any           (tag_err_any),
+      .cpl_hold_valid        (cpl_hold_valid),
+      .cpl_hold_tag          (cpl_hold_tag),
       .dev_err_prp_valid     (dev_err_prp_valid),
       .dev_err_prp_tag       (dev_err_prp_tag),
       .dev_err_prp_offs      (dev_err_prp_offs),

@@ -11,6 +11,10 @@ module okn_dm_write_post
     input logic [NUM_CMD_TAGS-1:0] tag_cancel,
     input logic [NUM_CMD_TAGS-1:0] tag_err_any,
 
+    // FTL completions whose cancel has not landed yet
+    input logic     [CPL_CANCEL_LEAD-1:0] cpl_hold_valid,
+    input cmd_tag_t [CPL_CANCEL_LEAD-1:0] cpl_hold_tag,
+
     // a chunk takes its slot
     input logic         create_valid,
     input slot_t        create_slot,
@@ -160,6 +164,7 @@ module okn_dm_write_post
   logic         done_q;
   cmd_tag_t     done_tag_q;
   logic         pick_cancel;
+  logic         pick_hold;
   logic         retire_post;
   logic         done_busy;
   logic         retire_free;
@@ -181,12 +186,21 @@ module okn_dm_write_post
   assign pick_cancel = tag_cancel[rec_tag_q[pick_slot_s1][TAG_IDX_W-1:0]];
   assign pick_final = rec_final_q[pick_slot_s1];
   assign retire_free = pick_s1 && pick_cancel && free_ready && !(pick_final && done_busy);
-  assign retire_post = pick_s1 && !pick_cancel && (!post_valid_q || post_fire) &&
+  assign retire_post = pick_s1 && !pick_cancel && !pick_hold && (!post_valid_q || post_fire) &&
       !(pick_final && done_busy);
+
+  // A record whose tag the FTL has just completed waits until the cancel bit decides it.
+  always_comb begin
+    pick_hold = 1'b0;
+    for (int i = 0; i < CPL_CANCEL_LEAD; i++) begin
+      if (cpl_hold_valid[i] && (cpl_hold_tag[i] == rec_tag_q[pick_slot_s1])) pick_hold = 1'b1;
+    end
+  end
+
   assign retire_fire = retire_free || retire_post;
   assign retire_slot = pick_slot_s1;
-  assign free_valid = pick_s1 && pick_cancel && !(pick_final && done_busy);
-  assign free_slot = pick_slot_s1;
+  assign free_valid  = pick_s1 && pick_cancel && !(pick_final && done_busy);
+  assign free_slot   = pick_slot_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

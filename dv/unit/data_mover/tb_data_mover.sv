@@ -49,6 +49,9 @@ module tb_data_mover;
   ftl_wr_post_t nvme_ftl_wr_post;
   logic cpl_dm_cancel_valid = 1'b0;
   cmd_tag_t cpl_dm_cancel = '0;
+  logic ftl_nvme_cpl_valid = 1'b0;
+  logic nvme_ftl_cpl_ready = 1'b1;
+  cmd_tag_t ftl_nvme_cpl_tag = '0;
   logic dm_prp_req_valid;
   logic prp_dm_req_ready = 1'b0;
   prp_req_t dm_prp_req;
@@ -132,6 +135,9 @@ module tb_data_mover;
       .nvme_ftl_wr_post      (nvme_ftl_wr_post),
       .cpl_dm_cancel_valid   (cpl_dm_cancel_valid),
       .cpl_dm_cancel         (cpl_dm_cancel),
+      .ftl_nvme_cpl_valid    (ftl_nvme_cpl_valid),
+      .nvme_ftl_cpl_ready    (nvme_ftl_cpl_ready),
+      .ftl_nvme_cpl_tag      (ftl_nvme_cpl_tag),
       .dm_prp_req_valid      (dm_prp_req_valid),
       .prp_dm_req_ready      (prp_dm_req_ready),
       .dm_prp_req            (dm_prp_req),
@@ -716,7 +722,14 @@ module tb_data_mover;
   int unsigned posted_chunks_total = 0;
   longint unsigned last_post_cycle = 0;
 
-  always @(negedge clk) ftl_nvme_wr_post_ready <= $urandom_range(1, 100) <= wr_post_ready_pct;
+  bit wr_post_hold = 1'b0;  // keep the post ready low while chunks pile up
+  bit post_waiting = 1'b0;  // the post was offered and not taken in the cycle before
+
+  always @(negedge clk) begin
+    ftl_nvme_wr_post_ready <= !wr_post_hold && ($urandom_range(1, 100) <= wr_post_ready_pct);
+  end
+
+  always @(posedge clk) post_waiting <= rst_n && nvme_ftl_wr_post_valid && !ftl_nvme_wr_post_ready;
 
   always @(posedge clk) begin
     if (rst_n && nvme_ftl_wr_post_valid && ftl_nvme_wr_post_ready) begin
@@ -744,7 +757,7 @@ module tb_data_mover;
         if (cmds[tag].posted_error && !nvme_ftl_wr_post.error)
           fail("chunk after an error posted without it");
         if (cmds[tag].done) fail("post after done");
-        if (cmds[tag].cancelled)
+        if (cmds[tag].cancelled && !post_waiting)
           fail($sformatf("tag %0d chunk %0d posted after its cancel", tag, nvme_ftl_wr_post.chunk));
         cmds[tag].chunks_posted++;
         if (nvme_ftl_wr_post.error) cmds[tag].posted_error = 1'b1;
@@ -1393,6 +1406,107 @@ module tb_data_mover;
     for (int i = 0; i < 16; i++) dispatch(spec_of(1'b0, 8192, 12'h100, i % 4));
     wait_all_done(300000);
     check_and_retire("sixteen_unaligned_writes");
+  endtask
+
+  // FTL ERROR COMPLETION RIGHT BEHIND A WRITE POST
+  // The FTL completes a six-chunk Write with an error 0 to 2 cycles after it takes the post of
+  // chunk k, and the cancel follows two cycles after the handshake, as okn_cpl sends it. No post
+  // of the tag may be offered after the handshake cycle. A post that was already waiting in that
+  // cycle may still be taken.
+  int cpl_err_tag = -1;
+  int cpl_err_chunk = 0;
+  int unsigned cpl_err_delay = 0;
+  bit cpl_err_post_waits = 1'b0;
+  longint unsigned cpl_err_cycle = 0;
+  bit cpl_err_sent = 1'b0;
+  int unsigned posts_held_over = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && nvme_ftl_wr_post_valid && (int'(nvme_ftl_wr_post.tag) == cpl_err_tag) &&
+        cpl_err_sent && (cycle > cpl_err_cycle)) begin
+      if (!post_waiting) begin
+        fail($sformatf(
+             "tag %0d chunk %0d offered %0d cycles after its error completion",
+             cpl_err_tag,
+             nvme_ftl_wr_post.chunk,
+             cycle - cpl_err_cycle
+             ));
+      end else if (ftl_nvme_wr_post_ready) begin
+        posts_held_over++;
+      end
+    end
+  end
+
+  // The post of chunk k is seen at the falling edge before the FTL takes it, so a delay of 0
+  // puts both handshakes in one cycle.
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n && cpl_err_tag >= 0 && !cpl_err_sent && !wr_post_hold && nvme_ftl_wr_post_valid &&
+          (int'(nvme_ftl_wr_post.tag) == cpl_err_tag) &&
+          (int'(nvme_ftl_wr_post.chunk) == cpl_err_chunk)) begin
+        if (cpl_err_post_waits) begin
+          fork
+            begin
+              @(posedge clk);
+              wr_post_ready_pct = 0;
+              repeat (5) @(negedge clk);
+              wr_post_ready_pct = 100;
+            end
+          join_none
+        end
+        repeat (cpl_err_delay) @(negedge clk);
+        ftl_nvme_cpl_valid = 1'b1;
+        ftl_nvme_cpl_tag   = cmd_tag_t'(cpl_err_tag);
+        do @(posedge clk); while (!nvme_ftl_cpl_ready);
+        cpl_err_cycle = cycle;
+        cpl_err_sent  = 1'b1;
+        @(negedge clk);
+        ftl_nvme_cpl_valid = 1'b0;
+        @(negedge clk);
+        cmds[cpl_err_tag].cancelled = 1'b1;
+        cpl_dm_cancel_valid = 1'b1;
+        cpl_dm_cancel = cmd_tag_t'(cpl_err_tag);
+        @(negedge clk);
+        cpl_dm_cancel_valid = 1'b0;
+      end
+    end
+  end
+
+  task automatic scenario_cpl_after_post();
+    cmd_spec_t s;
+    int unsigned rounds = 0;
+    read_latency_min  = 20;
+    read_latency_max  = 40;
+    wr_post_ready_pct = 100;
+    for (int k = 1; k <= 4; k++) begin
+      for (int unsigned d = 0; d <= 2; d++) begin
+        for (int waits = 0; waits < 2; waits++) begin
+          s = spec_of(1'b0, 24576, (waits == 0) ? 12'h000 : 12'h100, k);
+          cpl_err_chunk = k;
+          cpl_err_delay = d;
+          cpl_err_post_waits = waits == 1;
+          cpl_err_sent = 1'b0;
+          wr_post_hold = 1'b1;
+          cpl_err_tag = s.tag;
+          dispatch(s);
+          repeat (1500) @(posedge clk);
+          @(negedge clk);
+          wr_post_hold = 1'b0;
+          wait_all_done(100000);
+          if (!cpl_err_sent) fail($sformatf("no error completion after chunk %0d", k));
+          cpl_err_tag = -1;
+          check_and_retire("cpl_after_post");
+          rounds++;
+        end
+      end
+    end
+    $display("cpl_after_post: %0d Writes, %0d posts taken after they waited through the completion",
+             rounds, posts_held_over);
+    if (posts_held_over == 0) fail("cpl_after_post: no post waited through its completion");
+    read_latency_min  = 20;
+    read_latency_max  = 300;
+    wr_post_ready_pct = 70;
   endtask
 
   // Tenant 1 queues eight 256 KB Writes, then tenant 2 sends one 4 KB Write. Its chunk must
@@ -2069,6 +2183,7 @@ module tb_data_mover;
     if (only == "" || only == "task_turns") scenario_task_turns();
     if (only == "" || only == "dispatch_next") scenario_dispatch_next();
     if (only == "" || only == "error_order") scenario_error_order();
+    if (only == "" || only == "cpl_after_post") scenario_cpl_after_post();
     if (only == "wstream") scenario_throughput(1'b0, 12'h140);
     if (only == "" || only == "throughput") begin
       scenario_throughput(1'b1, 12'h000);
