@@ -631,8 +631,13 @@ Device to host
   slot, bytes}. From the next cycle it is offered to the Read ring ahead of
   ``ftl_nvme_rd_post``, which is held not ready while it waits. The planner
   reads the context in D+2 at the earliest, a cycle after the dispatch
-  register wrote it, so no bypass is needed. The beat generator frees the slot as usual, and the
-  pool ignores the free because firmware owns the slot.
+  register wrote it, so no bypass is needed. The planner also reads the
+  tag's task bit, and the beat generator never returns a task's slot.
+  Firmware frees the slot after the done event, and the done of a chunk
+  that is dropped for a PRP error leaves when its descriptor does, while
+  the drop job may still wait behind write jobs of other commands. A
+  return from the data path would then reach the pool after firmware's
+  free.
 
 Host to device
   The dispatch register loads a one-entry enqueue register with the tag in
@@ -982,6 +987,11 @@ offered after the handshake fails the test. In half of the Writes the post
 ready drops right after chunk k, so that the next post waits through the
 completion, and the test requires that at least one such post is then
 taken.
+The ``task_drop_free`` scenario holds W back behind three 512-byte writes
+of a Read and posts a device-to-host task whose PRP lookup fails. Its done
+arrives while the drop job still waits behind the write jobs, firmware
+frees the slot at once, and the bound checker of the buffer fails on any
+later return of that slot.
 For the Write stream the FTL releases slots without reading them, and the
 host returns reads oldest first.
 

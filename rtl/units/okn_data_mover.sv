@@ -533,6 +533,7 @@ module okn_data_mover
       .parse_all_xfer        (dispatch_q),
       .tag_cancel            (tag_cancel_q),
       .tag_err_any           (tag_err_any),
+      .tag_task              (tag_task_q),
       .host_err_valid        (host_err_valid),
       .host_err_tag          (host_err_tag),
       .host_err_offs         (host_err_offs),

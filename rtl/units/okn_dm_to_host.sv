@@ -14,6 +14,7 @@ module okn_dm_to_host
 
     input  logic     [NUM_CMD_TAGS-1:0] tag_cancel,
     input  logic     [NUM_CMD_TAGS-1:0] tag_err_any,
+    input  logic     [NUM_CMD_TAGS-1:0] tag_task,
     output logic                        host_err_valid,
     output cmd_tag_t                    host_err_tag,
     output logic                        host_err_offs,
@@ -82,6 +83,7 @@ module okn_dm_to_host
     logic                  drop;
     logic                  last_of_chunk;
     logic                  last_of_xfer;
+    logic                  fw_slot;        // firmware frees the slot itself
     cmd_tag_t              tag;
     slot_t                 slot;
     logic [AXI_ADDR_W-1:0] addr;
@@ -199,6 +201,7 @@ module okn_dm_to_host
   logic               plan_last_xfer_q;
   logic               plan_two_pages_q;
   logic               plan_drop_q;
+  logic               plan_fw_slot_q;
   logic         [1:0] plan_prp_sent_q;
   logic         [1:0] plan_prp_recv_q;
   page_num_t          plan_page_q                                                      [2];
@@ -252,6 +255,7 @@ module okn_dm_to_host
     desc_in.tag = plan_chunk_q.tag;
     desc_in.slot = plan_chunk_q.slot;
     desc_in.last_of_xfer = plan_last_xfer_q;
+    desc_in.fw_slot = plan_fw_slot_q;
     desc_in.awid = plan_ctx_q.awid;
     if (plan_drop_q) begin
       desc_in.drop = 1'b1;
@@ -340,6 +344,7 @@ module okn_dm_to_host
       plan_last_xfer_q <= {chunk_end, 12'd0} >= (CHUNK_W + 13)'(plan_ctx_q.length);
       plan_two_pages_q <= chunk_fit > cursor_t'(PAGE_BYTES);
       plan_drop_q <= plan_drop_next;
+      plan_fw_slot_q <= tag_task[plan_chunk_q.tag[TAG_IDX_W-1:0]];
       plan_addr_q <= cursor_t'(plan_ctx_q.offset);
       plan_cursor_q <= '0;
       plan_left_q <= cursor_t'(plan_chunk_q.bytes);
@@ -432,7 +437,7 @@ module okn_dm_to_host
 
   always_comb begin
     job_in.drop = desc_head.drop;
-    job_in.free_after = desc_head.last_of_chunk;
+    job_in.free_after = desc_head.last_of_chunk && !desc_head.fw_slot;
     job_in.slot = desc_head.slot;
     job_in.beats = desc_head.beats;
     job_in.window_dword = desc_head.window_dword;
@@ -513,7 +518,7 @@ module okn_dm_to_host
   logic                            window_req;
   logic                            window_last;
   logic                            free_pending_q;
-  logic                            drop_free;
+  logic                            drop_pop;
   logic                            return_free;
   slot_t                           return_slot;
   window_meta_t                    meta_in;
@@ -522,7 +527,7 @@ module okn_dm_to_host
   assign window_last = (job_beat_q + BEATS_W'(2)) > job_head.beats;
 
   // A dropped chunk frees its slot in a cycle the return path leaves alone.
-  assign drop_free = job_valid && job_head.drop && !(buf_rdata_valid && return_free) &&
+  assign drop_pop = job_valid && job_head.drop && !(buf_rdata_valid && return_free) &&
       (!free_pending_q || free_ready);
   assign buf_req_valid = job_valid && !job_head.drop && (window_credit_q != '0);
   assign buf_req.write = 1'b0;
@@ -532,7 +537,7 @@ module okn_dm_to_host
   assign buf_req.dword_en = '1;
   assign buf_req.data = '0;
   assign window_req = buf_req_valid && buf_req_ready;
-  assign job_pop = (window_req && window_last) || drop_free;
+  assign job_pop = (window_req && window_last) || drop_pop;
 
   function automatic logic [AXI_STRB_W-1:0] beat_strb(
       input logic [BEATS_W-1:0] beat, input logic [BEATS_W-1:0] last_beat,
@@ -630,7 +635,8 @@ module okn_dm_to_host
 
   // SLOT RETURN
   // The slot goes back once the read of its last window has returned, so a media write into
-  // the reused slot can never pass that read.
+  // the reused slot can never pass that read. A task's slot is never returned here, because the
+  // done of a dropped task chunk leaves before its job and firmware may free the slot first.
   okn_fifo #(
       .WIDTH(1 + SLOT_W),
       .DEPTH(4)
@@ -650,7 +656,7 @@ module okn_dm_to_host
   logic  free_take;
   slot_t free_take_slot;
 
-  assign free_take = (buf_rdata_valid && return_free) || drop_free;
+  assign free_take = (buf_rdata_valid && return_free) || (drop_pop && job_head.free_after);
   assign free_take_slot = (buf_rdata_valid && return_free) ? return_slot : job_head.slot;
 
   slot_t free_slot_q;

@@ -109,8 +109,8 @@ module okn_stage_pool
   assign release_fire = ftl_nvme_release_valid;
 
   // FREE VECTOR AND OWNERS
-  // A firmware slot goes back only through firmware's own free. The data mover frees a task's
-  // slot like any drained slot, and that free is ignored.
+  // A firmware slot goes back only through firmware's own free, and a return of one from the FTL
+  // or the data path is ignored.
   logic [NUM_SLOTS-1:0] take_mask;
   logic [NUM_SLOTS-1:0] return_mask;
   logic [NUM_SLOTS-1:0] free_next;

@@ -642,9 +642,12 @@ module tb_data_mover;
     end
   end
 
+  bit beat_hold = 1'b0;  // hold W back so that write jobs queue up
+
   always @(negedge clk) begin
-    wr_dm_req_ready  <= !ctrl_all_quiesce && ($urandom_range(1, 100) <= wr_ready_pct);
-    wr_dm_beat_ready <= (writes.size() != 0) && ($urandom_range(1, 100) <= wr_ready_pct);
+    wr_dm_req_ready <= !ctrl_all_quiesce && ($urandom_range(1, 100) <= wr_ready_pct);
+    wr_dm_beat_ready <= !beat_hold && (writes.size() != 0) &&
+        ($urandom_range(1, 100) <= wr_ready_pct);
   end
 
   // FTL MEDIA PORT
@@ -1406,6 +1409,48 @@ module tb_data_mover;
     for (int i = 0; i < 16; i++) dispatch(spec_of(1'b0, 8192, 12'h100, i % 4));
     wait_all_done(300000);
     check_and_retire("sixteen_unaligned_writes");
+  endtask
+
+  // DROPPED TASK CHUNK BEHIND QUEUED WRITE JOBS
+  // A device-to-host task whose PRP lookup fails is dropped, and its done leaves while the
+  // write jobs of a Read ahead of it still wait for W. Firmware frees the slot as soon as it
+  // sees the done, so the data path must not return that slot later.
+  task automatic scenario_task_drop_free();
+    cmd_spec_t s;
+    int tag;
+    slot_t slot;
+    int unsigned jobs_ahead;
+    nvme_status_t expect_status;
+    mbx_buf_fw_limit = (SLOT_W + 1)'(4);
+    for (int round = 0; round < 4; round++) begin
+      tag = alloc_tag();
+      task_command(tag, 1'b1, 8192, 12'h040 * round);
+      fw_alloc(slot);
+      cmds[tag].prp_err_index = 0;
+      cmds[tag].prp_err_status = (round % 2 == 0) ? PRP_XFER_ERROR : PRP_INVALID_OFFS;
+      expect_status = STATUS_SUCCESS;
+      expect_status.sc = (round % 2 == 0) ? SC_DATA_XFER_ERROR : SC_INVALID_PRP_OFFSET;
+
+      // Three 512-byte writes leave one job entry for the dropped chunk.
+      beat_hold = 1'b1;
+      s = spec_of(1'b1, 1536, 12'h000);
+      dispatch(s);
+      while (writes.size() < 3) @(posedge clk);
+      post_task(tag, 0, 4096, slot);
+      while (!cmds[tag].done) @(posedge clk);
+      jobs_ahead = dut.u_to_host.job_count;
+      fw_free(slot);
+      repeat (20) @(posedge clk);
+      beat_hold = 1'b0;
+      wait_all_done(100000);
+      check_task(tag, expect_status, "task_drop_free");
+      retire_task_command(tag);
+      check_and_retire("task_drop_free");
+      $display("task_drop_free: round %0d, %0d write jobs queued at the task done", round,
+               jobs_ahead);
+      if (jobs_ahead < 2) fail("task_drop_free: the dropped task chunk did not queue behind jobs");
+    end
+    mbx_buf_fw_limit = '0;
   endtask
 
   // FTL ERROR COMPLETION RIGHT BEHIND A WRITE POST
@@ -2184,6 +2229,7 @@ module tb_data_mover;
     if (only == "" || only == "dispatch_next") scenario_dispatch_next();
     if (only == "" || only == "error_order") scenario_error_order();
     if (only == "" || only == "cpl_after_post") scenario_cpl_after_post();
+    if (only == "" || only == "task_drop_free") scenario_task_drop_free();
     if (only == "wstream") scenario_throughput(1'b0, 12'h140);
     if (only == "" || only == "throughput") begin
       scenario_throughput(1'b1, 12'h000);
