@@ -941,7 +941,7 @@ The Write post pick read only the cancel bit, which lands three cycles
 after ``okn_cpl`` takes the FTL's completion, so a chunk picked in those
 cycles was posted after an error completion. The pick now also holds a
 record whose tag is at the FTL completion port or was taken there in the
-two cycles before (``doc/data_path.rst``, Write direction). The change was
+two cycles before (Data path, Write direction). The change was
 reviewed before its RTL was written. The reviewer worked the cancel's trip
 against the RTL, a pick on the next chunk in the completion cycle and one
 cycle later, a post waiting through the completion, a final post racing

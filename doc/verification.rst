@@ -580,18 +580,13 @@ that firmware had taken again, and so start a task on a stale tag. Workers
 now check the epoch after taking the data lock, and a slot of an earlier
 epoch is not freed. The fixed version has not been run, and seeds 4 to 6
 of the first version were stopped unfinished. The fixed version passes
-seeds 1 and 2 on the RTL with the staging buffer request register, the
-queue arbitration tag change and the refusal of a CREATE of a busy SQ
-(``make -f dv/top/run.mk top_mix_stress`` and ``seed_2_mix_stress``).
-In the CI build, which adds line coverage and so runs the testbench
-processes in another order, seed 1 fails. In its third epoch, after a
-shutdown and a CC.EN clear, ``a_free_held`` of ``okn_stage_buf_chk`` fires
-(the data mover returns a staging slot that is already free), and then
-``a_wr_count`` four times, while every check of the testbench and the
-reference model passes. We have not found whether the design or the
-testbench makes the double return, and the test is listed in
-``dv/known_issues.txt``. Seeds 3 to 6 of the fixed version have not been
-run.
+seeds 1 and 2 (``make -f dv/top/run.mk top_mix_stress`` and
+``seed_2_mix_stress``), and seed 1 also in the CI build, which adds line
+coverage and so runs the testbench processes in another order. That build
+once met a device-to-host task dropped for a PRP error, whose slot the
+data mover returned after firmware had freed it. The data mover no longer
+returns a task's slot (Data path, Firmware data tasks). Seeds 3 to 6
+of the fixed version have not been run.
 
 Queue commands against admissions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
