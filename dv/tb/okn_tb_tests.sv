@@ -1042,6 +1042,92 @@ task automatic test_bandwidth(input string name, input logic [7:0] opcode);
   measure(name, aligned < shifted ? aligned : shifted, "bytes/cycle", 27.4, 1'b0);
 endtask
 
+// LIST TWO ENTRIES BEFORE ITS PAGE END
+localparam int LIST_END_COMMANDS = 10;
+
+bit list_end_watch;
+longint unsigned list_end_bytes;
+longint unsigned list_end_cycles[$];  // cycle of each 32-byte step of the data bytes
+int list_end_window_reads;
+int list_end_rereads;
+bit list_end_seen[string];
+
+function automatic int list_owner(longint unsigned page);
+  foreach (u_drv.cmd_list[i]) begin
+    if (u_drv.cmd_list[i] == page) return int'(i / 512);
+  end
+  return -1;
+endfunction
+
+// A list read is a re-read when the same command has read that window before.
+always @(posedge clk) begin
+  if (list_end_watch) begin
+    longint unsigned bytes;
+    bytes = u_mem.data_read_bytes + u_mem.data_write_bytes;
+    while (list_end_bytes + 32 <= bytes) begin
+      list_end_bytes += 32;
+      list_end_cycles.push_back(cycle);
+    end
+    if (dma_host_arvalid && host_dma_arready && dma_host_ar.id[7:6] == RD_SRC_PRP) begin
+      string window;
+      window = $sformatf("%0d %0h", list_owner(dma_host_ar.addr & ~64'hFFF), dma_host_ar.addr);
+      list_end_window_reads++;
+      if (list_end_seen.exists(window)) list_end_rereads++;
+      list_end_seen[window] = 1'b1;
+    end
+  end
+end
+
+task automatic list_end_run(input logic [7:0] opcode, output real rate);
+  int cid;
+  int from;
+  int to;
+  u_mem.clear_stats();
+  list_end_bytes = 0;
+  list_end_cycles.delete();
+  list_end_window_reads = 0;
+  list_end_rereads = 0;
+  list_end_seen.delete();
+  list_end_watch = 1'b1;
+  for (int i = 0; i < LIST_END_COMMANDS; i++) begin
+    u_drv.submit(.sqid(1), .opcode(opcode), .nsid(NS_SMALL), .slba(64'(i * 256)),
+                 .nlb(blocks_for(NS_SMALL, 131072)), .prp1_offset(32'h100), .list_pad(2),
+                 .ring(1'b0), .cid(cid));
+  end
+  u_drv.ring_sq(1);
+  end_idle(400000);
+  list_end_watch = 1'b0;
+  check(list_end_bytes == LIST_END_COMMANDS * 131072, $sformatf(
+        "moved %0d data bytes, expected %0d", list_end_bytes, LIST_END_COMMANDS * 131072));
+
+  // rate from 20% to 90% of the data
+  from = list_end_cycles.size() / 5;
+  to   = list_end_cycles.size() * 9 / 10;
+  rate = real'(32 * (to - from)) / real'(list_end_cycles[to-1] - list_end_cycles[from-1]);
+  $display("list page end opcode %0h: %0.2f bytes/cycle in cycles %0d to %0d", opcode, rate,
+           list_end_cycles[from-1], list_end_cycles[to-1]);
+  $display("list page end opcode %0h: %0d list window reads, %0d re-read", opcode,
+           list_end_window_reads, list_end_rereads);
+endtask
+
+task automatic test_bw_list_page_end();
+  real write_rate;
+  real read_rate;
+  u_mem.fixed_mode = 1'b1;
+  u_mem.fixed_latency = 1150;
+  u_ftl.lat_min = 2;
+  u_ftl.lat_max = 2;
+  u_ftl.cpl_lat_min = 1;
+  u_ftl.cpl_lat_max = 1;
+  u_ftl.release_lat = 0;
+  bring_up();
+  u_drv.create_io_queue(1, 64);
+  list_end_run(OPC_WRITE, write_rate);
+  list_end_run(OPC_READ, read_rate);
+  measure("bw_list_page_end_write", write_rate, "bytes/cycle", 27.4, 1'b0);
+  measure("bw_list_page_end_read", read_rate, "bytes/cycle", 27.4, 1'b0);
+endtask
+
 // TEST TABLE
 // Each test runs in its own process, which keeps every compiled process small.
 bit test_go;
@@ -1296,6 +1382,15 @@ initial begin
   if (test_name == "bw_write") begin
     test_known = 1'b1;
     test_bandwidth("bw_write", OPC_WRITE);
+    test_done = 1'b1;
+  end
+end
+
+initial begin
+  wait (test_go);
+  if (test_name == "bw_list_page_end") begin
+    test_known = 1'b1;
+    test_bw_list_page_end();
     test_done = 1'b1;
   end
 end

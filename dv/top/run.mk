@@ -14,7 +14,7 @@ TOP_TESTS := smoke_read read_write_flush prp2_two_page unaligned_prp1 chunk_in_b
 	parse_errors admin_forward many_queues tail_beyond_size queue_size_two_wrap \
 	cq_full_one_at_a_time data_read_tags axi_errors ftl_error_read reset_first_cycle \
 	reset_mid_traffic cc_en_toggle shutdown two_tenants msix_mask_coalesce lat_doorbell_idle \
-	lat_doorbell_urgent lat_parse lat_cpl lat_msix bw_read bw_write
+	lat_doorbell_urgent lat_parse lat_cpl lat_msix bw_read bw_write bw_list_page_end
 
 # Cases found by the protocol models, and cases of the design review
 TOP_TESTS_MODEL := admit_single_entry cq_room_consecutive_doorbells cq_room_shared_cq \

@@ -501,6 +501,42 @@ module tb_prp;
     check(max_wait <= 6, $sformatf("paced list stalled the data mover for %0d cycles", max_wait));
   endtask
 
+  // Ten 128 KB lists dispatched together, most starting two entries before their page end and
+  // one in the second-last window of its page. They then run one after another at the link
+  // pace, so every lookup must find a window fetched at dispatch or by the command's own hits.
+  task automatic queued_chain_lists();
+    localparam int unsigned COMMANDS = 10;
+    command_t c;
+    longint unsigned worst;
+    latency_min = 1150;
+    latency_max = 1150;
+    for (int k = 0; k < COMMANDS; k++) begin
+      build_command(c, cmd_tag_t'(920 + k), 64'h100, 131072, (k == 3) ? 498 : 510, -1, -1);
+      by_tag[c.tag] = c;
+      dispatch(c);
+    end
+    repeat (2500) @(negedge clk);
+
+    worst = 0;
+    for (int k = 0; k < COMMANDS; k++) begin
+      max_wait = 0;
+      c = by_tag[cmd_tag_t'(920 + k)];
+      for (int i = 0; i < c.npages; i++) begin
+        dm_prp_req_valid = 1'b1;
+        dm_prp_req.tag   = c.tag;
+        dm_prp_req.index = page_idx_t'(i);
+        wait_accept();
+        dm_prp_req_valid = 1'b0;
+        repeat (146) @(negedge clk);
+      end
+      while (expected_req.size() > 0) @(negedge clk);
+      if (max_wait > worst) worst = max_wait;
+    end
+    $display("MEASURE prp_queued_chain_max_wait cycles=%0d commands=%0d", worst, COMMANDS);
+    check(worst <= 6, $sformatf("a queued chained list stalled the data mover for %0d cycles",
+                                worst));
+  endtask
+
   // Back-to-back requests for entries of the two windows prefetched at dispatch are answered
   // one per cycle.
   task automatic cached_burst();
@@ -1012,6 +1048,7 @@ module tb_prp;
       ar_ready_pct  = 100;
       rsp_ready_pct = 100;
       paced_command();
+      queued_chain_lists();
     end else begin
       directed_commands();
       random_commands(40, 6);
