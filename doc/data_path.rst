@@ -304,6 +304,15 @@ up. With sixteen 128 KB commands queued, taking every offer at dispatch
 filled the cache with the windows of the later commands, the commands in
 progress lost theirs, and each command missed once at the host latency.
 
+When the list starts in the last window of its page, the second offer
+follows the chain entry of that window instead. The window it fetches is
+marked as fetched ahead unless the command has looked its first window up
+by then, because the command needs it right after its first hop. Until the
+chain is followed or the command looks the first window up, that window
+counts twice against the eight, so such a command holds two places from
+its offers on, as any other list does. A follow offered by a hit never
+marks a window, even when the window it follows was fetched ahead.
+
 A window fetched ahead must lose its mark, or eight such windows close the
 cache to dispatch offers for good. Two rules see to it:
 
@@ -1034,7 +1043,10 @@ flight than the cache has windows, a clear with list reads out, a tag
 reused while its list is still being read, and dispatches that meet list
 page hops. A second run (``prp_ahead_after_finish``) first runs lists that
 start on a chain entry and short lists that finish before their offers
-reach the cache, and then the paced list.
+reach the cache, then the paced list, and last ten 128 KB lists dispatched
+together that then run one after another at the same pace. Nine of them
+start two entries before their page end and one in the second-last window
+of its page.
 
 A third run (``prp_tasks``) sends firmware tasks on the task port and asks
 for their pages only after the window report, as the data mover does. Its

@@ -933,3 +933,41 @@ be created. The points below were reported.
        that firmware learns of it from the reset event.
      - ctrl_fsm unit test (commands while disabled are neither broadcast
        nor refused)
+
+List windows reached through a chain at dispatch
+------------------------------------------------
+
+A list that starts in the last window of its page has its chain window
+fetched at dispatch, and that window was not marked as fetched ahead. The
+first sweep of the use bits made it a victim before its command started,
+so every queued 128 KB command missed it once at the host latency. The
+window is now marked, and the first window counts twice against the places
+for windows fetched ahead until its chain is followed (Data path, PRP
+lists). The reviewer worked lists at entries 510 and 511, a list
+of two entries at 510, a follow in the cycle of the command's first
+lookup, a demand miss ahead of the follow, a failed or offset chain entry,
+a first window taken by a demand miss while its follow waits, and ten
+queued 128 KB commands, and found no hang or lost window. The point below
+was reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LC-01
+     - A list that starts in window 62 with more than 16 entries has
+       window 63 offered at dispatch and marked ahead. The command's first
+       hit offers a follow on window 63 while that mark is still set, so
+       the window would count twice and the chain window would be marked,
+       and a running command would hold three places.
+     - low
+     - The follow mark keeps the ahead bit of the offer that set it, and
+       only a dispatch follow on a window still ahead sets it. A lookup of
+       the window clears it. The mark of the chain window and the double
+       count take that bit.
+     - unit_prp, unit_prp_ahead_after_finish, top_bw_list_page_end, top_prp_list
