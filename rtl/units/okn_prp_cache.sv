@@ -84,6 +84,7 @@ module okn_prp_cache
   logic     [NUM_WINDOWS-1:0] prefetch_match;
   logic     [      WIN_W-1:0] prefetch_window;
   logic     [NUM_WINDOWS-1:0] follow_q;
+  logic     [NUM_WINDOWS-1:0] follow_ahead_q;  // follow offered at dispatch
   logic                       follow_found;
   logic     [      WIN_W-1:0] follow_window;
   logic     [    QWORD_W-1:0] follow_chain;
@@ -120,6 +121,7 @@ module okn_prp_cache
   logic                       alloc;
   cmd_tag_t                   alloc_tag;
   logic     [    WADDR_W-1:0] alloc_addr;
+  logic                       alloc_ahead;
 
   logic                       ar_found;
   logic                       ar_shown_q;
@@ -280,6 +282,11 @@ module okn_prp_cache
       alloc_addr = prefetch_addr;
     end
   end
+  // The window a dispatch offer reaches through the chain is fetched ahead too. The queued
+  // command needs it right after its first hop, and unmarked it is old after the next sweep
+  // and is replaced before the command starts.
+  assign alloc_ahead = !demand_wanted && (prefetch_wanted ? prefetch_ahead :
+                                                            follow_ahead_q[follow_window]);
   assign ages_clear = !early_found && ((victim_evictable & ~ahead_q) != '0) &&
                       (demand_wanted || prefetch_wanted || follow_wanted);
 
@@ -341,6 +348,7 @@ module okn_prp_cache
       used_q         <= '0;
       second_beat_q  <= '0;
       follow_q       <= '0;
+      follow_ahead_q <= '0;
       ahead_q        <= '0;
       done_q         <= '0;
       held_q         <= '0;
@@ -355,6 +363,7 @@ module okn_prp_cache
       used_q         <= '0;
       second_beat_q  <= '0;
       follow_q       <= '0;
+      follow_ahead_q <= '0;
       ahead_q        <= '0;
       done_q         <= '0;
       held_q         <= '0;
@@ -372,7 +381,8 @@ module okn_prp_cache
         follow_q[follow_window] <= 1'b0;
       end
       if (prefetch_valid && prefetch_follow && (|prefetch_match)) begin
-        follow_q[prefetch_window] <= 1'b1;
+        follow_q[prefetch_window]       <= 1'b1;
+        follow_ahead_q[prefetch_window] <= prefetch_ahead && ahead_q[prefetch_window];
       end
       if (ages_clear) begin
         used_q <= '0;
@@ -382,7 +392,10 @@ module okn_prp_cache
       // looks its first window up for the hop and never reads from it.
       if (lookup_valid) begin
         for (int w = 0; w < NUM_WINDOWS; w++) begin
-          if (lookup_match[w]) ahead_q[w] <= 1'b0;
+          if (lookup_match[w]) begin
+            ahead_q[w]        <= 1'b0;
+            follow_ahead_q[w] <= 1'b0;
+          end
         end
       end
       if (lookup_valid && read_en) begin
@@ -420,7 +433,7 @@ module okn_prp_cache
         used_q[victim_window]        <= 1'b1;
         second_beat_q[victim_window] <= 1'b0;
         follow_q[victim_window]      <= 1'b0;
-        ahead_q[victim_window]       <= prefetch_alloc && prefetch_ahead;
+        ahead_q[victim_window]       <= alloc_ahead;
         done_q[victim_window]        <= 1'b0;
         held_q[victim_window]        <= demand_alloc && lookup_hold;
         victim_start_q               <= victim_window + 1'b1;
@@ -451,13 +464,16 @@ module okn_prp_cache
   end
 
   // ROOM AHEAD
+  // A window still to follow its chain for a queued command counts for the window it will
+  // fetch as well, so the command holds its two places from its offers on.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ahead_room_q <= 1'b0;
     end else if (ctrl_all_clear) begin
       ahead_room_q <= 1'b0;
     end else begin
-      ahead_room_q <= $countones(ahead_q & valid_q) < AHEAD_LIMIT;
+      ahead_room_q <= ($countones(ahead_q & valid_q) +
+                       $countones(follow_ahead_q & follow_q & valid_q)) < AHEAD_LIMIT;
     end
   end
 
