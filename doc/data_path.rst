@@ -328,11 +328,20 @@ cache to dispatch offers for good. Two rules see to it:
 Windows are replaced in this order:
 
 - free windows
-- windows whose last entry has been read
+- done windows, where the command has read the window's last entry or
+  the last entry of its list, or has taken the hop through its chain entry
 - windows not used since the last sweep of the use bits, round the cache
 - windows fetched ahead, by a demand miss only and when nothing else is left
 
 A full offer queue drops the offer, and that command then misses once.
+
+Requests of one command never go back in its list, so a done window is
+not asked for again, with one exception. The page at the end of a window
+or of the list can be asked once more by the next chunk, as its first
+page, and misses if the window was taken in between. The done mark on a
+hop and on the list's last entry keeps sweeps of the use bits rare, which
+matters because a sweep makes every window not fetched ahead a candidate
+at once, the window a running command is reading included.
 
 A request takes four cycles when its entry is cached, and a list page hop
 adds two. Four choices in the pipeline keep it at 575 MHz:
