@@ -190,6 +190,7 @@ module okn_prp
   logic                                       read_en;
   logic        [                        63:0] read_data;
   logic                                       fetch_valid;
+  logic                                       lookup_last;
 
   // STAGE C AND RESPONSES
   logic                                       c_valid_q;
@@ -433,6 +434,7 @@ module okn_prp
                   (b_where_q.direct || (!b_where_q.hop && lookup_ready));
   assign read_en = b_done && !b_where_q.direct;
   assign b_hop_done = lookup_valid && b_where_q.hop && lookup_ready && !hop_write_q;
+  assign lookup_last = b_hop_done || (read_en && (b_where_q.qword == b_where_q.last_qword));
 
   // A probe never waits in stage B. It ends in the cycle of its lookup unless it takes a list
   // page hop, and a window that is not there is fetched while the probe parks.
@@ -736,6 +738,7 @@ module okn_prp
       .lookup_ready    (lookup_ready),
       .lookup_error    (lookup_error),
       .lookup_chain    (lookup_chain),
+      .lookup_last     (lookup_last),
       .read_en         (read_en),
       .read_qword      (b_where_q.qword[2:0]),
       .read_data       (read_data),

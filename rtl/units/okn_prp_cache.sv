@@ -21,6 +21,7 @@ module okn_prp_cache
     output logic                   lookup_ready,  // data present
     output logic                   lookup_error,  // list read failed
     output logic     [       63:0] lookup_chain,  // last qword of the window
+    input  logic                   lookup_last,   // the command needs nothing more from the window
     input  logic                   read_en,
     input  logic     [        2:0] read_qword,
     output logic     [       63:0] read_data,     // cycle after read_en
@@ -404,6 +405,14 @@ module okn_prp_cache
             used_q[w] <= 1'b1;
             if (read_qword == LAST_QWORD_IN_WINDOW) done_q[w] <= 1'b1;
           end
+        end
+      end
+
+      // Requests of a command never go back, so a window is done once its command has taken the
+      // hop or read the last entry of its list there.
+      if (lookup_valid && lookup_last) begin
+        for (int w = 0; w < NUM_WINDOWS; w++) begin
+          if (lookup_match[w]) done_q[w] <= 1'b1;
         end
       end
 
