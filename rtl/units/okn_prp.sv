@@ -190,7 +190,7 @@ module okn_prp
   logic                                       read_en;
   logic        [                        63:0] read_data;
   logic                                       fetch_valid;
-  logic                                       lookup_last;
+  logic                                       read_last;
 
   // STAGE C AND RESPONSES
   logic                                       c_valid_q;
@@ -434,7 +434,7 @@ module okn_prp
                   (b_where_q.direct || (!b_where_q.hop && lookup_ready));
   assign read_en = b_done && !b_where_q.direct;
   assign b_hop_done = lookup_valid && b_where_q.hop && lookup_ready && !hop_write_q;
-  assign lookup_last = b_hop_done || (read_en && (b_where_q.qword == b_where_q.last_qword));
+  assign read_last = b_where_q.qword == b_where_q.last_qword;
 
   // A probe never waits in stage B. It ends in the cycle of its lookup unless it takes a list
   // page hop, and a window that is not there is fetched while the probe parks.
@@ -738,9 +738,10 @@ module okn_prp
       .lookup_ready    (lookup_ready),
       .lookup_error    (lookup_error),
       .lookup_chain    (lookup_chain),
-      .lookup_last     (lookup_last),
+      .lookup_hop      (b_hop_done),
       .read_en         (read_en),
       .read_qword      (b_where_q.qword[2:0]),
+      .read_last       (read_last),
       .read_data       (read_data),
       .fetch_valid     (fetch_valid),
       .lookup_alloc    (lookup_alloc),

@@ -21,9 +21,10 @@ module okn_prp_cache
     output logic                   lookup_ready,  // data present
     output logic                   lookup_error,  // list read failed
     output logic     [       63:0] lookup_chain,  // last qword of the window
-    input  logic                   lookup_last,   // the command needs nothing more from the window
+    input  logic                   lookup_hop,    // the lookup takes the list page hop
     input  logic                   read_en,
     input  logic     [        2:0] read_qword,
+    input  logic                   read_last,     // the entry is the last of its list
     output logic     [       63:0] read_data,     // cycle after read_en
     input  logic                   fetch_valid,   // allocate the looked-up window on a miss
     output logic                   lookup_alloc,  // the miss allocated lookup_slot
@@ -402,15 +403,16 @@ module okn_prp_cache
       if (lookup_valid && read_en) begin
         for (int w = 0; w < NUM_WINDOWS; w++) begin
           if (lookup_match[w]) begin
-            used_q[w] <= 1'b1;
+            used_q[w] <= !read_last;
             if (read_qword == LAST_QWORD_IN_WINDOW) done_q[w] <= 1'b1;
           end
         end
       end
 
-      // Requests of a command never go back, so a window is done once its command has taken the
-      // hop or read the last entry of its list there.
-      if (lookup_valid && lookup_last) begin
+      // Requests of a command never go back past a hop, so the window is done. The last entry
+      // of a list only leaves its window unused, because the next chunk can ask for that page
+      // again.
+      if (lookup_valid && lookup_hop) begin
         for (int w = 0; w < NUM_WINDOWS; w++) begin
           if (lookup_match[w]) done_q[w] <= 1'b1;
         end
