@@ -329,19 +329,21 @@ Windows are replaced in this order:
 
 - free windows
 - done windows, where the command has read the window's last entry or
-  the last entry of its list, or has taken the hop through its chain entry
+  has taken the hop through its chain entry
 - windows not used since the last sweep of the use bits, round the cache
 - windows fetched ahead, by a demand miss only and when nothing else is left
 
 A full offer queue drops the offer, and that command then misses once.
 
-Requests of one command never go back in its list, so a done window is
-not asked for again, with one exception. The page at the end of a window
-or of the list can be asked once more by the next chunk, as its first
-page, and misses if the window was taken in between. The done mark on a
-hop and on the list's last entry keeps sweeps of the use bits rare, which
-matters because a sweep makes every window not fetched ahead a candidate
-at once, the window a running command is reading included.
+Requests of one command never go back in its list, so a window left
+through a hop is not asked for again. The page at the end of a window or
+of the list can be asked once more by the next chunk, as its first page,
+and misses if the window was taken in between. The read of a list's last
+entry therefore clears the window's use bit rather than marking it done,
+which puts the window behind free and done ones. Without either, the
+windows of finished lists force sweeps of the use bits, and a sweep makes
+every window not fetched ahead a candidate at once, the window a running
+command is reading included.
 
 A request takes four cycles when its entry is cached, and a list page hop
 adds two. Four choices in the pipeline keep it at 575 MHz:
@@ -1078,6 +1080,12 @@ answered within 6 cycles, and the checker asserts that none misses.
        latency 1,150 cycles, in both runs
      - 6 cycles
      - 6
+   * - longest wait of ten 128 KB lists dispatched together and then asked
+       one page every 147 cycles, one after another, nine starting at entry
+       510 and one at entry 498, host latency 1,150 cycles
+       (``prp_ahead_after_finish``)
+     - 6 cycles
+     - 6
    * - 16 cached entries asked back to back
      - 20 cycles
      - 21
@@ -1088,7 +1096,7 @@ answered within 6 cycles, and the checker asserts that none misses.
      - 6
    * - longest task wait for its windows at 300 cycles of host latency,
        pages in two windows behind a chain (``prp_tasks``, seed 7)
-     - 933 cycles
+     - 946 cycles
      - three list reads
 
 Known limits

@@ -379,7 +379,7 @@ before its RTL was written.
      - medium
      - None in the RTL. Other tenants are not held, so we state the bound
        of three list reads in a row and measure it.
-     - unit_prp_tasks (933 cycles at a 300-cycle host latency)
+     - unit_prp_tasks (946 cycles at a 300-cycle host latency)
    * - TW-03
      - The chain window a probe parks on is not held. After an ages sweep
        it is the next victim when it fills, and under a steady miss load
@@ -934,21 +934,26 @@ be created. The points below were reported.
      - ctrl_fsm unit test (commands while disabled are neither broadcast
        nor refused)
 
-List windows reached through a chain at dispatch
-------------------------------------------------
+List windows of queued chained lists
+------------------------------------
 
 A list that starts in the last window of its page has its chain window
 fetched at dispatch, and that window was not marked as fetched ahead. The
 first sweep of the use bits made it a victim before its command started,
 so every queued 128 KB command missed it once at the host latency. The
 window is now marked, and the first window counts twice against the places
-for windows fetched ahead until its chain is followed (Data path, PRP
-lists). The reviewer worked lists at entries 510 and 511, a list
-of two entries at 510, a follow in the cycle of the command's first
-lookup, a demand miss ahead of the follow, a failed or offset chain entry,
-a first window taken by a demand miss while its follow waits, and ten
-queued 128 KB commands, and found no hang or lost window. The point below
-was reported.
+for windows fetched ahead until its chain is followed. A second change
+marks a window done when its command takes the hop there and clears the
+use bit of the window that holds a list's last entry, so the windows of
+finished lists no longer force sweeps that expose the window a running
+command is reading (Data path, PRP lists). Both were reviewed before their
+RTL. The reviewer worked lists at entries 510 and 511, a list of two
+entries at 510, a follow in the cycle of the command's first lookup, a
+demand miss ahead of the follow, a failed or offset chain entry, a first
+window taken by a demand miss while its follow waits, ten queued 128 KB
+commands, hops that wait for the cursor write port, requests that wait
+for response room and task probes that hop, and found no hang or lost
+window. The points below were reported.
 
 .. list-table::
    :header-rows: 1
@@ -970,4 +975,16 @@ was reported.
        only a dispatch follow on a window still ahead sets it. A lookup of
        the window clears it. The mark of the chain window and the double
        count take that bit.
-     - unit_prp, unit_prp_ahead_after_finish, top_bw_list_page_end, top_prp_list
+     - unit_prp_ahead_after_finish (one of the ten queued lists starts at
+       entry 498), top_bw_list_page_end
+   * - LC-02
+     - Marking the window of a list's last entry done exposes it between
+       the two asks of that page. A 10 KB Read at PRP1 offset 100h with its
+       list entries at qwords 0 and 1 asks index 2 in chunk 1 and again in
+       chunk 2, and an allocation between the asks takes the done window.
+     - low
+     - The last entry of a list clears the window's use bit instead, which
+       places the window behind free and done ones. Only a hop marks a
+       window done.
+     - none forces the case. unit_prp_ahead_after_finish passes on seeds
+       1 to 20 with the change
