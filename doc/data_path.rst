@@ -319,6 +319,15 @@ up. With sixteen 128 KB commands queued, taking every offer at dispatch
 filled the cache with the windows of the later commands, the commands in
 progress lost theirs, and each command missed once at the host latency.
 
+When the list starts in the last window of its page, the second offer
+follows the chain entry of that window instead. The window it fetches is
+marked as fetched ahead unless the command has looked its first window up
+by then, because the command needs it right after its first hop. Until the
+chain is followed or the command looks the first window up, that window
+counts twice against the eight, so such a command holds two places from
+its offers on, as any other list does. A follow offered by a hit never
+marks a window, even when the window it follows was fetched ahead.
+
 A window fetched ahead must lose its mark, or eight such windows close the
 cache to dispatch offers for good. Two rules see to it:
 
@@ -334,11 +343,22 @@ cache to dispatch offers for good. Two rules see to it:
 Windows are replaced in this order:
 
 - free windows
-- windows whose last entry has been read
+- done windows, where the command has read the window's last entry or
+  has taken the hop through its chain entry
 - windows not used since the last sweep of the use bits, round the cache
 - windows fetched ahead, by a demand miss only and when nothing else is left
 
 A full offer queue drops the offer, and that command then misses once.
+
+Requests of one command never go back in its list, so a window left
+through a hop is not asked for again. The page at the end of a window or
+of the list can be asked once more by the next chunk, as its first page,
+and misses if the window was taken in between. The read of a list's last
+entry therefore clears the window's use bit rather than marking it done,
+which puts the window behind free and done ones. Without either, the
+windows of finished lists force sweeps of the use bits, and a sweep makes
+every window not fetched ahead a candidate at once, the window a running
+command is reading included.
 
 A request takes four cycles when its entry is cached, and a list page hop
 adds two. Four choices in the pipeline keep it at 575 MHz:
@@ -1097,7 +1117,10 @@ flight than the cache has windows, a clear with list reads out, a tag
 reused while its list is still being read, and dispatches that meet list
 page hops. A second run (``prp_ahead_after_finish``) first runs lists that
 start on a chain entry and short lists that finish before their offers
-reach the cache, and then the paced list.
+reach the cache, then the paced list, and last ten 128 KB lists dispatched
+together that then run one after another at the same pace. Nine of them
+start two entries before their page end and one in the second-last window
+of its page.
 
 A third run (``prp_tasks``) sends firmware tasks on the task port and asks
 for their pages only after the window report, as the data mover does. Its
@@ -1120,6 +1143,12 @@ answered within 6 cycles, and the checker asserts that none misses.
        latency 1,150 cycles, in both runs
      - 6 cycles
      - 6
+   * - longest wait of ten 128 KB lists dispatched together and then asked
+       one page every 147 cycles, one after another, nine starting at entry
+       510 and one at entry 498, host latency 1,150 cycles
+       (``prp_ahead_after_finish``)
+     - 6 cycles
+     - 6
    * - 16 cached entries asked back to back
      - 20 cycles
      - 21
@@ -1130,7 +1159,7 @@ answered within 6 cycles, and the checker asserts that none misses.
      - 6
    * - longest task wait for its windows at 300 cycles of host latency,
        pages in two windows behind a chain (``prp_tasks``, seed 7)
-     - 933 cycles
+     - 946 cycles
      - three list reads
 
 Known limits
