@@ -1037,6 +1037,14 @@ together need the whole buffer.
    * - demand misses in the PRP window cache
      - 0
      - none
+   * - ten 128 KB Writes rung together on one SQ, PRP1 offset 100h, list
+       from entry 510 of its page, over 20% to 90% of the data
+       (``top_bw_list_page_end``)
+     - 27.91 bytes/cycle, no list window read twice
+     - 27.4
+   * - the same with ten Reads
+     - 31.94 bytes/cycle, no list window read twice
+     - 27.4
 
 The Write figure is close to what 64 read tags can carry. Each tag is busy
 for the host latency, the 16 beats of its read and about 20 cycles of our
