@@ -658,6 +658,89 @@ merge of a BAR write to the table macros (25 levels). The tree takes about
 3,100 more cells than the chain under the area script, and the MSI-X send
 FIFO now sits in two macros.
 
+Under the port budget
+~~~~~~~~~~~~~~~~~~~~~
+
+We synthesized seven units at release sizes under the present SDC
+(``syn/run_flow.sh unit NAME``, with ``ABC_AREA=1`` for the last three) and
+timed them before placement. The sources are those of 5496e4c, and of
+c8f686f for ``okn_intr``. The SDC of 5496e4c timed feedthroughs with a
+maximum delay, which before clock tree synthesis gives the same slack as
+the virtual clock of the present SDC. Four of the seven miss 1739 ps on
+paths that the earlier port delays allowed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack (ps)
+     - Failing endpoints
+     - Feedthrough outputs
+     - Worst feedthrough slack (ps)
+     - Worst path against ``clk``
+   * - ``okn_ctrl_fsm``
+     - 179.9
+     - 0
+     - 0
+     - none
+     - ``u_event_fifo.rd_ptr_q`` to ``ctrl_mbx_event``
+   * - ``okn_bar_regs``
+     - -74.5
+     - 1
+     - 2
+     - -74.5
+     - ``host_bar_aw`` to ``bar_ctrl_asq``, 119.0 ps
+   * - ``okn_axi_rd_mux``
+     - -59.4
+     - 1
+     - 6
+     - -59.4
+     - ``u_ar_fifo.count`` to ``rd_ctrl_idle``, 158.2 ps
+   * - ``okn_axi_wr_mux``
+     - -385.2
+     - 747
+     - 3
+     - -385.2
+     - ``cpl_wr_req`` to the record RAM macros, -353.9 ps
+   * - ``okn_stage_buf``
+     - -296.8
+     - 70
+     - 5
+     - -184.2
+     - ``mbx_buf_wr_limit`` to ``u_pool/cand_two_q``
+   * - ``okn_fw_mailbox``
+     - -187.4
+     - 810
+     - 5
+     - -187.4
+     - ``arb_mbx_event_valid`` to the event FIFO, -152.7 ps
+   * - ``okn_intr``
+     - -31.2
+     - 480
+     - 0
+     - none
+     - ``mbx_intr_vec_cfg`` to ``time_q``
+
+The feedthrough slacks before placement are pessimistic, because an output
+then drives its 19.4 fF load from the last gate of the path at its mapped
+size. The flow buffers the port and sizes the driver, and on the routed
+``okn_bar_regs`` the same feedthrough meets its budget by 6.1 ps. The
+other misses are logic depth on the input side:
+
+- ``okn_axi_wr_mux`` picks among the write requests of the completion,
+  interrupt and data mover ports and writes the record RAM, the steer FIFO
+  and the AW FIFO in the same cycle. Its readies depend on the same pick.
+- In ``okn_stage_buf`` the write slot limit from the mailbox enters the
+  count compare and candidate pick of the slot pool (25 to 31 levels). Its
+  five feedthroughs are the readies of the access arbitration.
+- ``okn_fw_mailbox`` picks among the event sources and pushes the event
+  FIFO in the cycle of the valid, and its event readies depend on that pick.
+- ``okn_intr`` decodes the vector configuration from the mailbox into the
+  timer of every vector.
+
+Closing them needs a register on the port side of each path, which adds a
+cycle to the unit.
+
 Regulator size
 --------------
 
@@ -1051,7 +1134,7 @@ NUM_VECTORS of ``okn_intr`` equals NUM_QUEUES, as ``okn_top`` connects
 them. ``syn/run_flow.sh`` writes the sizes, the cut instances and the
 commit of the sources into the run's build folder (``sizes.txt``,
 ``cut.txt``, ``commit.txt``). Every layout
-below but one was made from a clone checked out at that commit, so the
+below was made from a checkout of that commit, so the
 sources did not change under the run.
 
 Cells at release sizes are those of the second ``make synth`` run above.
@@ -1605,12 +1688,12 @@ then every control output stayed unknown and the test failed.
      - Data outputs unknown after reset
      - Result
    * - ``okn_ctrl_fsm``, routed
-     - 8
+     - 9
      - 1 of 3
      - pass
    * - ``okn_bar_regs``, routed
-     - 9
-     - 0 of 7
+     - 8
+     - 0 of 8
      - pass
    * - ``okn_gcra``, routed
      - 1
@@ -1641,10 +1724,11 @@ The unknown data outputs carry payloads from registers without reset, each
 qualified by a valid that is known. In the gate-size run they are
 ``dma_host_aw``, ``dma_host_w``, ``dma_host_ar``, ``nvme_ftl_cmd`` and
 ``buf_ftl_rdata``. The release
-``okn_top`` run takes 11 min for 885,400 cells. The ``okn_ctrl_fsm``,
-``okn_bar_regs``, ``okn_axi_wr_mux`` and ``okn_intr`` rows come from the
-layouts of the unit layout tables, and the ``okn_gcra`` row from its
-layout under the earlier SDC.
+``okn_top`` run takes 11 min for 885,400 cells. The ``okn_ctrl_fsm`` and
+``okn_bar_regs`` rows come from the layouts of the unit layout tables, the
+``okn_axi_rd_mux``, ``okn_axi_wr_mux`` and ``okn_intr`` rows from their
+layouts under the port delays of 30 %, and the ``okn_gcra`` row from its
+layout under an earlier SDC.
 
 The ``okn_intr`` check first failed because the harness took
 ``intr_wr_req`` for a control output by its name. It is the payload of the
