@@ -1359,8 +1359,8 @@ The tables give what ``syn/flow_figures.py`` reads from each run. The
 script fails a unit whose summary, die size, commit, sizes, step logs or
 any of their lines are missing, or whose timing was read on placement
 parasitics. Slack is in ps, and the flow time is the sum of the wall times
-of the flow steps with ``NUM_CORES=2``, on a shared machine whose load
-average reached 38. Cells are the placed standard cells after timing
+of the flow steps with ``NUM_CORES=3``, on a shared machine whose load
+average reached 30. Cells are the placed standard cells after timing
 repair, without fill and tap cells. A run passes when every signal net has
 a wire, the detailed router ended with no violation, and no setup or hold
 check fails at either corner. Every unit laid out so far kept the 30 %
@@ -1372,7 +1372,8 @@ exercised by a run.
 
    * - Unit
      - Sizes
-     - Commit
+     - RTL
+     - SDC
      - Port bits
      - Cells
      - Macros
@@ -1381,49 +1382,34 @@ exercised by a run.
      - Flow time
    * - ``okn_ctrl_fsm``
      - release
-     - 81a688a
-     - 495
-     - 1,412
+     - 5496e4c
+     - 5496e4c
+     - 497
+     - 1,455
      - 0
-     - 23.4 x 23.4
+     - 24.1 x 24.1
      - 30.0 %
-     - 23 min
+     - 32 min
    * - ``okn_bar_regs``
      - release
-     - 81a688a
+     - 5496e4c
+     - 5496e4c
      - 458
-     - 2,187
+     - 2,202
      - 0
      - 31.2 x 31.2
      - 30.0 %
-     - 53 min
-   * - ``okn_axi_wr_mux``
-     - release
-     - 81a688a
-     - 1,580
-     - 9,109
-     - 8
-     - 107.1 x 107.1
-     - 30.0 %
-     - 153 min
+     - 35 min
    * - ``okn_axi_rd_mux``
      - release
-     - not recorded
+     - 5496e4c
+     - 5496e4c
      - 1,411
-     - 4,740
+     - 4,777
      - 0
      - 45.4 x 45.4
      - 30.0 %
-     - 72 min
-   * - ``okn_intr``
-     - reduced
-     - 2c362fa
-     - 550
-     - 12,157
-     - 0
-     - 78.7 x 78.7
-     - 30.0 %
-     - 90 min
+     - 49 min
 
 .. list-table::
    :header-rows: 1
@@ -1439,77 +1425,69 @@ exercised by a run.
    * - ``okn_ctrl_fsm``
      - 0
      - 0
-     - 663.0
-     - 25.5
-     - 941.2
-     - 13.9
+     - 134.5
+     - 15.1
+     - 349.0
+     - 6.6
      - pass
    * - ``okn_bar_regs``
      - 0
      - 0
-     - 388.4
-     - 12.2
-     - 525.0
-     - 6.2
-     - pass
-   * - ``okn_axi_wr_mux``
-     - 0
-     - 0
-     - 55.5
-     - 38.5
-     - 401.9
-     - 16.9
+     - 6.1
+     - 17.3
+     - 119.9
+     - 7.5
      - pass
    * - ``okn_axi_rd_mux``
      - 0
      - 0
-     - 399.0
-     - 32.5
-     - 526.1
-     - 11.6
-     - pass
-   * - ``okn_intr``
-     - 0
-     - 0
-     - 345.7
-     - 30.7
-     - 765.0
-     - 11.9
+     - 40.1
+     - 31.7
+     - 135.2
+     - 9.9
      - pass
 
-The ``okn_axi_rd_mux`` row comes from a run made before the commit and
-sizes were recorded, from sources whose ``okn_axi_rd_mux.sv`` and SDC are
-those of 81a688a. Its die size was read from its ``6_final.odb`` afterwards.
-On that unit hold repair after clock tree synthesis found 26 endpoints
-failing by at most 4.7 ps and fixed them with 7 buffers. The reference
-flop's clock arrives about 61 ps after the clock port at the fast corner
-and 110 ps at the slow corner. Detailed routing took 56 of the 72 minutes.
-The first pass left 598 violations, mostly end-of-line keep-out on M2
-beside the cells, and the later passes cleared them.
+The three units were laid out under the SDC of 5496e4c, which gave
+feedthroughs a maximum delay, and the second table is the timing of their
+routed databases under the present SDC (42daced), read by
+``syn/asap7/signoff_report.tcl`` with ``STA_SDC`` pointing at
+``syn/asap7/constraint.sdc``. The port budget and the drive and load are
+the same in both. Under the maximum delay, repair saw each feedthrough
+with the insertion delay of the reference pin (about 130 ps) taken from
+its budget, so these layouts may be oversized on those paths.
 
-Under the earlier SDC, ``okn_axi_wr_mux`` stopped at clock tree synthesis,
-where hold repair found 1,249 endpoints failing by up to 180 ps and gave up
-at the flow's buffer limit (RSZ-0060) after 2,313 buffers. Under the
-current SDC the same step found 58 endpoints failing by at most 16.5 ps,
-the worst of them on data and address pins of the record RAM macros, and
-fixed them with 23 buffers. The detailed router left 2,337 violations
-after its first pass, then 187, 67, 3, 3 and none, and took 108 of the
-153 minutes. A first run under the current SDC had been stopped in the
-second pass, so its 1,139 violations were not a final count. The worst
-setup path at WC (55.5 ps) runs from the ``intr_wr_req`` port through the
-source pick to the write address of the record RAM macros.
+- ``okn_ctrl_fsm`` has no feedthrough and times the same under both SDCs.
+  Its worst setup check at WC is the recovery of ``rst_n`` at the flops
+  (134.5 ps). Hold repair after clock tree synthesis fixed 44 endpoints
+  with 8 buffers, and the detailed router went from 371 violations after
+  its first pass to 31, 50, 5 and none.
+- In ``okn_bar_regs`` the worst setup path at WC is the feedthrough from
+  ``host_bar_aw`` to ``bar_host_awready``, which takes 215.6 ps of its
+  221.7 ps. The worst path against ``clk`` runs from ``host_bar_aw`` into
+  ``bar_ctrl_acq`` with 26.7 ps of slack. Hold repair fixed 11 endpoints
+  with 9 buffers, and the router went from 477 violations to 59, 10 and
+  none.
+- In ``okn_axi_rd_mux`` the three worst setup paths at WC are feedthroughs
+  from ``ctrl_all_quiesce`` to the request readies (40.1 to 45.8 ps). The
+  worst path against ``clk`` runs from the R FIFO read pointer to
+  ``rd_dm_rsp`` with 53.4 ps. Hold repair fixed 18 endpoints with one
+  buffer, and the router went from 633 violations to 35, 8 and none.
 
-``okn_intr`` at NUM_VECTORS 9 keeps its MSI-X table and PBA in flops, so
-it has no macros. Hold repair after clock tree synthesis fixed 60
-endpoints with 23 buffers, and the detailed router went from 2,489
-violations after its first pass to 215, 87 and none.
+``okn_axi_wr_mux`` and ``okn_intr`` have no finished layout under the
+present SDC. Under the port delays of 30 %, ``okn_axi_wr_mux`` routed clean
+with 55.5 ps of setup slack at WC, on the path from the ``intr_wr_req``
+port through the source pick to the write address of the record RAM
+macros. That path now has 608.65 ps inside the unit instead of 1217.3 ps,
+and the unit misses the budget before placement (see Under the port
+budget). ``okn_intr`` at NUM_VECTORS 9 keeps its MSI-X table and PBA in
+flops, so it has no macros. Its layout on 2c362fa under the port delays
+of 30 % routed clean with 345.7 ps of setup slack at WC.
 
 ``okn_gcra``, a submodule of ``okn_regulator``, was laid out alone under
-the earlier SDC (fixed minimum port delays of 80 ps in and -70 ps out, no
+an earlier SDC (fixed minimum port delays of 80 ps in and -70 ps out, no
 reference pin). It routed with no DRC violation and with 662.7 and 21.6 ps
 of setup and hold slack at WC and 946.6 and 21.6 ps at BC, and has not been
-run again. ``okn_ctrl_fsm`` and ``okn_bar_regs`` were also clean under the
-earlier SDC, and the rows above replace those runs.
+run again.
 
 ``okn_stage_buf`` at release sizes (81a688a) stopped at clock tree
 synthesis. Its 16 ``fakeram7_2048x39`` macros give it a die of about
@@ -1562,9 +1540,11 @@ with 116 buffers, and global routing ended with no overflow and a worst
 setup slack at WC of 83.3 ps on global-route parasitics. The first
 detailed routing had 1,790 violations after its first pass.
 
-``okn_fw_mailbox``, ``okn_queue_arb``, ``okn_prp`` and the pieces of
-``okn_data_mover`` and ``okn_regulator`` have no finished layout under the
-current SDC.
+The runs of ``okn_stage_buf``, ``okn_sqe_fetch``, ``okn_cpl``,
+``okn_parse`` and the ``okn_regulator`` piece above were made under the
+port delays of 30 %. ``okn_fw_mailbox``, ``okn_queue_arb``, ``okn_prp``
+and the pieces of ``okn_data_mover`` and ``okn_regulator`` have no finished
+layout under the present SDC.
 
 Gate-level tests
 ----------------
@@ -1724,11 +1704,11 @@ The unknown data outputs carry payloads from registers without reset, each
 qualified by a valid that is known. In the gate-size run they are
 ``dma_host_aw``, ``dma_host_w``, ``dma_host_ar``, ``nvme_ftl_cmd`` and
 ``buf_ftl_rdata``. The release
-``okn_top`` run takes 11 min for 885,400 cells. The ``okn_ctrl_fsm`` and
-``okn_bar_regs`` rows come from the layouts of the unit layout tables, the
-``okn_axi_rd_mux``, ``okn_axi_wr_mux`` and ``okn_intr`` rows from their
-layouts under the port delays of 30 %, and the ``okn_gcra`` row from its
-layout under an earlier SDC.
+``okn_top`` run takes 11 min for 885,400 cells. The ``okn_ctrl_fsm``,
+``okn_bar_regs`` and ``okn_axi_rd_mux`` rows come from the layouts of the
+unit layout tables, the ``okn_axi_wr_mux`` and ``okn_intr`` rows from
+their layouts under the port delays of 30 %, and the ``okn_gcra`` row from
+its layout under an earlier SDC.
 
 The ``okn_intr`` check first failed because the harness took
 ``intr_wr_req`` for a control output by its name. It is the payload of the
