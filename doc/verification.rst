@@ -369,7 +369,7 @@ Tests
      - four groups with GRP_T_BYTE 384, 896, 128 and 576 (1.5 to 3.5 cycles
        per 512-byte unit), twelve Reads and Writes of 1, 16 and 239 units on
        each SQ, each SQ admitted within its byte budget plus a parse delay per
-       command
+       command (its measured SQE round trip and 60 cycles)
    * - ``top_coalesce_time_zero``
      - threshold 3 with aggregation time 0, a message within 4 cycles of each
        CQE AW

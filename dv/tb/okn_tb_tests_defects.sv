@@ -16,6 +16,9 @@ int defect_fetched[int];  // SQE entries fetched per SQ
 longint unsigned defect_fetch_done[int];  // cycle the SQ reached defect_fetch_goal entries
 int defect_fetch_goal;
 int defect_fetch_order[$];  // SQ of every fetched entry, in fetch order
+longint unsigned defect_fetch_ar[int][$];  // AR cycle of each fetch per SQ, in order
+longint unsigned defect_fetch_trip[int][$];  // AR to last R beat of each returned fetch per SQ
+int defect_fetch_sq_of_id[int][$];  // SQ of each outstanding fetch per ARID
 longint unsigned defect_error_cpl[int];  // cycle an error completion of the tag was accepted
 int defect_late_posts;
 longint unsigned defect_last_post[int];
@@ -52,7 +55,15 @@ always @(posedge clk) begin
             (int'(dma_host_ar.len) + 1) / 2;
         if (defect_fetched[q] >= defect_fetch_goal && !defect_fetch_done.exists(q))
           defect_fetch_done[q] = cycle;
+        defect_fetch_ar[q].push_back(cycle);
+        defect_fetch_sq_of_id[int'(dma_host_ar.id)].push_back(q);
       end
+    end
+    if (host_dma_rvalid && dma_host_rready && host_dma_r.last &&
+        host_dma_r.id[7:6] == RD_SRC_FETCH && defect_fetch_sq_of_id.exists(int'(host_dma_r.id)) &&
+        defect_fetch_sq_of_id[int'(host_dma_r.id)].size() != 0) begin
+      q = defect_fetch_sq_of_id[int'(host_dma_r.id)].pop_front();
+      defect_fetch_trip[q].push_back(cycle - defect_fetch_ar[q][defect_fetch_trip[q].size()]);
     end
 
     // Write posts against the error completions already accepted. A post held valid from the
@@ -85,6 +96,9 @@ function automatic void defect_clear();
   defect_fetched.delete();
   defect_fetch_done.delete();
   defect_fetch_order.delete();
+  defect_fetch_ar.delete();
+  defect_fetch_trip.delete();
+  defect_fetch_sq_of_id.delete();
   defect_last_post.delete();
 endfunction
 
@@ -178,9 +192,11 @@ endtask
 
 // FRACTIONAL BYTE INCREMENTS
 // Admission of the twelfth entry of each SQ is timed from its doorbell. Each command may wait for
-// its own charge, one parse delay after its admission, and for the byte budget of the one before.
+// the byte time of the one before and for its charge, one parse delay after its admission. The
+// SQE read shares the host read channel with Write data, so the parse delay of each command is
+// its measured fetch round trip plus a margin for parse, charge and admission.
 localparam int BYTE_HOST_LATENCY = 100;
-localparam int BYTE_PARSE_DELAY = BYTE_HOST_LATENCY + 60;
+localparam int BYTE_PARSE_MARGIN = 60;
 localparam int BYTE_COMMANDS = 12;
 
 task automatic test_byte_rate_fraction();
@@ -228,11 +244,18 @@ task automatic test_byte_rate_fraction();
     all_fetched = defect_fetch_done.size() == 4;
   end while (!all_fetched && cycle - start < 20000);
   for (int g = 0; g < 4; g++) begin
-    budget = (longint'(total_units) * longint'(t_byte[g]) + 255) / 256 +
-        longint'(BYTE_COMMANDS * BYTE_PARSE_DELAY);
+    budget = longint'(BYTE_PARSE_MARGIN);
+    for (int i = 0; i < BYTE_COMMANDS - 1; i++) begin
+      budget += (longint'(units[(i/2)%3]) * longint'(t_byte[g]) + 255) / 256 +
+          longint'(BYTE_PARSE_MARGIN);
+      if (defect_fetch_trip.exists(g + 1) && i < defect_fetch_trip[g+1].size())
+        budget += defect_fetch_trip[g+1][i];
+      else budget += longint'(BYTE_HOST_LATENCY);
+    end
     if (defect_fetch_done.exists(g + 1)) begin
-      $display("byte_rate_fraction: group %0d T_b %0d/256, %0d units, 12 entries fetched %0d cycles after the doorbell, bound %0d",
-               g + 1, t_byte[g], total_units, defect_fetch_done[g+1] - rung[g], budget);
+      $display("byte_rate_fraction: group %0d T_b %0d/256, %0d units, %0d fetches, 12 entries fetched %0d cycles after the doorbell, bound %0d",
+               g + 1, t_byte[g], total_units, defect_fetch_ar[g+1].size(),
+               defect_fetch_done[g+1] - rung[g], budget);
       check(defect_fetch_done[g+1] - rung[g] <= budget, $sformatf(
             "group %0d with T_b %0d/256 took %0d cycles to admit %0d commands, bound %0d",
             g + 1,
