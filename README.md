@@ -257,8 +257,7 @@ run. Every missed target and missing feature is listed here with its reason.
   new admin CQ is enabled, and a CQE from before the reset is written to
   entry 0 of the new admin CQ. This was found by reading the RTL and has
   not been simulated. It would be a data corruption on the admin queue,
-  and no fix is made yet. Firmware that posts no completion between its
-  reset event and CSTS.RDY avoids it.
+  and no fix is made yet.
 - A test that fails prints only its first error or assertion, so a new
   failure behind a listed one in the same run is still reported as known.
   `scripts/mutants.py` treats any failure of a listed test as known, so a
