@@ -1478,7 +1478,12 @@ its budget, so these layouts may be oversized on those paths.
   buffer, and the router went from 633 violations to 35, 8 and none.
 
 ``okn_axi_wr_mux`` and ``okn_intr`` have no finished layout under the
-present SDC. Under the port delays of 30 %, ``okn_axi_wr_mux`` routed clean
+present SDC. The run of ``okn_axi_wr_mux`` (42daced) was stopped in its
+timing repair after clock tree synthesis at -328.9 ps of setup slack at
+WC on 725 endpoints, the worst at the write address of a record RAM
+macro. The run of ``okn_intr`` (c8f686f) was at -50.2 ps on 122 endpoints
+after clock tree synthesis, from ``cpl_intr_cqe_valid`` to the read data of
+its table RAM, and was stopped in global routing. Under the port delays of 30 %, ``okn_axi_wr_mux`` routed clean
 with 55.5 ps of setup slack at WC, on the path from the ``intr_wr_req``
 port through the source pick to the write address of the record RAM
 macros. That path now has 608.65 ps inside the unit instead of 1217.3 ps,

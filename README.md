@@ -214,7 +214,8 @@ run. Every missed target and missing feature is listed here with its reason.
   layout:
   - `okn_axi_wr_mux` and `okn_intr` were laid out again and were at
     -328.9 ps and -50.2 ps of setup slack at WC after clock tree
-    synthesis. The `okn_intr` run was stopped in global routing.
+    synthesis. Both runs were stopped, `okn_axi_wr_mux` in its timing
+    repair after clock tree synthesis and `okn_intr` in global routing.
   - Under the 30 % port delays, `okn_stage_buf` routed globally with 5.2 ps
     of setup slack at WC and its detailed router was stopped at 12.3 GB with
     2,365 violations. `okn_sqe_fetch` and `okn_parse` each stopped twice in
