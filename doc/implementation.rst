@@ -1470,7 +1470,14 @@ its budget, so these layouts may be oversized on those paths.
   221.7 ps. The worst path against ``clk`` runs from ``host_bar_aw`` into
   ``bar_ctrl_acq`` with 26.7 ps of slack. Hold repair fixed 11 endpoints
   with 9 buffers, and the router went from 477 violations to 59, 10 and
-  none.
+  none. This layout was made before ``okn_bar_regs`` took the doorbell
+  ready from the queue arbitration. Laid out again on the present RTL and
+  SDC (``make unitpnr UNIT=okn_bar_regs``, 2,236 cells, die 31.4 um), it
+  routed with no DRC violation and no unrouted net, but misses setup at WC
+  by 32.2 ps (48.9 ps in all) on the path from ``host_bar_ar`` into
+  ``rd_data_q`` and by 16.7 ps on the feedthrough from ``host_bar_aw`` to
+  ``bar_host_wready``. Hold is met by 20.1 ps at WC and 7.5 ps at BC, and
+  setup at BC by 103.3 ps. It took 21 minutes.
 - In ``okn_axi_rd_mux`` the three worst setup paths at WC are feedthroughs
   from ``ctrl_all_quiesce`` to the request readies (40.1 to 45.8 ps). The
   worst path against ``clk`` runs from the R FIFO read pointer to

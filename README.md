@@ -208,10 +208,13 @@ run. Every missed target and missing feature is listed here with its reason.
   delays. A chain of two feedthroughs is not covered by the budget, and the
   skew to a neighbouring unit is covered for hold only by the 20 ps hold
   uncertainty.
-- Three of the 14 units of `okn_top` are laid out clean under this SDC, and
-  `make pnr` has not been run as a whole. `okn_bar_regs` was laid out
-  before the doorbell ready was added to it. The others have no finished
-  layout:
+- Two of the 14 units of `okn_top`, `okn_ctrl_fsm` and `okn_axi_rd_mux`,
+  are laid out clean under this SDC, and `make pnr` has not been run as a
+  whole. `okn_bar_regs` routed clean before the doorbell ready was added to
+  it (6.1 ps of WC setup slack). Laid out again with it, it routes with no
+  DRC violation but misses setup at WC by 32.2 ps, from `host_bar_ar` into
+  its read data register, and by 16.7 ps on the feedthrough from
+  `host_bar_aw` to `bar_host_wready`. The others have no finished layout:
   - `okn_axi_wr_mux` and `okn_intr` were laid out again and were at
     -328.9 ps and -50.2 ps of setup slack at WC after clock tree
     synthesis. Both runs were stopped, `okn_axi_wr_mux` in its timing
