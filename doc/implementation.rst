@@ -1108,6 +1108,49 @@ and the admission path of ``okn_queue_arb`` follows at 199.5 ps (42
 levels). ABC maps each run afresh, so a path can move by tens of ps
 between runs on the same logic.
 
+A sixth run (dd44264) has the present RTL and the present SDC, whose port
+delays leave 35 % of the period inside the block on each side of a port.
+It has 756,646 cells and 336 macros, its synthesis took 52 min on two
+cores, and it misses 1739 ps before placement by 359.5 ps on 314
+endpoints (35,786.9 ps in all). Every failing path starts or ends at a
+port of the block:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Failing endpoints
+     - Worst slack (ps)
+     - Levels
+   * - ``ftl_nvme_cpl`` to the Write post hold (``rec_final_q``) of ``okn_data_mover``
+     - 219
+     - -244.5
+     - 21
+   * - ``nvme_ftl_wr_post`` register to the ``nvme_ftl_wr_post_valid`` output
+     - 1
+     - -359.5
+     - 21
+   * - ``ftl_nvme_release`` to the slot pool pick of ``okn_stage_buf``
+     - 23
+     - -217.1
+     - 22
+   * - ``fw_mbx_ar`` to the read data register of ``okn_fw_mailbox``
+     - 43
+     - -161.9
+     - 19
+   * - ``ftl_nvme_cmd_ready`` to the FTL queue RAM of ``okn_parse``
+     - 25
+     - -33.2
+     - 15
+   * - the job FIFO of ``okn_dm_to_host`` to ``buf_ftl_req_ready``
+     - 1
+     - -150.4
+     - 18
+   * - ``host_bar_aw`` to ``bar_host_awready`` and ``bar_host_wready`` (feedthroughs)
+     - 2
+     - -137.5
+     - 9
+
 The paths of an earlier whole-block run that these units no longer show
 are gone since the second timing attempts. This includes the path from
 ``okn_parse`` into ``okn_prp`` (-668 ps), which started at ``tag_s4`` of

@@ -130,7 +130,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | FTL Read rate while firmware runs data tasks at its slot limit | at least 8/9 of the rate alone | 0.95 of it (30.33 against 31.89 bytes/cycle) | `make test` (top_fw_slot_limit_ftl) |
 | Read of another tenant beside a 128 KB Get Log Page served as 32 tasks | no Read held one host round trip (1,150 cycles) past its worst time alone, none half of one | worst 129 cycles past it, in the CI build on seed 1 | `make test` (top_fw_ft01_read_stream) |
 | host-to-device task behind a group 0 Write backlog | no longer than the worst 4 KB Write of another group | 2,639 against 3,388 cycles; group 0 share 0.31 of the host data reads with tasks | `make test` (top_fw_h2d_write_backlog) |
-| whole block at release sizes, slow corner before placement | 1739 ps | met by 196.9 ps, 750,719 cells, no failing endpoint | `make synth` |
+| whole block at release sizes, slow corner before placement | 1739 ps | missed by 359.5 ps on 314 endpoints, all from or to the block's ports; 756,646 cells (known issue) | `make synth` |
 | admitted rate, three backlogged dual contracts, behind the real arbiter | within 0.5% of sustained | 1.00000, 1.00000, 1.00000 of contract over 20,000 commands each | `make test` (reg_arb_rate) |
 | admitted rate, one backlogged group with tau_s = 0 at a time, T_s 14, 16, 20 and 24 | within 0.5% of sustained | 0.99996, 1.00000, 0.99710, 0.99972 over 20,000 commands each | `make test` (reg_arb_rate_tau0_short) |
 | same, three groups at once, T_s 33.3, 40.5 and 47 | within 0.5% of sustained | 0.99688, 0.99750, 0.99688 of the whole-cycle rate over 20,000 commands each | `make test` (reg_arb_rate_tau0) |
@@ -142,7 +142,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | same, one command per 144 cycles | within 0.5% of contract | 2.14% off over 400 commands | `make test` (top_single_queue_contract_144, known issue) |
 | byte contracts, mixed lengths | byte bound plus one 1 MB transfer per queue | within it | `make test` (reg_arb_bytes) |
 | group idle past 2^39 cycles | conforms | first admission 4 cycles after the doorbell, then at contract | `make test` (reg_arb_idle) |
-| top-level tests over seeds | pass | on the final RTL, seeds 1 and 2 of the CI build pass every test but the listed ones. Seeds 4 to 6 of the firmware tests and six others ran on the sources before the staging buffer register and the queue command changes, and failed only the listed slot-limit case and FT-01 on seed 6. Seeds 3 and 7 to 12 have not been run on these sources | `make test` (seed 1), `.ci/run` with seeds 1 and 2, `make seeds` |
+| top-level tests over seeds | pass | on the present RTL, seed 1 of the CI build passes every test but the listed ones. Seed 2 of top_mix_stress passed on the data mover changes alone, and seeds 2 and 3 of top_fw_ft01_read_stream on the RTL before the present defect fixes. No other seed has been run on these sources | `make test` (seed 1), `make seeds` |
 | line and branch coverage of rtl/units and rtl/common | 90% each | 99.3% lines, 98.8% branches, 12 of 12 cover points | `make coverage` |
 | formal proofs at two queues and eight tags | pass | 10 of 10 tasks pass (bounded, depth 11 to 16, the CQ room proof with controller reset included; the tag free list proved unbounded) | `make formal` |
 | one-line RTL mutants | 30, at most two waived | 26 killed, 4 proved equivalent by eqy, none waived | `make mutants` |
@@ -157,19 +157,20 @@ to 600 cycles apart, on two slots in turn. Each Read beside it is compared
 with the worst time of a Read of the same size and PRP shape in the stream
 alone.
 
-Timing at the slow corner is in `doc/implementation.rst`. Synthesized alone
-before placement (`syn/run_flow.sh unit NAME`), `okn_queue_arb` met
-1739 ps by 98 ps before the queue command changes (by 91 ps after them, at
-its layout sizes), `okn_stage_buf` meets it by 289 ps, `okn_regulator` by 178 ps (304 ps with the area script), `okn_cpl` by 147 ps,
-`okn_intr` by 527 ps, `okn_fw_mailbox` by 380 ps and `okn_prp` by 25 ps,
-both with the task windows, and `okn_data_mover` by 157 ps (135,537 cells
-and 45 register file macros, with the firmware tasks and the registered
-dispatch). The whole block at release sizes (`make synth`) has
-750,719 cells and 336 macros, against 888,108 cells before its queue state
-and per-unit arrays moved to RAM, and meets 1739 ps at the slow corner
-before placement by 196.9 ps with no failing endpoint. Its worst paths run
-in `okn_prp` into its task entries and from the admission valid of
-`okn_queue_arb` to its group state flops.
+Timing at the slow corner is in `doc/implementation.rst`. The unit SDC
+keeps 35 % of the period on each side of a unit port and gives a
+feedthrough 221.7 ps. Under it, synthesized alone before placement
+(`syn/run_flow.sh unit NAME`), `okn_ctrl_fsm` meets 1739 ps by 179.9 ps,
+`okn_bar_regs` and `okn_axi_rd_mux` miss by 74.5 and 59.4 ps on
+feedthroughs that meet their budget once routed, and four units miss by
+more (Known issues). Under the earlier port delays of 30 % of the period,
+on the present RTL, `okn_regulator` met 1739 ps by 161 ps,
+`okn_queue_arb` by 150.4 ps at its layout sizes, `okn_prp` by 128.3 ps and
+`okn_data_mover` by 181.3 ps (140,679 cells).
+The whole block at release sizes (`make synth`) has 756,646 cells and 336
+macros. Under the present SDC it misses 1739 ps at the slow corner before
+placement by 359.5 ps on 314 endpoints, every one of them on a path from or
+to a port of the block (Known issues).
 The block is laid out unit by unit (`make pnr`), because even at reduced
 sizes it is far past 40,000 cells. A unit of more than 40,000 cells at
 release sizes is laid out at its row of `syn/asap7/pnr_params.txt`
@@ -177,15 +178,15 @@ release sizes is laid out at its row of `syn/asap7/pnr_params.txt`
 unit at release sizes. `okn_data_mover` and `okn_regulator` stay past
 30,000 cells at any sizes, so each is laid out in four pieces of at most
 28,306 cells, the unit with its largest instances cut out and every cut
-instance as a unit of its own (`cut` in its row). Five units are laid out and routed with no DRC
-violation and positive setup and hold slack at both corners under the
-current SDC (`make unitpnr UNIT=NAME`): `okn_ctrl_fsm`, `okn_bar_regs`,
-`okn_axi_rd_mux` and `okn_axi_wr_mux` at release sizes, and `okn_intr`
-at its reduced sizes. The sizes and figures of each layout are in
+instance as a unit of its own (`cut` in its row). Under the present SDC
+`okn_ctrl_fsm` and `okn_axi_rd_mux` are laid out at release sizes and
+routed with no DRC violation and positive setup and hold slack at WC and
+BC (`make unitpnr UNIT=NAME`), with 134.5 and 40.1 ps of setup slack at
+WC. The other layouts are in Known issues, and the figures of each are in
 `doc/implementation.rst`.
-The synthesized netlist of `okn_top` at small sizes completes a PRP1-only Read with its
-data, CQE and MSI-X message in Icarus, and leaves reset with every control
-output known (`make gate`).
+The synthesized netlist of `okn_top` at small sizes completes a PRP1-only
+Read with its data, CQE and MSI-X message in Icarus, and leaves reset with
+every control output known (`make gate`, on the present RTL).
 
 ## Known issues
 
@@ -208,6 +209,16 @@ run. Every missed target and missing feature is listed here with its reason.
   delays. A chain of two feedthroughs is not covered by the budget, and the
   skew to a neighbouring unit is covered for hold only by the 20 ps hold
   uncertainty.
+- Under the same SDC the whole block (`make synth`) misses 1739 ps before
+  placement by 359.5 ps on 314 endpoints, where it met by 196.9 ps under
+  the 30 % port delays. The FTL completion input reaches the Write post
+  hold of `okn_data_mover` (219 endpoints, -244.5 ps), the Write post
+  valid output is decoded from the post register (-359.5 ps), the FTL slot
+  release input reaches the slot pool pick (23, -217.1 ps), the mailbox AR
+  reaches its read data register (43, -161.9 ps), the FTL command ready
+  reaches the parse queue RAM (25, -33.2 ps), and the BAR0 AW to AW and W
+  ready feedthroughs miss by 137.5 and 97.2 ps. Each needs a register at
+  the port or a shorter decode, and none has been made.
 - Two of the 14 units of `okn_top`, `okn_ctrl_fsm` and `okn_axi_rd_mux`,
   are laid out clean under this SDC, and `make pnr` has not been run as a
   whole. `okn_bar_regs` routed clean before the doorbell ready was added to
