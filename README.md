@@ -143,7 +143,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | byte contracts, mixed lengths | byte bound plus one 1 MB transfer per queue | within it | `make test` (reg_arb_bytes) |
 | group idle past 2^39 cycles | conforms | first admission 4 cycles after the doorbell, then at contract | `make test` (reg_arb_idle) |
 | top-level tests over seeds | pass | on the present RTL, seed 1 of the CI build passes every test but the listed ones. Seed 2 of top_mix_stress passed on the data mover changes alone, and seeds 2 and 3 of top_fw_ft01_read_stream on the RTL before the present defect fixes. No other seed has been run on these sources | `make test` (seed 1), `make seeds` |
-| line and branch coverage of rtl/units and rtl/common | 90% each | 99.3% lines, 98.8% branches, 12 of 12 cover points | `make coverage` |
+| line and branch coverage of rtl/units and rtl/common | 90% each | 99.4% lines, 99.1% branches, 12 of 12 cover points | `make coverage` |
 | formal proofs at two queues and eight tags | pass | 10 of 10 tasks pass (bounded, depth 11 to 16, the CQ room proof with controller reset included; the tag free list proved unbounded) | `make formal` |
 | one-line RTL mutants | 30, at most two waived | 26 killed, 4 proved equivalent by eqy, none waived | `make mutants` |
 
@@ -338,16 +338,15 @@ run. Every missed target and missing feature is listed here with its reason.
 - The BAR0 WREADY depends on AWVALID in the same cycle, which is a path
   from an input to an output of the block. A register there would add a
   cycle to the doorbell path, whose idle latency is at its limit.
-- `.ci/run` took 63 minutes on the 8-core machine with five test jobs
-  (lint 23 s, test 43 min, elab 41 s, mutants 15 min, formal 3 min,
-  coverage 35 s), against an aim of half an hour. Layout and synthesis runs
-  took up to 16 GB and most of the cores beside it. It ended "218 passed,
-  1 failed", the one failure being top_mix_stress before it was listed. The
-  run took 227 minutes of CPU time, with the top-level tests on seeds 1
-  and 2. CI now runs seed 1 only, which saves about 20 minutes of CPU time,
-  so a 2-core machine would need about 100 minutes, near the two hours a
-  run may take. A 2-core machine has not been tried. The regulator rate
-  cases run on 20,000 commands in CI and on 101,000 in `make rate`.
+- `.ci/run` took 37 minutes on the 8-core machine with eight test jobs
+  (lint 32 s, test 19 min, elab 51 s, mutants 14 min, formal 2.7 min,
+  coverage 49 s), beside a whole-block synthesis and a unit layout, against
+  an aim of half an hour. It ended "171 passed, 0 failed". Its CPU time was
+  not measured. An earlier run with the top-level tests on two seeds took
+  227 minutes of CPU time, so a 2-core machine would need somewhat less
+  than 100 minutes with one seed, near the two hours a run may take. A
+  2-core machine has not been tried. The regulator rate cases run on 20,000
+  commands in CI and on 101,000 in `make rate`.
 - Verilator counts branches inside procedural blocks only, and the top-level
   coverage build has no toggle coverage. Expression and FSM coverage are not
   measured.
