@@ -204,8 +204,8 @@ run. Every missed target and missing feature is listed here with its reason.
   `okn_fw_mailbox` by 187.4 ps (the event pick into the event FIFO) and
   `okn_intr` by 31.2 ps (the vector configuration into every timer). Each
   needs a register on its port side, which adds a cycle, and none has been
-  made. The other units have not been synthesized alone under this SDC, and
-  their earlier slacks (Measured results) were taken under the 30 % port
+  made. The seven other units have not been synthesized alone under this
+  SDC, and their slacks in Measured results were taken under the 30 % port
   delays. A chain of two feedthroughs is not covered by the budget, and the
   skew to a neighbouring unit is covered for hold only by the 20 ps hold
   uncertainty.
@@ -299,9 +299,9 @@ run. Every missed target and missing feature is listed here with its reason.
   only, which holds (0.99). One count of FTL Read chunks shared by the
   tasks of both directions (a task start for every eight FTL chunks while
   the FTL waits) raised the figure to 0.87 in a trial build, but Reads
-  beside the FT-01 test then waited 638 and 633 cycles past their time
-  alone on seeds 1 and 2, against that test's bound of 575, and the cause
-  was not found. It is not in the block.
+  beside the FT-01 test of that time then waited 638 and 633 cycles past
+  their time alone on seeds 1 and 2, against its bound of 575, and the
+  cause was not found. It is not in the block.
 - One queue with a 2 us host latency gets at most eight commands per fetch
   round trip, and the round trip is longer than 8 x 144 cycles, so a
   contract of one command per 144 cycles is 2.14% slow
@@ -338,7 +338,7 @@ run. Every missed target and missing feature is listed here with its reason.
 - The BAR0 WREADY depends on AWVALID in the same cycle, which is a path
   from an input to an output of the block. A register there would add a
   cycle to the doorbell path, whose idle latency is at its limit.
-- `.ci/run` took 37 minutes on the 8-core machine with eight test jobs
+- `.ci/run` took 38 minutes on the 8-core machine with eight test jobs
   (lint 32 s, test 19 min, elab 51 s, mutants 14 min, formal 2.7 min,
   coverage 49 s), beside a whole-block synthesis and a unit layout, against
   an aim of half an hour. It ended "171 passed, 0 failed". Its CPU time was
