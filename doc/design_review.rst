@@ -1119,3 +1119,18 @@ window. The points below were reported.
        window done.
      - none forces the case. unit_prp_ahead_after_finish passes on seeds
        1 to 20 with the change
+
+BAR0 write readies from the hold registers
+------------------------------------------
+
+AWREADY and WREADY of the BAR0 slave now come from its AW and W hold
+registers alone. The reviewer worked the first cycle after ``rst_n``, AW
+leading W by one cycle on every write, three AWs ahead of their Ws, Ws ahead
+of their AWs, a doorbell hold from the first of a run of back-to-back
+writes, three B responses owed, an MSI-X table write that meets a waiting
+table read, and a CC write held by owed responses. In each case every write
+took effect in the same cycle as with the earlier slave, and no doorbell
+followed a cycle with ``arb_bar_db_ready`` low. No fault was found. The
+sentences of the specification that tied the doorbell latency and the
+doorbell-before-RDY row to the W handshake were restated from the cycle a
+write takes effect.

@@ -102,10 +102,16 @@ PCIe controller's AXI bridge.
 
 Accesses are 32-bit and dword aligned; address bits 1:0 are ignored. A 64-bit
 register is accessed as two dwords, low dword first for writes. One write can
-be accepted per cycle. Writes are accepted in order, and a doorbell write can
-be held off (WREADY low) as given under Doorbells, in which case every later
-write waits behind it. Reads are still served. Undefined offsets read as
-zero, ignore writes and respond OKAY.
+take effect per cycle, and writes take effect in order. The slave takes one AW
+and one W ahead of their write, each whenever its own holding register is
+empty, so AWREADY and WREADY never depend on the other channel. A write takes
+effect in the cycle where both its AW and its W have been taken, or later if
+it is held. While a write is held (a doorbell as given under Doorbells, three
+B responses owed, or an MSI-X table access waiting for the table), its AW
+and W stay in the slave, AWREADY and WREADY are low from the next cycle, and
+every later write waits behind it. Its B follows once it has taken effect.
+Reads are still served. Undefined offsets read as zero, ignore writes and
+respond OKAY.
 
 Host memory master
 ~~~~~~~~~~~~~~~~~~
@@ -435,7 +441,7 @@ Doorbells
 
   No event is lost. While firmware does not pop EVT_POP and the mailbox
   event FIFO is full, further invalid doorbell events wait in the block, and
-  doorbell writes are held off by WREADY until there is room. A doorbell
+  a doorbell write is held in the BAR0 slave until there is room. A doorbell
   write is held only while four or more invalid doorbell events wait in the
   block for the mailbox event FIFO.
 
@@ -1108,13 +1114,14 @@ Where requests meet
    * - byte charge and admission for one group in one cycle
      - both are applied, one after the other
    * - a doorbell after CC.EN is set and before CSTS.RDY
-     - a doorbell whose W is accepted earlier than two cycles before
+     - a doorbell that takes effect earlier than two cycles before
        CSTS.RDY first reads 1 is ignored with an invalid doorbell register
-       event. One accepted in those two cycles is checked after the admin
-       SQ has been created and rings it. With the W of the CC write in
-       cycle 0 and RDY reading 1 from cycle 4, SQ 0 tail doorbells with W in
-       cycle 2 or 3 ring the admin SQ, while a CSTS read in those cycles
-       returns 0.
+       event. One that takes effect in those two cycles is checked after the
+       admin SQ has been created and rings it. With the CC write taking
+       effect in cycle 0 and RDY reading 1 from cycle 4, SQ 0 tail doorbells
+       taking effect in cycle 2 or 3 ring the admin SQ, while a CSTS read in
+       those cycles returns 0. A write whose AW and W arrive together and is
+       not held takes effect in the cycle of its W handshake.
    * - invalid doorbells while the mailbox event FIFO is full, and a later
        doorbell of any queue
      - the later doorbell waits behind the held write and takes effect in

@@ -14,21 +14,26 @@ The offsets, fields and event kinds are also in the C header
 BAR0 slave
 ----------
 
-We take one write per cycle. An AW that arrives alone is held in one
-register, and a W is accepted only in a cycle where its AW is held or
-arrives with it. The write is then decoded in the cycle its W is accepted,
-which gives the doorbell path its fixed latency:
+We take one write per cycle. One AW and one W are each held in a register
+of their own, and each ready is high while its register is empty, so
+neither ready depends on an input. A write takes effect in the cycle where
+its AW and its W are both present, held or arriving, and is decoded in that
+cycle. This gives the doorbell path its fixed latency:
 
-- W accepted in cycle 0, ``bar_arb_db_valid`` with ``{is_cq, qid, value}``
-  in cycle 1.
+- AW and W taken together in cycle 0, ``bar_arb_db_valid`` with
+  ``{is_cq, qid, value}`` in cycle 1.
 - ``bar_ctrl_cc_write`` pulses in cycle 1 of a CC write, with the new value
   already on ``bar_ctrl_cc``.
 
-A W to the doorbell region is accepted only in a cycle where
-``arb_bar_db_ready`` from ``okn_queue_arb`` is high. That flop is low only
-while the queue arbitration has no room left for the invalid doorbell
-events its doorbells may raise, so events are never dropped. A held W holds
-every later write, because writes are taken in order.
+A doorbell write takes effect only in a cycle where ``arb_bar_db_ready``
+from ``okn_queue_arb`` is high. That flop is low only while the queue
+arbitration has no room left for the invalid doorbell events its doorbells
+may raise, so events are never dropped. A write that cannot take effect
+stays in the two registers, which drops both readies from the next cycle,
+so every later write waits behind it. The readies rise in the cycle after
+it takes effect. The next write then takes effect no later than it would
+with readies that follow the hold in the same cycle, because its W can only
+arrive once the held W has been taken.
 
 Every BAR0 write answers OKAY, so the slave keeps only a count of the B
 responses owed (up to three) instead of a response queue. Writes stop while
@@ -44,6 +49,8 @@ rather than ringing an aliased queue. Elaboration fails if ``NUM_QUEUES``
 would make qid 255 real.
 
 Reads are served one at a time. Register reads answer in the cycle after AR.
+The read select uses address bits 5:2 alone, and a read above the register
+block is blanked at the output by a flop set with the read data.
 Reads of 0x2000 to 0x3FFF go to ``okn_intr`` and wait for
 ``intr_bar_rdata_valid``.
 

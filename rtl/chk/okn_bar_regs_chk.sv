@@ -25,7 +25,12 @@ module okn_bar_regs_chk
     input logic                           intr_bar_req_ready,
     input msix_access_t                   bar_intr_req,
     input logic                           intr_bar_rdata_valid,
+    input logic                           arb_bar_db_ready,
     input logic                           aw_held_q,
+    input logic                           w_held_q,
+    input logic                           write_fire,
+    input logic                           write_aw_valid,
+    input logic                           write_w_valid,
     input logic         [AXIL_ADDR_W-1:2] write_addr
 );
 
@@ -89,24 +94,24 @@ module okn_bar_regs_chk
   assert property (disable iff (!checks_on_q) bar_host_bvalid |-> bar_host_bresp == AXI_RESP_OKAY);
 
   // WRITE PAIRING AND DOORBELL LATENCY
-  a_w_with_aw :
+  a_fire_has_both :
+  assert property (disable iff (!checks_on_q) write_fire |-> write_aw_valid && write_w_valid);
+
+  a_held_until_fire :
   assert property (disable iff (!checks_on_q)
-    host_bar_wvalid && bar_host_wready |-> aw_held_q || host_bar_awvalid);
+    write_aw_valid && write_w_valid && !write_fire |=> aw_held_q && w_held_q);
 
   a_doorbell_next_cycle :
   assert property (disable iff (!checks_on_q)
-    host_bar_wvalid && bar_host_wready && (write_addr[AXIL_ADDR_W-1:12] == 4'h1)
-    |=> bar_arb_db_valid);
+    write_fire && (write_addr[AXIL_ADDR_W-1:12] == 4'h1) |=> bar_arb_db_valid);
 
   a_doorbell_only_from_write :
   assert property (disable iff (!checks_on_q) bar_arb_db_valid |-> $past(
-      host_bar_wvalid && bar_host_wready
+      write_fire && arb_bar_db_ready
   ));
 
   a_cc_write_only_from_write :
-  assert property (disable iff (!checks_on_q) bar_ctrl_cc_write |-> $past(
-      host_bar_wvalid && bar_host_wready
-  ));
+  assert property (disable iff (!checks_on_q) bar_ctrl_cc_write |-> $past(write_fire));
 
   // MSI-X READ DATA ONLY WHEN OWED
   logic [1:0] msix_reads_owed_q;

@@ -60,9 +60,29 @@ module okn_bar_regs
   localparam logic [15:0] BAR_CAP_HI = BAR_CAP + 16'd4;
   localparam logic [15:0] BAR_ASQ_HI = BAR_ASQ + 16'd4;
   localparam logic [15:0] BAR_ACQ_HI = BAR_ACQ + 16'd4;
-  localparam int unsigned DWORD_ADDR_W = AXIL_ADDR_W - 2;
+  localparam int unsigned REG_SEL_W = 4;  // dword index of the register block
   localparam int unsigned B_COUNT_W = 2;
   localparam logic [B_COUNT_W-1:0] B_COUNT_MAX = '1;
+
+  typedef logic [REG_SEL_W-1:0] reg_index_t;
+
+  localparam reg_index_t REG_CAP = BAR_CAP[REG_SEL_W+1:2];
+  localparam reg_index_t REG_CAP_HI = BAR_CAP_HI[REG_SEL_W+1:2];
+  localparam reg_index_t REG_VS = BAR_VS[REG_SEL_W+1:2];
+  localparam reg_index_t REG_INTMS = BAR_INTMS[REG_SEL_W+1:2];
+  localparam reg_index_t REG_INTMC = BAR_INTMC[REG_SEL_W+1:2];
+  localparam reg_index_t REG_CC = BAR_CC[REG_SEL_W+1:2];
+  localparam reg_index_t REG_CSTS = BAR_CSTS[REG_SEL_W+1:2];
+  localparam reg_index_t REG_AQA = BAR_AQA[REG_SEL_W+1:2];
+  localparam reg_index_t REG_ASQ = BAR_ASQ[REG_SEL_W+1:2];
+  localparam reg_index_t REG_ASQ_HI = BAR_ASQ_HI[REG_SEL_W+1:2];
+  localparam reg_index_t REG_ACQ = BAR_ACQ[REG_SEL_W+1:2];
+  localparam reg_index_t REG_ACQ_HI = BAR_ACQ_HI[REG_SEL_W+1:2];
+
+  // The register decode looks at the dword index alone and checks the upper bits apart.
+  if (BAR_ACQ_HI >= 16'(4 << REG_SEL_W)) begin : g_reg_block
+    $error("okn_bar_regs: registers must fit the first %0d bytes", 4 << REG_SEL_W);
+  end
 
   typedef enum logic [1:0] {
     REGION_REGS     = 2'd0,
@@ -109,48 +129,58 @@ module okn_bar_regs
   assign unused_prot = ^{host_bar_aw.prot, host_bar_ar.prot};
 
   // WRITE CHANNEL
-  // A W is taken only together with its AW, so a doorbell W is decoded in the cycle it is accepted.
-  logic                            aw_held_q;
-  logic         [ AXIL_ADDR_W-1:2] aw_addr_q;  // dword address
-  logic                            write_aw_valid;
-  logic         [ AXIL_ADDR_W-1:2] write_addr;
-  region_e                         write_region;
-  logic         [DWORD_ADDR_W-1:0] write_dword;
-  logic                            write_allowed;
-  logic                            write_fire;
-  logic                            write_msix_fire;
-  logic         [            31:0] write_data;
-  logic         [ AXIL_STRB_W-1:0] write_strb;
-  logic         [   B_COUNT_W-1:0] b_count_q;
-  logic                            b_fire;
-  logic                            msix_valid_q;
-  msix_access_t                    msix_req_q;
-  logic                            msix_fire;
+  // One AW and one W are held ahead of their write, so both readies come from the hold flops
+  // alone. A write takes effect in the cycle both halves are present, which keeps the doorbell
+  // and CC pulse one cycle after an AW and W that arrive together.
+  logic                           aw_held_q;
+  logic         [AXIL_ADDR_W-1:2] aw_addr_q;  // dword address
+  logic                           w_held_q;
+  axil_w_t                        w_held_data_q;
+  logic                           write_aw_valid;
+  logic                           write_w_valid;
+  logic         [AXIL_ADDR_W-1:2] write_addr;
+  region_e                        write_region;
+  logic                           write_in_regs;
+  logic         [  REG_SEL_W-1:0] write_reg_index;
+  logic                           write_b_room;
+  logic                           write_allowed;
+  logic                           write_fire;
+  logic                           write_reg_fire;
+  logic                           write_msix_fire;
+  logic         [           31:0] write_data;
+  logic         [AXIL_STRB_W-1:0] write_strb;
+  logic         [  B_COUNT_W-1:0] b_count_q;
+  logic                           b_fire;
+  logic                           msix_valid_q;
+  msix_access_t                   msix_req_q;
+  logic                           msix_fire;
 
   assign write_aw_valid = aw_held_q || host_bar_awvalid;
+  assign write_w_valid = w_held_q || host_bar_wvalid;
   assign write_addr = aw_held_q ? aw_addr_q : host_bar_aw.addr[AXIL_ADDR_W-1:2];
+  assign write_data = w_held_q ? w_held_data_q.data : host_bar_w.data;
+  assign write_strb = w_held_q ? w_held_data_q.strb : host_bar_w.strb;
   assign write_region = region_of(write_addr[AXIL_ADDR_W-1:12]);
-  assign write_dword = write_addr;
-  assign write_data = host_bar_w.data;
-  assign write_strb = host_bar_w.strb;
-  assign write_allowed = (b_count_q != B_COUNT_MAX) &&
+  assign write_in_regs = (write_addr[AXIL_ADDR_W-1:REG_SEL_W+2] == '0);
+  assign write_reg_index = write_addr[REG_SEL_W+1:2];
+  assign write_b_room = (b_count_q != B_COUNT_MAX);
+  assign write_allowed = write_b_room &&
       !((write_region == REGION_MSIX) && msix_valid_q) &&
       !((write_region == REGION_DOORBELL) && !arb_bar_db_ready);
-  assign write_fire = write_aw_valid && host_bar_wvalid && write_allowed;
+  assign write_fire = write_aw_valid && write_w_valid && write_allowed;
+  assign write_reg_fire = write_aw_valid && write_w_valid && write_b_room && write_in_regs;
   assign write_msix_fire = write_fire && (write_region == REGION_MSIX);
 
-  assign bar_host_awready = !aw_held_q || write_fire;
-  assign bar_host_wready = write_aw_valid && write_allowed;
+  assign bar_host_awready = !aw_held_q;
+  assign bar_host_wready = !w_held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_held_q <= 1'b0;
+      w_held_q  <= 1'b0;
     end else begin
-      if (aw_held_q) begin
-        if (write_fire) aw_held_q <= host_bar_awvalid;
-      end else begin
-        aw_held_q <= host_bar_awvalid && !write_fire;
-      end
+      aw_held_q <= write_aw_valid && !write_fire;
+      w_held_q  <= write_w_valid && !write_fire;
     end
   end
 
@@ -158,7 +188,15 @@ module okn_bar_regs
     if (!rst_n) begin
       aw_addr_q <= '0;
     end else begin
-      if (host_bar_awvalid && bar_host_awready) aw_addr_q <= host_bar_aw.addr[AXIL_ADDR_W-1:2];
+      if (host_bar_awvalid && !aw_held_q) aw_addr_q <= host_bar_aw.addr[AXIL_ADDR_W-1:2];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_held_data_q <= '0;
+    end else begin
+      if (host_bar_wvalid && !w_held_q) w_held_data_q <= host_bar_w;
     end
   end
 
@@ -185,28 +223,28 @@ module okn_bar_regs
       asq_q  <= '0;
       acq_q  <= '0;
     end else begin
-      if (write_fire && (write_dword == BAR_CC[AXIL_ADDR_W-1:2])) begin
+      if (write_reg_fire && (write_reg_index == REG_CC)) begin
         cc_q <= merge_bytes(cc_q, write_data, write_strb) & CC_MASK;
       end
-      if (write_fire && (write_dword == BAR_INTMS[AXIL_ADDR_W-1:2])) begin
+      if (write_reg_fire && (write_reg_index == REG_INTMS)) begin
         intm_q <= intm_q | merge_bytes('0, write_data, write_strb);
       end
-      if (write_fire && (write_dword == BAR_INTMC[AXIL_ADDR_W-1:2])) begin
+      if (write_reg_fire && (write_reg_index == REG_INTMC)) begin
         intm_q <= intm_q & ~merge_bytes('0, write_data, write_strb);
       end
-      if (write_fire && (write_dword == BAR_AQA[AXIL_ADDR_W-1:2])) begin
+      if (write_reg_fire && (write_reg_index == REG_AQA)) begin
         aqa_q <= merge_bytes(aqa_q, write_data, write_strb) & AQA_MASK;
       end
-      if (write_fire && (write_dword == BAR_ASQ[AXIL_ADDR_W-1:2])) begin
+      if (write_reg_fire && (write_reg_index == REG_ASQ)) begin
         asq_q[31:0] <= merge_bytes(asq_q[31:0], write_data, write_strb) & BASE_LO_MASK;
       end
-      if (write_fire && (write_dword == BAR_ASQ_HI[AXIL_ADDR_W-1:2])) begin
+      if (write_reg_fire && (write_reg_index == REG_ASQ_HI)) begin
         asq_q[63:32] <= merge_bytes(asq_q[63:32], write_data, write_strb);
       end
-      if (write_fire && (write_dword == BAR_ACQ[AXIL_ADDR_W-1:2])) begin
+      if (write_reg_fire && (write_reg_index == REG_ACQ)) begin
         acq_q[31:0] <= merge_bytes(acq_q[31:0], write_data, write_strb) & BASE_LO_MASK;
       end
-      if (write_fire && (write_dword == BAR_ACQ_HI[AXIL_ADDR_W-1:2])) begin
+      if (write_reg_fire && (write_reg_index == REG_ACQ_HI)) begin
         acq_q[63:32] <= merge_bytes(acq_q[63:32], write_data, write_strb);
       end
     end
@@ -216,7 +254,7 @@ module okn_bar_regs
     if (!rst_n) begin
       cc_write_q <= 1'b0;
     end else begin
-      cc_write_q <= write_fire && (write_dword == BAR_CC[AXIL_ADDR_W-1:2]);
+      cc_write_q <= write_reg_fire && (write_reg_index == REG_CC);
     end
   end
 
@@ -264,6 +302,7 @@ module okn_bar_regs
   rd_state_e        rd_state_q;
   logic      [12:2] rd_addr_q;  // MSI-X table or PBA dword
   logic      [31:0] rd_data_q;
+  logic             rd_blank_q;  // register read outside the register block
   logic             ar_fire;
   logic             read_msix_issue;
   logic      [31:0] reg_read_data;
@@ -273,24 +312,21 @@ module okn_bar_regs
   assign read_msix_issue = (rd_state_q == RD_MSIX_ISSUE) && !msix_valid_q && !write_msix_fire;
 
   always_comb begin
-    reg_read_data = '0;
-    if (region_of(host_bar_ar.addr[AXIL_ADDR_W-1:12]) == REGION_REGS) begin
-      case (host_bar_ar.addr[AXIL_ADDR_W-1:2])
-        BAR_CAP[AXIL_ADDR_W-1:2]:    reg_read_data = CAP_LO;
-        BAR_CAP_HI[AXIL_ADDR_W-1:2]: reg_read_data = CAP_HI;
-        BAR_VS[AXIL_ADDR_W-1:2]:     reg_read_data = VS_VALUE;
-        BAR_INTMS[AXIL_ADDR_W-1:2]:  reg_read_data = intm_q;
-        BAR_INTMC[AXIL_ADDR_W-1:2]:  reg_read_data = intm_q;
-        BAR_CC[AXIL_ADDR_W-1:2]:     reg_read_data = cc_q;
-        BAR_CSTS[AXIL_ADDR_W-1:2]:   reg_read_data = ctrl_bar_csts;
-        BAR_AQA[AXIL_ADDR_W-1:2]:    reg_read_data = aqa_q;
-        BAR_ASQ[AXIL_ADDR_W-1:2]:    reg_read_data = asq_q[31:0];
-        BAR_ASQ_HI[AXIL_ADDR_W-1:2]: reg_read_data = asq_q[63:32];
-        BAR_ACQ[AXIL_ADDR_W-1:2]:    reg_read_data = acq_q[31:0];
-        BAR_ACQ_HI[AXIL_ADDR_W-1:2]: reg_read_data = acq_q[63:32];
-        default:                     reg_read_data = '0;
-      endcase
-    end
+    case (host_bar_ar.addr[REG_SEL_W+1:2])
+      REG_CAP:    reg_read_data = CAP_LO;
+      REG_CAP_HI: reg_read_data = CAP_HI;
+      REG_VS:     reg_read_data = VS_VALUE;
+      REG_INTMS:  reg_read_data = intm_q;
+      REG_INTMC:  reg_read_data = intm_q;
+      REG_CC:     reg_read_data = cc_q;
+      REG_CSTS:   reg_read_data = ctrl_bar_csts;
+      REG_AQA:    reg_read_data = aqa_q;
+      REG_ASQ:    reg_read_data = asq_q[31:0];
+      REG_ASQ_HI: reg_read_data = asq_q[63:32];
+      REG_ACQ:    reg_read_data = acq_q[31:0];
+      REG_ACQ_HI: reg_read_data = acq_q[63:32];
+      default:    reg_read_data = '0;
+    endcase
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -337,8 +373,22 @@ module okn_bar_regs
     end
   end
 
+  // The register select uses the dword index alone, and an access above the block is blanked
+  // at the output to keep the upper address bits off the read data path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_blank_q <= 1'b0;
+    end else begin
+      if (ar_fire) begin
+        rd_blank_q <= (host_bar_ar.addr[AXIL_ADDR_W-1:REG_SEL_W+2] != '0);
+      end else if ((rd_state_q == RD_MSIX_WAIT) && intr_bar_rdata_valid) begin
+        rd_blank_q <= 1'b0;
+      end
+    end
+  end
+
   assign bar_host_rvalid = (rd_state_q == RD_RESP);
-  assign bar_host_r.data = rd_data_q;
+  assign bar_host_r.data = rd_blank_q ? '0 : rd_data_q;
   assign bar_host_r.resp = AXI_RESP_OKAY;
 
   // MSI-X REQUESTS

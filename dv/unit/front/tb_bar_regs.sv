@@ -142,9 +142,27 @@ module tb_bar_regs;
     doorbell_t db;
   } db_seen_t;
 
-  db_seen_t db_seen[$];
-  longint cc_write_seen[$];
-  logic [31:0] cc_value_seen[$];
+  db_seen_t        db_seen         [$];
+  longint          cc_write_seen   [$];
+  logic     [31:0] cc_value_seen   [$];
+
+  // A write takes effect in the cycle its later half is accepted, and a doorbell waits on from
+  // there for a cycle with the doorbell port ready.
+  longint          m_last_aw_cycle;
+  bit              db_ready_at     [longint];
+
+  always @(negedge clk) begin
+    #1;
+    if (m_awvalid && m_awready) m_last_aw_cycle = cycle;
+    db_ready_at[cycle] = arb_bar_db_ready;
+  end
+
+  function automatic longint write_effect_cycle(input logic doorbell);
+    longint effect;
+    effect = (m_last_aw_cycle > m_last_w_cycle) ? m_last_aw_cycle : m_last_w_cycle;
+    while (doorbell && db_ready_at.exists(effect) && !db_ready_at[effect]) effect++;
+    return effect;
+  endfunction
 
   always @(negedge clk) begin
     #1;
@@ -274,7 +292,7 @@ module tb_bar_regs;
     model_write(addr, data, strb);
     if (resp != AXI_RESP_OKAY) fail($sformatf("write of %h answered %0d", addr, resp));
 
-    // doorbell one cycle after its W
+    // doorbell one cycle after its write takes effect
     if (is_doorbell(addr)) begin
       doorbell_t expected;
       expected.is_cq = addr[2];
@@ -283,11 +301,12 @@ module tb_bar_regs;
       if (db_seen.size() != db_before + 1) begin
         fail($sformatf("doorbell write %h gave %0d doorbells", addr, db_seen.size() - db_before));
       end else begin
-        if (db_seen[$].cycle != m_last_w_cycle + 1) begin
+        if (db_seen[$].cycle != write_effect_cycle(1'b1) + 1) begin
           fail($sformatf(
-               "doorbell %h valid in cycle %0d, W accepted in cycle %0d",
+               "doorbell %h valid in cycle %0d, AW in cycle %0d, W in cycle %0d",
                addr,
                db_seen[$].cycle,
+               m_last_aw_cycle,
                m_last_w_cycle
                ));
         end
@@ -303,11 +322,14 @@ module tb_bar_regs;
     if ({addr[15:2], 2'b00} == 16'h0014) begin
       if (cc_write_seen.size() != cc_before + 1) begin
         fail("CC write did not pulse bar_ctrl_cc_write once");
-      end else if ((cc_write_seen[$] != m_last_w_cycle + 1) || (cc_value_seen[$] != model_cc)) begin
+      end else if ((cc_write_seen[$] != write_effect_cycle(
+              1'b0
+          ) + 1) || (cc_value_seen[$] != model_cc)) begin
         fail($sformatf(
-             "CC pulse in cycle %0d with %h, W in cycle %0d, expected %h",
+             "CC pulse in cycle %0d with %h, AW in cycle %0d, W in cycle %0d, expected %h",
              cc_write_seen[$],
              cc_value_seen[$],
+             m_last_aw_cycle,
              m_last_w_cycle,
              model_cc
              ));
@@ -439,8 +461,9 @@ module tb_bar_regs;
   endtask
 
   // DOORBELL HOLD
-  // A doorbell W waits while the doorbell port is not ready, and reads are still served. During
-  // random traffic the port ready is a random flop.
+  // A doorbell write that meets a doorbell port that is not ready is taken and held inside, the
+  // readies stay low behind it, and reads are still served. During random traffic the port ready
+  // is a random flop.
   bit db_ready_random;
 
   always @(negedge clk) begin
@@ -449,35 +472,41 @@ module tb_bar_regs;
 
   task automatic check_doorbell_hold();
     int unsigned db_before;
+    int unsigned writes_before;
     logic [31:0] data;
     logic [1:0] resp;
+    longint ready_cycle;
     db_before = db_seen.size();
+    writes_before = m_writes_sent;
     @(negedge clk);
     arb_bar_db_ready = 1'b0;
     fork
       m_write(16'h1010, 32'h0000_0007, 4'hF, resp);
     join_none
+    while (m_writes_sent == writes_before) @(negedge clk);
     repeat (24) begin
       @(negedge clk);
       #1;
-      if (m_wvalid && m_wready) fail("doorbell W taken while the port was not ready");
+      if (m_awready || m_wready) fail("BAR0 write ready high behind a held doorbell");
     end
     m_read(16'h0008, data, resp);
     if (data != EXP_VS) fail($sformatf("VS read %h beside a held doorbell", data));
     if (db_seen.size() != db_before) fail("doorbell passed while the port was not ready");
+    if (m_b_seen != writes_before) fail("held doorbell answered before it took effect");
     @(negedge clk);
     arb_bar_db_ready = 1'b1;
+    ready_cycle = cycle;
     wait fork;
     repeat (2) @(negedge clk);
     if (db_seen.size() != db_before + 1) begin
       fail($sformatf("held doorbell gave %0d doorbells", db_seen.size() - db_before));
-    end else if (db_seen[$].cycle != m_last_w_cycle + 1 || db_seen[$].db.qid != qid_t'(2) ||
+    end else if (db_seen[$].cycle != ready_cycle + 1 || db_seen[$].db.qid != qid_t'(2) ||
                  db_seen[$].db.value != 16'd7) begin
       fail($sformatf(
-           "held doorbell seen as %p in cycle %0d, W in cycle %0d",
+           "held doorbell seen as %p in cycle %0d, port ready from cycle %0d",
            db_seen[$].db,
            db_seen[$].cycle,
-           m_last_w_cycle
+           ready_cycle
            ));
     end
   endtask
@@ -644,6 +673,7 @@ module tb_bar_regs;
     rst_n  = 1'b1;
     #1 rst_n = 1'b0;
     m_init();
+    m_last_aw_cycle = -1;
     msix_ready_percent = 70;
     msix_read_pending = 1'b0;
     intr_bar_rdata_valid = 1'b0;
