@@ -1134,3 +1134,15 @@ followed a cycle with ``arb_bar_db_ready`` low. No fault was found. The
 sentences of the specification that tied the doorbell latency and the
 doorbell-before-RDY row to the W handshake were restated from the cycle a
 write takes effect.
+
+Interrupt settings registered at the unit port
+----------------------------------------------
+
+``okn_intr`` now registers the aggregation settings and the tick period
+where they enter the unit. The reviewer worked the first cycles after
+``rst_n``, INTR_TICK lowered below the running count, a clear, a VEC_COAL
+pulse against a CQE of the same vector decided one cycle before to two
+cycles after it, a vector number past the table, and a time set to 0 while
+the vector is armed. The settings apply one cycle later than before, the
+first tick after ``rst_n`` comes one cycle later, and the CQE path is not
+changed. No fault was found.

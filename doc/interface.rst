@@ -1111,6 +1111,9 @@ Where requests meet
      - the order between them is free
    * - a table write unmasking a vector and a message decision for it
      - exactly one message is written
+   * - a VEC_COAL write and a CQE of the vector it names, a few cycles apart
+     - the order is free, and the CQE is counted and signalled under
+       either the old or the new settings
    * - byte charge and admission for one group in one cycle
      - both are applied, one after the other
    * - a doorbell after CC.EN is set and before CSTS.RDY

@@ -31,11 +31,11 @@ Ports
    * - ``mbx_intr_vec_cfg_valid``, ``mbx_intr_vec_cfg``
      - in
      - ``vec_cfg_t``
-     - aggregation threshold and time of one vector
+     - aggregation threshold and time of one vector, registered on entry
    * - ``mbx_intr_tick``
      - in
      - 32 bits
-     - aggregation tick in cycles
+     - aggregation tick in cycles, registered on entry
    * - ``pcie_intr_msix_enable``, ``pcie_intr_function_mask``
      - in
      - logic
@@ -75,7 +75,9 @@ to them or to the PBA are ignored.
 Events
 ------
 
-One event per cycle is chosen and the entry it needs is read from the RAM:
+One event per cycle is chosen and the entry it needs is read from the RAM.
+The CQE input enters the read address through the last multiplexer only,
+behind a choice among the other sources that is made from flops:
 
 .. list-table::
    :header-rows: 1
@@ -145,6 +147,14 @@ it: a CQE at the threshold, an expiry, an unmasking write or the scan.
 This holds also when the fire only sets the PBA bit. The message written
 later from that bit covers the CQEs counted so far, and the next CQE is
 counted and timed from zero.
+
+The settings and the tick period are registered where they enter the unit,
+because the vector decode fans out to every vector's flops and the tick
+compare is 32 bits wide. A pulse of ``mbx_intr_vec_cfg_valid`` in cycle 0
+writes the settings at the end of cycle 1, so events decided from cycle 2
+on use them. A new ``mbx_intr_tick`` is compared from the cycle after it
+arrives. The period flop resets to all ones, so no tick comes in the first
+cycle after ``rst_n``.
 
 The expiry event takes the lowest expired vector from a tree of pairs, eight
 levels deep for 129 vectors, in the cycle the compare sees the timer reach

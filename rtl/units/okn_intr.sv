@@ -91,6 +91,9 @@ module okn_intr
   logic         [NUM_VECTORS-1:0] expired;
   logic                           expire_any;
   vec_idx_t                       expire_vector;
+  logic                           vec_cfg_valid_q;
+  vec_cfg_t                       vec_cfg_q;
+  logic         [           31:0] tick_period_q;
   logic         [           31:0] tick_count_q;
   logic                           tick;
   logic                           tick_q;
@@ -115,6 +118,9 @@ module okn_intr
   logic         [            1:0] out_count;
   logic         [            1:0] beat_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                           other_valid;
+  event_kind_e                    other_kind;
+  vec_idx_t                       other_vector;
   logic                           event_valid;
   event_kind_e                    event_kind;
   vec_idx_t                       event_vector;
@@ -168,21 +174,48 @@ module okn_intr
   endfunction
 
   // AGGREGATION SETTINGS
+  // The settings are registered before the vector decode, because the decode fans out to every
+  // vector and would not fit behind the port.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vec_cfg_valid_q <= 1'b0;
+    end else begin
+      vec_cfg_valid_q <= mbx_intr_vec_cfg_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vec_cfg_q <= '0;
+    end else if (mbx_intr_vec_cfg_valid) begin
+      vec_cfg_q <= mbx_intr_vec_cfg;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int v = 0; v < NUM_VECTORS; v++) begin
         threshold_q[v] <= '0;
         time_q[v]      <= '0;
       end
-    end else if (mbx_intr_vec_cfg_valid && (int'(mbx_intr_vec_cfg.vector) < NUM_VECTORS)) begin
-      threshold_q[vec_idx_t'(mbx_intr_vec_cfg.vector)] <= mbx_intr_vec_cfg.threshold;
-      time_q[vec_idx_t'(mbx_intr_vec_cfg.vector)]      <= mbx_intr_vec_cfg.time_ticks;
+    end else if (vec_cfg_valid_q && (int'(vec_cfg_q.vector) < NUM_VECTORS)) begin
+      threshold_q[vec_idx_t'(vec_cfg_q.vector)] <= vec_cfg_q.threshold;
+      time_q[vec_idx_t'(vec_cfg_q.vector)]      <= vec_cfg_q.time_ticks;
     end
   end
 
   // AGGREGATION TICK
-  // A tick of 0 or 1 cycles counts every cycle.
-  assign tick = (tick_count_q >= mbx_intr_tick);
+  // A tick of 0 or 1 cycles counts every cycle. The period flop resets to all ones so that no
+  // tick comes before it holds the mailbox value.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_period_q <= '1;
+    end else begin
+      tick_period_q <= mbx_intr_tick;
+    end
+  end
+
+  assign tick = (tick_count_q >= tick_period_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,26 +327,28 @@ module okn_intr
   assign scan_issue = scan_active_q && !cpl_intr_cqe_valid && !send_valid && !bar_held_q
       && !expire_any;
 
+  // The CQE takes the table read through the last mux only, because it arrives late.
   always_comb begin
-    event_valid  = 1'b1;
-    event_kind   = EV_SCAN;
-    event_vector = scan_vector_q;
-    if (cpl_intr_cqe_valid) begin
-      event_kind   = EV_CQE;
-      event_vector = vec_idx_t'(cpl_intr_cqe_vector);
-    end else if (send_valid) begin
-      event_kind   = EV_SEND;
-      event_vector = vec_idx_t'(send_vector);
+    other_valid  = 1'b1;
+    other_kind   = EV_SCAN;
+    other_vector = scan_vector_q;
+    if (send_valid) begin
+      other_kind   = EV_SEND;
+      other_vector = vec_idx_t'(send_vector);
     end else if (bar_held_q) begin
-      event_kind   = EV_BAR;
-      event_vector = bar_vector;
+      other_kind   = EV_BAR;
+      other_vector = bar_vector;
     end else if (expire_any) begin
-      event_kind   = EV_EXPIRE;
-      event_vector = expire_vector;
+      other_kind   = EV_EXPIRE;
+      other_vector = expire_vector;
     end else if (!scan_active_q) begin
-      event_valid = 1'b0;
+      other_valid = 1'b0;
     end
   end
+
+  assign event_valid  = cpl_intr_cqe_valid || other_valid;
+  assign event_kind   = cpl_intr_cqe_valid ? EV_CQE : other_kind;
+  assign event_vector = cpl_intr_cqe_valid ? vec_idx_t'(cpl_intr_cqe_vector) : other_vector;
 
   okn_ram_1r1w #(
       .WIDTH($bits(msix_entry_t)),
