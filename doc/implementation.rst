@@ -685,11 +685,11 @@ paths that the earlier port delays allowed.
      - none
      - ``u_event_fifo.rd_ptr_q`` to ``ctrl_mbx_event``
    * - ``okn_bar_regs``
-     - -74.5
-     - 1
-     - 2
-     - -74.5
-     - ``host_bar_aw`` to ``bar_ctrl_asq``, 119.0 ps
+     - 208.6
+     - 0
+     - 0
+     - none
+     - ``host_bar_ar`` to ``rd_data_q``
    * - ``okn_axi_rd_mux``
      - -59.4
      - 1
@@ -715,17 +715,27 @@ paths that the earlier port delays allowed.
      - -187.4
      - ``arb_mbx_event_valid`` to the event FIFO, -152.7 ps
    * - ``okn_intr``
-     - -31.2
-     - 480
+     - 27.9
+     - 0
      - 0
      - none
-     - ``mbx_intr_vec_cfg`` to ``time_q``
+     - ``u_beat_fifo.rd_ptr_q`` to ``intr_wr_beat``
 
 The feedthrough slacks before placement are pessimistic, because an output
 then drives its 19.4 fF load from the last gate of the path at its mapped
-size. The flow buffers the port and sizes the driver, and on the routed
-``okn_bar_regs`` the same feedthrough meets its budget by 6.1 ps. The
-other misses are logic depth on the input side:
+size. The flow buffers the port and sizes the driver. The ``okn_bar_regs``
+row is of the present RTL, where both BAR0 write readies come from the AW
+and W hold registers and the register decode uses address bits 5:2 alone.
+Before that change its write readies were feedthroughs at -91.6 ps (AW)
+and -62.4 ps (W). The ``okn_intr`` row is of the present RTL too, which
+registers the aggregation settings and the tick period at the port. Before
+that it missed by 91.3 ps on 32 endpoints, from ``mbx_intr_tick`` through
+the tick compare. Its worst path now ends on a beat output driven from the
+two-entry beat FIFO, and ``cpl_intr_cqe_valid`` reaches the table macros
+with 119.8 ps to spare. At its layout sizes (9 vectors) the unit meets by
+27.9 ps on the same outputs, and the CQE input reaches the table read
+register, which is then in flops, with 85.7 ps. The other misses are
+logic depth on the input side:
 
 - ``okn_axi_wr_mux`` picks among the write requests of the completion,
   interrupt and data mover ports and writes the record RAM, the steer FIFO
@@ -735,8 +745,6 @@ other misses are logic depth on the input side:
   five feedthroughs are the readies of the access arbitration.
 - ``okn_fw_mailbox`` picks among the event sources and pushes the event
   FIFO in the cycle of the valid, and its event readies depend on that pick.
-- ``okn_intr`` decodes the vector configuration from the mailbox into the
-  timer of every vector.
 
 Closing them needs a register on the port side of each path, which adds a
 cycle to the unit.
