@@ -290,10 +290,13 @@ Stage n is n cycles after issue.
      - the allowance is the minimum over the contracts, allowance write
 
 ``okn_gcra`` returns the updated TAT and the release TAT - limit rounded up
-to a whole cycle, five cycles after its inputs. No stage holds more than
-one 32-bit add or compare. Each 48-bit add is split at bit 24 over two
-stages, every product is a carry-save chain followed by a split add, and
-each 40-bit compare is split at bit 20 with the upper half taken both ways.
+to a whole cycle, five cycles after its inputs. The inputs pass only into
+registers and the first levels of the product tree, so the unit meets the
+port budget. No stage holds more than one 32-bit add or compare. TAT - t is
+formed in stage 2 with its upper half taken both ways, the other 48-bit
+adds are split at bit 24 over two stages, and each product is a carry-save
+tree, finished after the stage 1 register, followed by a split add. Each
+40-bit compare is split at bit 20 with the upper half taken both ways.
 
 Each operation carries a cancel bit, which is set when an admission of the
 same group issues behind it. The state write at stage 6 also counts an

@@ -31,17 +31,14 @@ module okn_gcra
   logic [          PROD_W-1:0] product_carry;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [            HALF_W:0] diff_lo;
+  logic [          HALF_W-1:0] diff_hi;
+  logic [          HALF_W-1:0] diff_hi_borrow;
 
   logic                        valid_s1;
   logic [           TAT_W-1:0] tat_s1;
   logic [           TAT_W-1:0] time_s1;
   logic [          RATE_W-1:0] limit_s1;
   logic                        police_s1;
-  logic [        OFFSET_W-1:0] offset_s1;
-  logic [           TAT_W-1:0] product_sum_s1;
-  logic [           TAT_W-1:0] product_carry_s1;
-  logic [          HALF_W-1:0] diff_lo_s1;
-  logic                        diff_borrow_s1;
 
   logic                        valid_s2;
   logic [           TAT_W-1:0] tat_s2;
@@ -101,17 +98,31 @@ module okn_gcra
   endfunction
 
   localparam int unsigned TREE_LEVELS = tree_levels(COUNT_W);
+  localparam int unsigned PORT_LEVELS = (TREE_LEVELS > 3) ? TREE_LEVELS - 3 : 0;
+  localparam int unsigned PORT_ROWS = rows_after(COUNT_W, PORT_LEVELS);
 
   // Rows past each level's count are tied to zero and never read. Each level reads only the
   // one before, so the loop Verilator sees through the shared array is not real.
   /* verilator lint_off UNUSEDSIGNAL */
   /* verilator lint_off UNOPTFLAT */
   logic [PROD_W-1:0] tree[TREE_LEVELS+1][COUNT_W];
+  logic [PROD_W-1:0] tree_in[TREE_LEVELS][COUNT_W];
   /* verilator lint_on UNOPTFLAT */
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [PROD_W-1:0] rows_s1[PORT_ROWS];
 
   for (genvar b = 0; b < COUNT_W; b++) begin : g_partial
     assign tree[0][b] = in_count[b] ? (PROD_W'(in_increment) << b) : '0;
+  end
+
+  // The first levels are reduced before the stage 1 register and the last three after it, so
+  // the count and increment ports see only part of the tree.
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      for (int r = 0; r < PORT_ROWS; r++) begin
+        rows_s1[r] <= tree[PORT_LEVELS][r];
+      end
+    end
   end
 
   for (genvar l = 0; l < TREE_LEVELS; l++) begin : g_level
@@ -119,14 +130,22 @@ module okn_gcra
     localparam int unsigned TRIPLES = ROWS / 3;
     localparam int unsigned NEXT_ROWS = 2 * TRIPLES + ROWS % 3;
 
+    for (genvar r = 0; r < COUNT_W; r++) begin : g_source
+      if ((l == PORT_LEVELS) && (r < PORT_ROWS)) begin : g_held
+        assign tree_in[l][r] = rows_s1[r];
+      end else begin : g_direct
+        assign tree_in[l][r] = tree[l][r];
+      end
+    end
+
     for (genvar t = 0; t < TRIPLES; t++) begin : g_compress
-      assign tree[l+1][2*t] = tree[l][3*t] ^ tree[l][3*t+1] ^ tree[l][3*t+2];
-      assign tree[l+1][2*t+1] = ((tree[l][3*t] & tree[l][3*t+1]) |
-                                 (tree[l][3*t] & tree[l][3*t+2]) |
-                                 (tree[l][3*t+1] & tree[l][3*t+2])) << 1;
+      assign tree[l+1][2*t] = tree_in[l][3*t] ^ tree_in[l][3*t+1] ^ tree_in[l][3*t+2];
+      assign tree[l+1][2*t+1] = ((tree_in[l][3*t] & tree_in[l][3*t+1]) |
+                                 (tree_in[l][3*t] & tree_in[l][3*t+2]) |
+                                 (tree_in[l][3*t+1] & tree_in[l][3*t+2])) << 1;
     end
     for (genvar r = 3 * TRIPLES; r < ROWS; r++) begin : g_pass
-      assign tree[l+1][r-TRIPLES] = tree[l][r];
+      assign tree[l+1][r-TRIPLES] = tree_in[l][r];
     end
     for (genvar r = NEXT_ROWS; r < COUNT_W; r++) begin : g_unused
       assign tree[l+1][r] = '0;
@@ -140,7 +159,11 @@ module okn_gcra
     assign product_carry = '0;
   end
 
-  assign diff_lo = {1'b0, in_tat[HALF_W-1:0]} - {1'b0, in_time[HALF_W-1:0]};
+  // TAT - t is formed after the stage 1 register, with the upper half taken both ways and
+  // selected by the borrow of the lower.
+  assign diff_lo = {1'b0, tat_s1[HALF_W-1:0]} - {1'b0, time_s1[HALF_W-1:0]};
+  assign diff_hi = tat_s1[TAT_W-1:HALF_W] - time_s1[TAT_W-1:HALF_W];
+  assign diff_hi_borrow = tat_s1[TAT_W-1:HALF_W] + ~time_s1[TAT_W-1:HALF_W];
 
   // STAGE 1
   always_ff @(posedge clk or negedge rst_n) begin
@@ -153,15 +176,10 @@ module okn_gcra
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      tat_s1           <= in_tat;
-      time_s1          <= in_time;
-      limit_s1         <= in_limit;
-      police_s1        <= in_police;
-      offset_s1        <= ROUND_UP - OFFSET_W'(in_limit);
-      product_sum_s1   <= TAT_W'(product_sum);
-      product_carry_s1 <= TAT_W'(product_carry);
-      diff_lo_s1       <= diff_lo[HALF_W-1:0];
-      diff_borrow_s1   <= diff_lo[HALF_W];
+      tat_s1    <= in_tat;
+      time_s1   <= in_time;
+      limit_s1  <= in_limit;
+      police_s1 <= in_police;
     end
   end
 
@@ -180,14 +198,12 @@ module okn_gcra
       time_s2 <= time_s1;
       limit_s2 <= limit_s1;
       police_s2 <= police_s1;
-      offset_s2 <= offset_s1;
-      diff_s2 <= {
-        tat_s1[TAT_W-1:HALF_W] - time_s1[TAT_W-1:HALF_W] - HALF_W'(diff_borrow_s1), diff_lo_s1
-      };
-      product_sum_hi_s2 <= product_sum_s1[TAT_W-1:HALF_W];
-      product_carry_hi_s2 <= product_carry_s1[TAT_W-1:HALF_W];
-      {product_cy_s2, product_lo_s2} <= {1'b0, product_sum_s1[HALF_W-1:0]} +
-                                        {1'b0, product_carry_s1[HALF_W-1:0]};
+      offset_s2 <= ROUND_UP - OFFSET_W'(limit_s1);
+      diff_s2 <= {diff_lo[HALF_W] ? diff_hi_borrow : diff_hi, diff_lo[HALF_W-1:0]};
+      product_sum_hi_s2 <= product_sum[TAT_W-1:HALF_W];
+      product_carry_hi_s2 <= product_carry[TAT_W-1:HALF_W];
+      {product_cy_s2, product_lo_s2} <= {1'b0, product_sum[HALF_W-1:0]} +
+                                        {1'b0, product_carry[HALF_W-1:0]};
     end
   end
 
