@@ -69,6 +69,14 @@ with one next pointer per queue, so a queue is in at most one list and
 nothing has to be searched. Each list takes two pushes a cycle because an
 admission and the requeue of a finished fetch can arrive together.
 
+The admission port arrives late in the cycle, so a list registers its push
+and links it a cycle later. In that cycle the registered push shows as the
+head of an empty list, and the issue stage can take it at once, so the
+admission still issues in the next cycle. A requeue in the same cycle as an
+admission enters its list first. A requeue is formed from registers alone.
+A queue whose fetch ends with nothing pending is pushed by an admission in
+that cycle, as for an idle queue, and otherwise by the requeue.
+
 Every cycle the issue stage takes the admin queue, else the head of the
 urgent list, else the head of the normal list, and fetches
 
@@ -109,11 +117,17 @@ tag. As in admission, at most eight I/O SQs count as urgent, and a ninth
 created with urgent priority keeps no tag of its own.
 
 The read address is the base page plus the page index (entry index bits
-11:6), followed by the entry offset. The base RAM holds the 52-bit page
-number next to its upper 46 bits plus one, so the address stage needs a
-6-bit add and a select on the RAM output. We compute the increment over two
-cycles at CREATE and write the RAM two cycles after the broadcast, which is
-long before the first doorbell of a new queue can be admitted.
+11:6), followed by the entry offset. The low 6 bits of every base page are
+kept in flops, and the issue stage adds the page index to them and
+registers the sum with its carry. The base RAM holds the upper 46 bits of
+the page number next to the same bits plus one, so the address stage only
+selects on the carry. The second read of a split fetch adds one to the
+registered sum. We compute the increment from a register over two cycles at
+CREATE and write the RAM three cycles after the broadcast, which is long
+before the first doorbell of a new queue can be admitted.
+
+The issue stage chooses the queue and class from registers alone, and
+``rd_fetch_req_ready`` and ``ctrl_all_quiesce`` only gate the issue.
 
 Trackers and pairing
 --------------------
@@ -122,9 +136,11 @@ Each fetch tag has a tracker in flops with the queue, start index, last
 entry number of the fetch, class and a count of beats received. Beats of different tags
 interleave at beat granularity and arrive in order within a tag, so beat 2j
 is the low 32 bytes of entry j and beat 2j + 1 its high 32 bytes. A low half
-is written into a 64 x 256-bit RAM at its fetch tag. On the high half the
-RAM is read, and one cycle later the whole SQE leaves on a register with its
-queue, ring index, fetch tag and ``last`` for the final entry of the read.
+is written into a 64 x 256-bit RAM at its fetch tag. Every beat reads the
+RAM and is held with its tag, and on a high half the tracker is looked up
+from the held tag a cycle later. The whole SQE then leaves on a register
+with its queue, ring index, fetch tag and ``last`` for the final entry of
+the read.
 High halves of two tags in consecutive cycles give SQEs in consecutive
 cycles.
 
@@ -234,3 +250,9 @@ We synthesized ``okn_sqe_fetch`` alone at release sizes with the stock ASAP7 flo
 corner with the project constraints. It has about 72,000 cells and a worst
 register-to-register slack of 435 ps at 1739 ps. Placement and routing
 were not run for the unit alone, so wire delay is not in this figure.
+
+At the layout sizes under the port budget (``syn/run_flow.sh unit
+okn_sqe_fetch pnr``) the unit meets 1739 ps with a worst slack of 34.3 ps,
+from ``rd_fetch_req_ready`` to the tail of the normal list. Before the
+changes above it missed by 364.4 ps on 410 endpoints, from
+``rd_fetch_req_ready`` through the issue select to the request registers.

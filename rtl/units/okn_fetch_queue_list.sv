@@ -19,43 +19,59 @@ module okn_fetch_queue_list
 );
 
   typedef logic [QIDX_W-1:0] qidx_t;
+  typedef logic [COUNT_W-1:0] count_t;
 
-  qidx_t               next_q          [NUM_QUEUES];
-  qidx_t               head_q;
-  qidx_t               tail_q;
-  logic  [COUNT_W-1:0] count_q;
-  logic                pop_fire;
-  logic                empty_after_pop;
-  logic  [        1:0] push_count;
-  qidx_t               lead;
-  qidx_t               trail;
-  logic                link_tail;
-  logic                link_pair;
-  qidx_t               first_idx;
-  qidx_t               second_idx;
+  qidx_t next_q[NUM_QUEUES];
+  qidx_t head_q;
+  qidx_t tail_q;
+  count_t count_q;
+  logic first_valid_s1;
+  qidx_t first_idx_s1;
+  logic pop_fire;
+  logic first_taken;
+  logic first_join;
+  logic list_left;
+  qidx_t second_idx;
 
-  assign first_idx       = qidx_t'(first_qid);
-  assign second_idx      = qidx_t'(second_qid);
+  // FIRST PUSH
+  // The first push arrives late in its cycle, so it is registered and joins the list a cycle
+  // later. Meanwhile it shows as the head of an empty list, and a pop then takes it directly.
+  // The second push of that cycle therefore enters behind it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_valid_s1 <= 1'b0;
+    end else if (clear) begin
+      first_valid_s1 <= 1'b0;
+    end else begin
+      first_valid_s1 <= first_valid;
+    end
+  end
 
-  assign head_valid      = (count_q != '0);
-  assign head_qid        = qid_t'(head_q);
-  assign pop_fire        = pop && head_valid;
-  assign empty_after_pop = (count_q == '0) || ((count_q == COUNT_W'(1)) && pop_fire);
-  assign push_count      = {1'b0, first_valid} + {1'b0, second_valid};
-  assign lead            = first_valid ? first_idx : second_idx;
-  assign trail           = second_valid ? second_idx : first_idx;
+  always_ff @(posedge clk) begin
+    if (first_valid) begin
+      first_idx_s1 <= qidx_t'(first_qid);
+    end
+  end
 
-  // A push behind a surviving tail links from it, and a double push links the pair.
-  assign link_tail       = (push_count != 2'd0) && !empty_after_pop;
-  assign link_pair       = first_valid && second_valid;
+  assign second_idx  = qidx_t'(second_qid);
+
+  assign head_valid  = (count_q != '0) || first_valid_s1;
+  assign head_qid    = qid_t'((count_q != '0) ? head_q : first_idx_s1);
+  assign pop_fire    = pop && head_valid;
+  assign first_taken = pop_fire && (count_q == '0);
+  assign first_join  = first_valid_s1 && !first_taken;
+  assign list_left   = (count_q > COUNT_W'(1)) || ((count_q == COUNT_W'(1)) && !pop_fire);
 
   // LINKS
+  // A link is written on any push, even into an empty list, behind a leaving last entry, or
+  // from a first push that the pop takes. Such a link belongs to an entry that has no follower,
+  // so it is never read before the next follower writes it again.
   always_ff @(posedge clk) begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (link_pair && (first_idx == QIDX_W'(q))) begin
+      if (first_valid_s1 && second_valid && (first_idx_s1 == QIDX_W'(q))) begin
         next_q[q] <= second_idx;
-      end else if (link_tail && (tail_q == QIDX_W'(q))) begin
-        next_q[q] <= lead;
+      end else if ((first_valid_s1 || second_valid) && (tail_q == QIDX_W'(q))) begin
+        next_q[q] <= first_valid_s1 ? first_idx_s1 : second_idx;
       end
     end
   end
@@ -71,16 +87,24 @@ module okn_fetch_queue_list
       tail_q  <= '0;
       count_q <= '0;
     end else begin
-      if (empty_after_pop && (push_count != 2'd0)) begin
-        head_q <= lead;
-      end else if (pop_fire) begin
-        head_q <= next_q[head_q];
+      if (list_left) begin
+        if (pop_fire) begin
+          head_q <= next_q[head_q];
+        end
+      end else if (first_join) begin
+        head_q <= first_idx_s1;
+      end else if (second_valid) begin
+        head_q <= second_idx;
       end
-      if (push_count != 2'd0) begin
-        tail_q <= trail;
+      if (second_valid) begin
+        tail_q <= second_idx;
+      end else if (first_join) begin
+        tail_q <= first_idx_s1;
       end
-      if (pop_fire || (push_count != 2'd0)) begin
-        count_q <= count_q - COUNT_W'(pop_fire) + COUNT_W'(push_count);
+      if ((count_q != '0) && pop_fire) begin
+        count_q <= count_q - 1'b1 + COUNT_W'(first_join) + COUNT_W'(second_valid);
+      end else begin
+        count_q <= count_q + COUNT_W'(first_join) + COUNT_W'(second_valid);
       end
     end
   end

@@ -42,7 +42,7 @@ module okn_sqe_fetch
   localparam int unsigned BASE_HI_W = PAGE_NUM_W - PAGE_ENTRY_W;
   localparam int unsigned BASE_SPLIT_W = BASE_HI_W / 2;
   localparam int unsigned BASE_TOP_W = BASE_HI_W - BASE_SPLIT_W;
-  localparam int unsigned BASE_RAM_W = PAGE_NUM_W + BASE_HI_W;
+  localparam int unsigned BASE_RAM_W = 2 * BASE_HI_W;
   localparam int unsigned ENTRY_SHIFT = 6;
 
   typedef logic [QIDX_W-1:0] qidx_t;
@@ -53,6 +53,8 @@ module okn_sqe_fetch
   typedef logic [BEAT_W-1:0] beat_t;
   typedef logic [ENTRY_W-1:0] entry_t;
   typedef logic [BASE_HI_W-1:0] base_hi_t;
+  typedef logic [PAGE_ENTRY_W-1:0] base_low_t;
+  typedef logic [PAGE_ENTRY_W:0] page_low_t;
 
   typedef enum logic [1:0] {
     CLASS_ADMIN  = 2'd0,
@@ -66,6 +68,7 @@ module okn_sqe_fetch
   limit_t fetch_limit_q[NUM_QUEUES];  // min(8, ring end)
   limit_t page_limit_q[NUM_QUEUES];  // min(8, page end)
   pending_t pending_q[NUM_QUEUES];
+  base_low_t base_low_q[NUM_QUEUES];  // page number bits below the RAM word
   logic [NUM_QUEUES-1:0] reserved_q;  // enabled admin or urgent SQ
   logic [NUM_QUEUES-1:0] queued_q;
   logic [NUM_QUEUES-1:0] busy_q;
@@ -92,7 +95,10 @@ module okn_sqe_fetch
   logic cfg_valid_s1;
   qidx_t cfg_idx_s1;
   page_num_t cfg_base_s1;
-  logic [BASE_SPLIT_W:0] cfg_base_low_inc_s1;
+  logic cfg_valid_s2;
+  qidx_t cfg_idx_s2;
+  base_hi_t cfg_base_s2;
+  logic [BASE_SPLIT_W:0] cfg_base_low_inc_s2;
   logic [BASE_TOP_W-1:0] cfg_base_high_inc;
   base_hi_t cfg_base_inc;
 
@@ -107,28 +113,35 @@ module okn_sqe_fetch
   assign cfg_limit = (ctrl_all_qcfg.size >= qptr_t'(MAX_FETCH_ENTRIES - 1)) ?
       limit_t'(MAX_FETCH_ENTRIES) : limit_t'(ctrl_all_qcfg.size) + 1'b1;
 
-  // The RAM keeps the page number and its upper bits plus one, so the fetch address needs only a
-  // 6-bit add and a select. The increment is split over two cycles, and the base lands two cycles
-  // after CREATE, long before a doorbell of the new queue can be admitted.
+  // The RAM keeps the page number above its low six bits, and the same bits plus one, so the
+  // fetch address needs only a select. The increment starts from a register and is split over
+  // two cycles, so the base lands three cycles after CREATE, long before a doorbell of the new
+  // queue can be admitted.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_valid_s1 <= 1'b0;
+      cfg_valid_s2 <= 1'b0;
     end else begin
       cfg_valid_s1 <= cfg_create;
+      cfg_valid_s2 <= cfg_valid_s1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (cfg_create) begin
-      cfg_idx_s1          <= cfg_idx;
-      cfg_base_s1         <= ctrl_all_qcfg.base_page;
-      cfg_base_low_inc_s1 <= {1'b0, ctrl_all_qcfg.base_page[PAGE_ENTRY_W+:BASE_SPLIT_W]} + 1'b1;
+      cfg_idx_s1  <= cfg_idx;
+      cfg_base_s1 <= ctrl_all_qcfg.base_page;
+    end
+    if (cfg_valid_s1) begin
+      cfg_idx_s2          <= cfg_idx_s1;
+      cfg_base_s2         <= cfg_base_s1[PAGE_NUM_W-1:PAGE_ENTRY_W];
+      cfg_base_low_inc_s2 <= {1'b0, cfg_base_s1[PAGE_ENTRY_W+:BASE_SPLIT_W]} + 1'b1;
     end
   end
 
-  assign cfg_base_high_inc = cfg_base_s1[PAGE_NUM_W-1-:BASE_TOP_W]
-      + BASE_TOP_W'(cfg_base_low_inc_s1[BASE_SPLIT_W]);
-  assign cfg_base_inc = {cfg_base_high_inc, cfg_base_low_inc_s1[BASE_SPLIT_W-1:0]};
+  assign cfg_base_high_inc = cfg_base_s2[BASE_HI_W-1-:BASE_TOP_W]
+      + BASE_TOP_W'(cfg_base_low_inc_s2[BASE_SPLIT_W]);
+  assign cfg_base_inc = {cfg_base_high_inc, cfg_base_low_inc_s2[BASE_SPLIT_W-1:0]};
 
   // Fields that other units keep, and the beat's last flag, which the beat count makes redundant.
   logic [QID_W+GROUP_W+VEC_W:0] cfg_fields_unused;
@@ -141,20 +154,6 @@ module okn_sqe_fetch
   assign rsp_last_unused = rd_fetch_rsp.last;
   assign release_sqid_unused = cpl_all_release.sqid;
 
-  // ADMISSION
-  qidx_t admit_idx;
-  logic  admit_push;
-  logic  admit_push_admin;
-  logic  admit_push_urgent;
-  logic  admit_push_normal;
-
-  assign admit_idx = qidx_t'(arb_fetch_admit.qid);
-  assign admit_push = arb_fetch_admit_valid && (arb_fetch_admit.count != '0)
-      && !queued_q[admit_idx] && !busy_q[admit_idx];
-  assign admit_push_admin = admit_push && arb_fetch_admit.admin;
-  assign admit_push_urgent = admit_push && !arb_fetch_admit.admin && arb_fetch_admit.urgent;
-  assign admit_push_normal = admit_push && !arb_fetch_admit.admin && !arb_fetch_admit.urgent;
-
   // FETCH DONE AND REQUEUE
   // The tag is freed in the first stage, and the queue is released and requeued in the second.
   logic         done_valid_s1;
@@ -163,7 +162,6 @@ module okn_sqe_fetch
   qid_t         done_qid_s2;
   fetch_class_e done_class_s2;
   qidx_t        done_idx;
-  logic         done_admit_same;
   logic         requeue;
   logic         requeue_admin;
   logic         requeue_urgent;
@@ -193,12 +191,44 @@ module okn_sqe_fetch
   end
 
   assign done_idx = qidx_t'(done_qid_s2);
-  assign done_admit_same = arb_fetch_admit_valid && (admit_idx == done_idx)
-      && (arb_fetch_admit.count != '0);
-  assign requeue = done_valid_s2 && ((pending_q[done_idx] != '0) || done_admit_same);
+  // A queue whose fetch ends with nothing pending is pushed by an admission in the same cycle
+  // instead, so the requeue comes from registers alone.
+  assign requeue = done_valid_s2 && (pending_q[done_idx] != '0);
   assign requeue_admin = requeue && (done_class_s2 == CLASS_ADMIN);
   assign requeue_urgent = requeue && (done_class_s2 == CLASS_URGENT);
   assign requeue_normal = requeue && (done_class_s2 == CLASS_NORMAL);
+
+  // ADMISSION
+  qidx_t                  admit_idx;
+  logic  [NUM_QUEUES-1:0] admit_hit;
+  logic  [NUM_QUEUES-1:0] admit_blocked;
+  logic  [NUM_QUEUES-1:0] admit_open;
+  logic  [NUM_QUEUES-1:0] admit_hit_urgent;
+  logic  [NUM_QUEUES-1:0] admit_hit_normal;
+  logic                   admit_push;
+  logic                   admit_push_admin;
+  logic                   admit_push_urgent;
+  logic                   admit_push_normal;
+
+  // The queue is decoded once and ANDed with flags from registers, to keep a select off the
+  // port path.
+  assign admit_idx = qidx_t'(arb_fetch_admit.qid);
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      admit_blocked[q] = queued_q[q] || (busy_q[q]
+          && !(done_valid_s2 && (done_idx == QIDX_W'(q)) && (pending_q[q] == '0)));
+      admit_hit[q] = arb_fetch_admit_valid && (admit_idx == QIDX_W'(q));
+      admit_hit_urgent[q] = admit_hit[q] && !arb_fetch_admit.admin && arb_fetch_admit.urgent;
+      admit_hit_normal[q] = admit_hit[q] && !arb_fetch_admit.admin && !arb_fetch_admit.urgent;
+      admit_open[q] = (arb_fetch_admit.count != '0) && !admit_blocked[q];
+    end
+  end
+  assign admit_push = ((admit_hit & ~admit_blocked) != '0) && (arb_fetch_admit.count != '0);
+  assign admit_push_admin = admit_push && arb_fetch_admit.admin;
+  assign admit_push_urgent = ((admit_hit_urgent & ~admit_blocked) != '0)
+      && (arb_fetch_admit.count != '0);
+  assign admit_push_normal = ((admit_hit_normal & ~admit_blocked) != '0)
+      && (arb_fetch_admit.count != '0);
 
   // READY LISTS
   logic urgent_head_valid;
@@ -246,6 +276,7 @@ module okn_sqe_fetch
   limit_t       req_rest_s1;  // entries of the second read of a split fetch
   fidx_t        req_tag_s1;
   logic         issue_slot_free;
+  logic         issue_ready;
   logic         tag_free_found;
   fidx_t        tag_free_idx;
   logic         normal_room;
@@ -274,24 +305,26 @@ module okn_sqe_fetch
   assign normal_room = (normal_busy_q + reserved_count_q) < fcount_t'(NUM_FETCH_TAGS);
   assign issue_slot_free = !req_valid_s1 || (rd_fetch_req_ready && (req_rest_s1 == '0));
 
+  // The queue and class are chosen from registered state alone. The read ready and quiesce
+  // only gate the issue, so they reach the enables through a few gates.
   always_comb begin
-    issue       = 1'b0;
+    issue_ready = 1'b0;
     issue_class = CLASS_NORMAL;
     issue_qid   = normal_head_qid;
-    if (!ctrl_all_quiesce && issue_slot_free && tag_free_found) begin
-      if (admin_ready_q) begin
-        issue       = 1'b1;
-        issue_class = CLASS_ADMIN;
-        issue_qid   = '0;
-      end else if (urgent_head_valid) begin
-        issue       = 1'b1;
-        issue_class = CLASS_URGENT;
-        issue_qid   = urgent_head_qid;
-      end else if (normal_head_valid && normal_room) begin
-        issue = 1'b1;
-      end
+    if (admin_ready_q) begin
+      issue_ready = 1'b1;
+      issue_class = CLASS_ADMIN;
+      issue_qid   = '0;
+    end else if (urgent_head_valid) begin
+      issue_ready = 1'b1;
+      issue_class = CLASS_URGENT;
+      issue_qid   = urgent_head_qid;
+    end else if (normal_head_valid && normal_room) begin
+      issue_ready = 1'b1;
     end
   end
+
+  assign issue = issue_ready && tag_free_found && issue_slot_free && !ctrl_all_quiesce;
 
   assign issue_idx = qidx_t'(issue_qid);
   assign issue_pending = pending_q[issue_idx];
@@ -361,6 +394,24 @@ module okn_sqe_fetch
       limit_t'(MAX_FETCH_ENTRIES) : limit_t'(advance_page_left);
 
   // PER-QUEUE UPDATE
+  // Decodes and the pending count less this cycle's fetch come from registers, so the admitted
+  // count from the port passes one add and one select.
+  logic     [NUM_QUEUES-1:0] advance_hit;
+  logic     [NUM_QUEUES-1:0] issue_hit;
+  logic     [NUM_QUEUES-1:0] done_hit;
+  pending_t                  pending_left [NUM_QUEUES];
+  pending_t                  pending_admit[NUM_QUEUES];
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      advance_hit[q]   = advance_valid_s1 && (advance_idx_s1 == QIDX_W'(q));
+      issue_hit[q]     = (issue_idx == QIDX_W'(q));
+      done_hit[q]      = (done_idx == QIDX_W'(q));
+      pending_left[q]  = pending_q[q] - (advance_hit[q] ? pending_t'(advance_count_s1) : '0);
+      pending_admit[q] = pending_left[q] + pending_t'(arb_fetch_admit.count);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -405,26 +456,21 @@ module okn_sqe_fetch
             fetch_limit_q[q] <= advance_ring_cap;
             page_limit_q[q]  <= advance_page_cap;
           end
-          if ((arb_fetch_admit_valid && (admit_idx == QIDX_W'(q)))
-              || (advance_valid_s1 && (advance_idx_s1 == QIDX_W'(q)))) begin
-            pending_q[q] <= pending_q[q]
-                + ((arb_fetch_admit_valid && (admit_idx == QIDX_W'(q))) ?
-                   pending_t'(arb_fetch_admit.count) : '0)
-                - ((advance_valid_s1 && (advance_idx_s1 == QIDX_W'(q))) ?
-                   pending_t'(advance_count_s1) : '0);
+          if (admit_hit[q] || advance_hit[q]) begin
+            pending_q[q] <= admit_hit[q] ? pending_admit[q] : pending_left[q];
           end
           if (cfg_delete && (cfg_idx == QIDX_W'(q))) begin
             reserved_q[q] <= 1'b0;
           end
         end
-        if ((admit_push && (admit_idx == QIDX_W'(q))) || (requeue && (done_idx == QIDX_W'(q)))) begin
+        if ((admit_hit[q] && admit_open[q]) || (requeue && done_hit[q])) begin
           queued_q[q] <= 1'b1;
-        end else if (issue && (issue_idx == QIDX_W'(q))) begin
+        end else if (issue && issue_hit[q]) begin
           queued_q[q] <= 1'b0;
         end
-        if (issue && (issue_idx == QIDX_W'(q))) begin
+        if (issue && issue_hit[q]) begin
           busy_q[q] <= 1'b1;
-        end else if (done_valid_s2 && (done_idx == QIDX_W'(q))) begin
+        end else if (done_valid_s2 && done_hit[q]) begin
           busy_q[q] <= 1'b0;
         end
       end
@@ -444,21 +490,33 @@ module okn_sqe_fetch
     end
   end
 
-  // BASE ADDRESS RAM
+  // BASE ADDRESS
   logic      [BASE_RAM_W-1:0] base_rd_data;
-  page_num_t                  req_base;
+  base_hi_t                   req_base;
   base_hi_t                   req_base_inc;
-  logic      [PAGE_ENTRY_W:0] req_page_low;
+  page_low_t                  req_page_low_s1;  // low page bits with their carry
+  page_low_t                  issue_page_low;
   page_num_t                  req_page;
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (cfg_create && (cfg_idx == QIDX_W'(q))) begin
+        base_low_q[q] <= ctrl_all_qcfg.base_page[PAGE_ENTRY_W-1:0];
+      end
+    end
+  end
+
+  assign issue_page_low = {1'b0, base_low_q[issue_idx]}
+      + {1'b0, fetch_ptr_q[issue_idx][QPTR_W-1-:PAGE_ENTRY_W]};
 
   okn_ram_1r1w #(
       .WIDTH(BASE_RAM_W),
       .DEPTH(NUM_QUEUES)
   ) u_base_ram (
       .clk    (clk),
-      .wr_en  (cfg_valid_s1),
-      .wr_addr(cfg_idx_s1),
-      .wr_data({cfg_base_s1, cfg_base_inc}),
+      .wr_en  (cfg_valid_s2),
+      .wr_addr(cfg_idx_s2),
+      .wr_data({cfg_base_s2, cfg_base_inc}),
       .rd_en  (issue),
       .rd_addr(issue_idx),
       .rd_data(base_rd_data)
@@ -483,25 +541,25 @@ module okn_sqe_fetch
     end
   end
 
+  // The second read of a split fetch starts on the next page, which never passes the ring end.
   always_ff @(posedge clk) begin
     if (issue) begin
-      req_qid_s1   <= issue_qid;
-      req_index_s1 <= fetch_ptr_q[issue_idx];
-      req_count_s1 <= issue_first;
-      req_tag_s1   <= tag_free_idx;
+      req_qid_s1      <= issue_qid;
+      req_index_s1    <= fetch_ptr_q[issue_idx];
+      req_page_low_s1 <= issue_page_low;
+      req_count_s1    <= issue_first;
+      req_tag_s1      <= tag_free_idx;
     end else if (req_valid_s1 && rd_fetch_req_ready && (req_rest_s1 != '0)) begin
-      req_index_s1 <= req_index_s1 + qptr_t'(req_count_s1);
-      req_count_s1 <= req_rest_s1;
+      req_index_s1    <= req_index_s1 + qptr_t'(req_count_s1);
+      req_page_low_s1 <= req_page_low_s1 + 1'b1;
+      req_count_s1    <= req_rest_s1;
     end
   end
 
-  assign req_base = base_rd_data[BASE_RAM_W-1-:PAGE_NUM_W];
+  assign req_base = base_rd_data[BASE_RAM_W-1-:BASE_HI_W];
   assign req_base_inc = base_rd_data[BASE_HI_W-1:0];
-  assign req_page_low = {1'b0, req_base[PAGE_ENTRY_W-1:0]}
-      + {1'b0, req_index_s1[QPTR_W-1-:PAGE_ENTRY_W]};
   assign req_page = {
-    req_page_low[PAGE_ENTRY_W] ? req_base_inc : req_base[PAGE_NUM_W-1:PAGE_ENTRY_W],
-    req_page_low[PAGE_ENTRY_W-1:0]
+    req_page_low_s1[PAGE_ENTRY_W] ? req_base_inc : req_base, req_page_low_s1[PAGE_ENTRY_W-1:0]
   };
 
   assign fetch_rd_req_valid = req_valid_s1;
@@ -559,7 +617,7 @@ module okn_sqe_fetch
             tag_busy_q[t] <= 1'b0;
           end
           if (rd_fetch_rsp_valid && (beat_idx == FIDX_W'(t))) begin
-            tracker_beat_q[t] <= beat_num + 1'b1;
+            tracker_beat_q[t] <= tracker_beat_q[t] + 1'b1;
             if (beat_error) begin
               tracker_error_q[t] <= 1'b1;
             end
@@ -590,13 +648,13 @@ module okn_sqe_fetch
   // HALF-SQE PAIRING
   logic                    pair_valid_s1;
   logic   [AXI_DATA_W-1:0] pair_high_s1;
-  qid_t                    pair_qid_s1;
-  qptr_t                   pair_start_s1;
   entry_t                  pair_entry_s1;
   fidx_t                   pair_tag_s1;
-  logic                    pair_last_s1;
-  logic                    pair_error_s1;
-  logic                    pair_discard_s1;
+  qid_t                    pair_qid;
+  qptr_t                   pair_start;
+  logic                    pair_last;
+  logic                    pair_error;
+  logic                    pair_discard;
   logic   [AXI_DATA_W-1:0] half_rd_data;
   logic                    pair_good;
 
@@ -608,7 +666,7 @@ module okn_sqe_fetch
       .wr_en  (rd_fetch_rsp_valid && !beat_high),
       .wr_addr(beat_idx),
       .wr_data(rd_fetch_rsp.data),
-      .rd_en  (rd_fetch_rsp_valid && beat_high),
+      .rd_en  (rd_fetch_rsp_valid),
       .rd_addr(beat_idx),
       .rd_data(half_rd_data)
   );
@@ -623,18 +681,22 @@ module okn_sqe_fetch
     end
   end
 
+  // Every beat is read and held, so the beat count only selects the valid bit and the write.
+  // The tracker is looked up a cycle later from the held tag, when its error and discard flags
+  // already include the second beat's.
   always_ff @(posedge clk) begin
-    if (rd_fetch_rsp_valid && beat_high) begin
-      pair_high_s1    <= rd_fetch_rsp.data;
-      pair_qid_s1     <= tracker_qid_q[beat_idx];
-      pair_start_s1   <= tracker_start_q[beat_idx];
-      pair_entry_s1   <= beat_entry;
-      pair_tag_s1     <= beat_idx;
-      pair_last_s1    <= (beat_entry == tracker_last_q[beat_idx]);
-      pair_error_s1   <= tracker_error_q[beat_idx] || beat_error;
-      pair_discard_s1 <= tracker_discard_q[beat_idx] || beat_discard;
+    if (rd_fetch_rsp_valid) begin
+      pair_high_s1  <= rd_fetch_rsp.data;
+      pair_entry_s1 <= beat_entry;
+      pair_tag_s1   <= beat_idx;
     end
   end
+
+  assign pair_qid     = tracker_qid_q[pair_tag_s1];
+  assign pair_start   = tracker_start_q[pair_tag_s1];
+  assign pair_last    = (pair_entry_s1 == tracker_last_q[pair_tag_s1]);
+  assign pair_error   = tracker_error_q[pair_tag_s1];
+  assign pair_discard = tracker_discard_q[pair_tag_s1];
 
   // COMMAND TAGS
   cmd_tag_t tag_pop;
@@ -645,7 +707,7 @@ module okn_sqe_fetch
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Entries that parse will drop take no command tag.
-  assign pair_good = pair_valid_s1 && !pair_error_s1 && !pair_discard_s1;
+  assign pair_good = pair_valid_s1 && !pair_error && !pair_discard;
 
   okn_cmd_tag_free_list #(
       .NUM_CMD_TAGS(NUM_CMD_TAGS)
@@ -677,13 +739,13 @@ module okn_sqe_fetch
   always_ff @(posedge clk) begin
     if (pair_valid_s1) begin
       sqe_s2.sqe       <= {pair_high_s1, half_rd_data};
-      sqe_s2.qid       <= pair_qid_s1;
-      sqe_s2.sq_index  <= pair_start_s1 + qptr_t'(pair_entry_s1);
+      sqe_s2.qid       <= pair_qid;
+      sqe_s2.sq_index  <= pair_start + qptr_t'(pair_entry_s1);
       sqe_s2.tag       <= pair_good ? tag_pop : '0;
       sqe_s2.fetch_tag <= fetch_tag_t'(pair_tag_s1);
-      sqe_s2.last      <= pair_last_s1;
-      sqe_s2.error     <= pair_error_s1;
-      sqe_s2.discard   <= pair_discard_s1;
+      sqe_s2.last      <= pair_last;
+      sqe_s2.error     <= pair_error;
+      sqe_s2.discard   <= pair_discard;
     end
   end
 
