@@ -108,11 +108,10 @@ Ports
 Queue state
 -----------
 
-Every pointer and count has exactly one writer, and each lives in a RAM
-written only by that writer. The SQ tail is written by tail doorbells, the
-SQ admitted pointer and the count of admitted commands by admissions, the CQ
-reserve pointer by admissions, and the count of released commands by
-releases. Sizes are written only by CREATE. All pointers are 12 bits and
+Every pointer has exactly one writer, and each lives in a RAM written only
+by that writer. The SQ tail is written by tail doorbells, the SQ admitted
+pointer and the CQ reserve pointer by admissions. Sizes are written only by
+CREATE. All pointers are 12 bits and
 wrap at size + 1. The CQ reserve pointer runs ahead of the CQ tail by the
 completions that admitted commands still owe, so the room of a CQ is its
 size less the distance from its head to its reserve pointer.
@@ -125,8 +124,10 @@ level written by a doorbell and one written by an admission can both be
 right.
 
 Per SQ the flops also hold enable, stop, priority, group, CQ number, the
-count of admitted but unfetched entries (at most 8) and the count of own
-reserved tags in use. Per CQ they hold enable, the room level and the head,
+count of admitted but unfetched entries (at most 8), the count of own
+reserved tags in use and the count of commands in flight (11 bits). An
+admission adds its count to the last, a release takes one off in R2, and
+CREATE clears it. Per CQ they hold enable, the room level and the head,
 which ``okn_cpl`` reads for every CQ through ``arb_cpl_cq_head``.
 
 .. list-table:: State RAMs (``okn_ram_1r1w``, one word per queue)
@@ -148,18 +149,14 @@ which ``okn_cpl`` reads for every CQ through ``arb_cpl_cq_head``.
      - tail
      - tail doorbell D2
      - admission P3
-   * - SQ admission, three copies
-     - admitted pointer, admitted commands (11 bits)
+   * - SQ admission, two copies
+     - admitted pointer
      - admission P4
-     - admission P3, doorbell D1, Q_INFLIGHT read
+     - admission P3, doorbell D1
    * - CQ reserve, two copies
      - reserve pointer
      - I/O admission P4
      - admission P3, doorbell D1
-   * - SQ release, two copies
-     - released commands (11 bits)
-     - release R2
-     - release R1, Q_INFLIGHT read
 
 Copies share the write port and serve one reader each. At release size no
 state RAM is larger than 129 words of 23 bits, below the 4096 bits at which
@@ -206,17 +203,17 @@ Cycles are counted from the doorbell at the port (D0), from the release on
      -
    * - P4
      - unfetched, own tag and pool flops
-     - admission RAM (admitted pointer + n, admitted commands + n), reserve
-       RAM for an I/O SQ (pointer + n), unfetched and own tag counts
+     - admission RAM (admitted pointer + n), reserve RAM for an I/O SQ
+       (pointer + n), unfetched, own tag and in-flight counts
    * - P5
      - CQ head flop
      - SQ entries level and, for an I/O SQ, CQ room level
    * - R1
-     - the registered release reads the release RAM
+     - the registered release
      - own tag count or shared pool, as before
    * - R2
      -
-     - release RAM (released commands + 1)
+     - in-flight count - 1
 
 A doorbell sets the level from its new pointer and the other pointer of the
 queue. An SQ doorbell writes min(8, tail - admitted) and a CQ doorbell
@@ -235,7 +232,6 @@ these values in place of the RAM data:
   admission in D1 (that is, P4 in the cycle of the read).
 - P4 takes the tail written by a doorbell in P3. P5 takes the tail written
   in P4 and in P5 itself, and the CQ head written in P5 itself.
-- R2 takes the released count written by a release in R1.
 - D2 uses the size of a CREATE in D1 for the same queue.
 
 D2 does not see an admission in P4 of the same cycle. Its level is then too
@@ -245,9 +241,10 @@ cycle compute the same value, because each takes the other's pointer.
 
 The admission RAM words are read in P3 and written in P4 without a bypass.
 This holds because P3 drops a pick whose SQ, or for an I/O SQ whose CQ, is
-in P4 or P5 (see Eligibility and count). Q_INFLIGHT reads both count RAMs in
-the cycle of ``mbx_arb_stat_qid`` and subtracts on the RAM outputs, so it
-shows an admission from the cycle after P4, as before.
+in P4 or P5 (see Eligibility and count). Q_INFLIGHT registers the in-flight
+count of its SQ in the cycle of ``mbx_arb_stat_qid``, so it shows an
+admission from the cycle after P4 and a release from the cycle after R2. A
+CREATE of the SQ in the read cycle reads as zero.
 
 Doorbells
 ---------
@@ -390,7 +387,7 @@ Tag pools
 Every enabled admin or urgent SQ holds back 8 command tags of its own. The
 rest form the shared pool, a signed register that starts at
 ``NUM_CMD_TAGS``. Per SQ we keep the count of own tags in use, and the
-commands in flight are counted by the admission and release RAMs.
+commands in flight are counted in flops beside them.
 
 - A CREATE that makes the SQ reserved takes 8 from the pool. The register
   holds the new value from the cycle after the CREATE. The CREATE also
@@ -483,15 +480,13 @@ way, and the two units must agree.
 The replace is clean only for an idle SQ, one with Q_INFLIGHT at zero and
 stopped or deleted. ``okn_ctrl_fsm`` refuses a CREATE of any other SQ
 before it reaches the broadcast, so the fetch unit never holds entries or
-a read of the SQ at a CREATE, and the count RAMs are forgotten only when
-they hold equal counts. The refusal uses ``arb_ctrl_stat_busy``, which is
-formed on the Q_INFLIGHT port:
+a read of the SQ at a CREATE, and the in-flight count is cleared only when
+it is zero. The refusal uses ``arb_ctrl_stat_busy``, which is formed on the
+Q_INFLIGHT port:
 
-- Stage 1 is the cycle of ``mbx_arb_stat_qid``. The count RAMs are read,
-  and the enable and stop bits of the SQ are selected and registered.
-- Stage 2 compares the admission total with the release count on the RAM
-  outputs and ORs in the registered bits. The compare is an equality, so
-  it adds no subtractor to the Q_INFLIGHT path.
+- Stage 1 is the cycle of ``mbx_arb_stat_qid``. The in-flight count and the
+  enable and stop bits of the SQ are selected and registered.
+- Stage 2 ORs the registered bits with a nonzero count, from flops only.
 
 An SQ that is enabled and not stopped reads busy whatever its count,
 because a pick of it can be in P1 to P4 in any cycle. For a stopped or
@@ -684,6 +679,25 @@ With the state RAMs the unit is 264,187 cells at release sizes, against
 built from flops. The return of a deleted queue's own tags to the shared
 pool is registered, because the path from ``ctrl_all_qcfg`` through those
 tags to ``shared_free_q`` had fallen to -27.7 ps.
+
+Under the port budget at the layout sizes (``syn/run_flow.sh unit
+okn_queue_arb pnr``) the unit missed by 440.2 ps on 71 endpoints, worst
+from the admission RAM through the subtraction to ``arb_mbx_stat_inflight``.
+We made these changes, none of them visible at the ports:
+
+- The in-flight count of each SQ is a flop, so Q_INFLIGHT and the busy bit
+  leave from registers. The admission word loses its count and the release
+  RAM is gone.
+- The 8 tags of a reserved CREATE and the step of the urgent queue count
+  are registered and applied a cycle later, and every reader takes the
+  register with the pending step.
+- The configuration decodes compare the full qid per queue, the own tags
+  of a returned queue are summed in the cycle of the return, the shared
+  part of an admission is selected from values formed from the own tags,
+  and the fetched count enters the unfetched count through one subtraction.
+
+The unit now misses by 60.3 ps on 22 endpoints, all from ``reg_arb_allow``
+through the eligibility to the first stage of the pick.
 
 Assertions
 ----------

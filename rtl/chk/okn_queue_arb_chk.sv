@@ -37,7 +37,7 @@ module okn_queue_arb_chk
     input logic                          cpl_all_release_valid,
     input logic         [   CMD_TAG_W:0] arb_ctrl_inflight,
     input logic                          state_urgent_refused,
-    input logic signed  [ CMD_TAG_W+2:0] shared_free_q,
+    input logic signed  [ CMD_TAG_W+2:0] shared_free,
     input logic         [NUM_QUEUES-1:0] sq_reserved,
     input sq_prio_e     [NUM_QUEUES-1:0] sq_prio,
     input logic         [NUM_QUEUES-1:0] sq_owed,
@@ -193,7 +193,7 @@ module okn_queue_arb_chk
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (sq_reserved[q]) held_back += OWN_TAGS - int'(sq_own_used[q]);
     end
-    tags_held = int'(shared_free_q) + int'(arb_ctrl_inflight) + held_back;
+    tags_held = int'(shared_free) + int'(arb_ctrl_inflight) + held_back;
   end
 
   a_tags_held_bound :
@@ -282,7 +282,7 @@ bind okn_queue_arb okn_queue_arb_chk #(
     .cpl_all_release_valid  (cpl_all_release_valid),
     .arb_ctrl_inflight      (arb_ctrl_inflight),
     .state_urgent_refused   (state_urgent_refused),
-    .shared_free_q          (shared_free_q),
+    .shared_free            (shared_free),
     .sq_reserved            (sq_reserved),
     .sq_prio                (sq_prio),
     .sq_owed                (sq_owed),

@@ -218,12 +218,18 @@ module okn_queue_arb
 
   // SHARED TAG POOL
   // The pool register takes an admission one cycle late, so the count stage
-  // sees it less the admission still in the output stage.
-  logic signed [SHARED_W-1:0] shared_free_q;  // below zero while a new reservation is owed
+  // sees it less the admission still in the output stage. The 8 tags of a
+  // reserved CREATE come off it one cycle late as well, which keeps the
+  // configuration port out of the adder, and the count stage sees them off
+  // from the cycle after the CREATE, as before.
+  logic signed [SHARED_W-1:0] shared_base_q;  // without the hold of the last cycle
+  logic                       hold_q;
+  logic signed [SHARED_W-1:0] shared_free;  // below zero while a new reservation is owed
   logic signed [SHARED_W-1:0] shared_now;
   logic        [  LEVELS-1:0] shared_levels;  // bit k set when k + 1 tags are free
 
-  assign shared_now = shared_free_q - (admit_valid_s3 ? SHARED_W'(take_shared_s3) : '0);
+  assign shared_free = shared_base_q - (hold_q ? SHARED_W'(OWN_TAGS) : '0);
+  assign shared_now  = shared_free - (admit_valid_s3 ? SHARED_W'(take_shared_s3) : '0);
 
   always_comb begin
     for (int k = 0; k < LEVELS; k++) begin
@@ -275,8 +281,8 @@ module okn_queue_arb
       group_open = (i == 0) || group_ok[GIDX_W'(sq_group[i])];
       eligible[i] = sq_enable[i] && !sq_stop[i] && ctrl_all_run &&
           (sq_pending[i] || db_sq_early_s1[i]) &&
-          (sq_unfetched[i] < admit_cnt_t'(LEVELS)) && room_ok && tags_ok && group_open &&
-          !(chosen_valid_s2 && chosen_onehot_s2[i]);
+          (sq_unfetched[i] < admit_cnt_t'(LEVELS)) && room_ok && tags_ok &&
+          !(chosen_valid_s2 && chosen_onehot_s2[i]) && group_open;
     end
 
     for (int r = 0; r < RINGS; r++) begin
@@ -470,6 +476,7 @@ module okn_queue_arb
   logic                      admit_nonzero;
   admit_cnt_t                admit_count;
   admit_cnt_t                take_own;
+  admit_cnt_t                take_shared;
   logic       [CREDIT_W-1:0] credit_next;
   logic                      chosen_blocked;
   logic                      admit_go;
@@ -523,6 +530,7 @@ module okn_queue_arb
       .count_nonzero    (admit_nonzero),
       .count            (admit_count),
       .count_own        (take_own),
+      .count_shared     (take_shared),
       .credit_next      (credit_next)
   );
 
@@ -610,7 +618,7 @@ module okn_queue_arb
         admit_s3.admin    <= !chosen_io;
         admit_s3.urgent   <= chosen_io && chosen_reserved;
         take_own_s3       <= take_own;
-        take_shared_s3    <= admit_count - take_own;
+        take_shared_s3    <= take_shared;
         decision_s3.io    <= chosen_io;
         decision_s3.wrr   <= chosen_wrr_s2;
         decision_s3.qid   <= QID_W'(chosen_index_s2);
@@ -661,14 +669,15 @@ module okn_queue_arb
   // SHARED POOL UPDATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shared_free_q <= SHARED_W'(NUM_CMD_TAGS);
+      shared_base_q <= SHARED_W'(NUM_CMD_TAGS);
+      hold_q        <= 1'b0;
     end else if (ctrl_all_clear) begin
-      shared_free_q <= SHARED_W'(NUM_CMD_TAGS);
-    end else if (admit_valid_s3 || state_pool_release || state_pool_hold || state_pool_unhold) begin
-      shared_free_q <= shared_now
-          + SHARED_W'(state_pool_release)
-          - (state_pool_hold ? SHARED_W'(OWN_TAGS) : '0)
+      shared_base_q <= SHARED_W'(NUM_CMD_TAGS);
+      hold_q        <= 1'b0;
+    end else begin
+      shared_base_q <= shared_now + SHARED_W'(state_pool_release)
           + (state_pool_unhold ? SHARED_W'(state_pool_unhold_count) : '0);
+      hold_q <= state_pool_hold;
     end
   end
 

@@ -25,6 +25,7 @@ module okn_queue_arb_count
     output logic                      count_nonzero,
     output admit_cnt_t                count,
     output admit_cnt_t                count_own,
+    output admit_cnt_t                count_shared,
     output logic       [CREDIT_W-1:0] credit_next
 );
 
@@ -95,6 +96,28 @@ module okn_queue_arb_count
   assign count_nonzero = count_levels[0];
   assign count = count_of(count_levels);
   assign count_own = count_of(count_levels & own_levels);
+
+  // SHARED TAGS TAKEN
+  // The shared part of every possible count is formed from the own tags alone, and the count
+  // only selects one, so no subtractor follows the limits.
+  admit_cnt_t own_count;
+  admit_cnt_t shared_of [LEVELS];
+
+  assign own_count = count_of(own_levels);
+
+  always_comb begin
+    logic [LEVELS:0] padded;
+    for (int k = 0; k < LEVELS; k++) begin
+      shared_of[k] = (admit_cnt_t'(k + 1) > own_count) ? admit_cnt_t'(k + 1) - own_count : '0;
+    end
+    padded = {1'b0, count_levels};
+    count_shared = '0;
+    for (int k = 0; k < LEVELS; k++) begin
+      if (padded[k] && !padded[k+1]) begin
+        count_shared = count_shared | shared_of[k];
+      end
+    end
+  end
 
   // CLASS TURN LEFT
   // Every possible difference is formed from the stage register and the count only selects one.

@@ -78,15 +78,9 @@ module okn_queue_state
   localparam int unsigned QIDX_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
   localparam admit_cnt_t OWN_TAGS = admit_cnt_t'(8);
   localparam int unsigned URGENT_CNT_W = $clog2(MAX_URGENT_QUEUES + 1);
-  localparam int unsigned ADMIT_WORD_W = QPTR_W + INFLIGHT_W;
 
   typedef logic [QIDX_W-1:0] qidx_t;
   typedef logic [INFLIGHT_W-1:0] inflight_t;
-
-  typedef struct packed {
-    qptr_t     admitted;
-    inflight_t total;
-  } admit_word_t;
 
   // SUBMISSION QUEUE FLOPS
   logic       [  NUM_QUEUES-1:0] sq_enable_q;
@@ -97,6 +91,7 @@ module okn_queue_state
   admit_cnt_t [  NUM_QUEUES-1:0] sq_level_q;  // rung and not admitted, at most 8
   admit_cnt_t [  NUM_QUEUES-1:0] sq_unfetched_q;
   admit_cnt_t [  NUM_QUEUES-1:0] sq_own_used_q;
+  inflight_t  [  NUM_QUEUES-1:0] sq_inflight_q;
   logic       [  NUM_QUEUES-1:0] sq_owed_q;
   logic       [  NUM_QUEUES-1:0] sq_reserved;
 
@@ -105,7 +100,10 @@ module okn_queue_state
   qptr_t      [  NUM_QUEUES-1:0] cq_head_q;
   admit_cnt_t [  NUM_QUEUES-1:0] cq_level_q;  // room less owed entries, at most 8
 
-  logic       [URGENT_CNT_W-1:0] urgent_count_q;
+  logic       [URGENT_CNT_W-1:0] urgent_count_q;  // without the step of the last cycle
+  logic       [URGENT_CNT_W-1:0] urgent_now;
+  logic                          urgent_up_q;
+  logic                          urgent_down_q;
   inflight_t                     inflight_total_q;
 
   // CONFIGURATION DECODE
@@ -113,13 +111,18 @@ module okn_queue_state
   qidx_t                         cfg_index;
   logic                          cfg_sq_create;
   logic                          cfg_sq_delete;
-  logic                          cfg_sq_stop;
-  logic                          cfg_sq_start;
   logic                          cfg_cq_create;
-  logic                          cfg_cq_delete;
   logic                          cfg_urgent_ok;
   sq_prio_e                      cfg_prio;
   logic                          cfg_reserved;
+  logic       [  NUM_QUEUES-1:0] cfg_qid_hit;
+  logic                          cfg_sq_create_any;
+  logic                          cfg_sq_retire_any;
+  logic                          cfg_sq_delete_any;
+  logic                          cfg_sq_stop_any;
+  logic                          cfg_sq_start_any;
+  logic                          cfg_cq_create_any;
+  logic                          cfg_cq_delete_any;
 
   assign cfg_in_range = (ctrl_all_qcfg.qid < QID_W'(NUM_QUEUES));
   assign cfg_index = cfg_in_range ? QIDX_W'(ctrl_all_qcfg.qid) : '0;
@@ -127,17 +130,27 @@ module okn_queue_state
       (ctrl_all_qcfg.op == QOP_CREATE);
   assign cfg_sq_delete = ctrl_all_qcfg_valid && cfg_in_range && !ctrl_all_qcfg.is_cq &&
       (ctrl_all_qcfg.op == QOP_DELETE);
-  assign cfg_sq_stop = ctrl_all_qcfg_valid && cfg_in_range && !ctrl_all_qcfg.is_cq &&
-      (ctrl_all_qcfg.op == QOP_STOP);
-  assign cfg_sq_start = ctrl_all_qcfg_valid && cfg_in_range && !ctrl_all_qcfg.is_cq &&
-      (ctrl_all_qcfg.op == QOP_START);
   assign cfg_cq_create = ctrl_all_qcfg_valid && cfg_in_range && ctrl_all_qcfg.is_cq &&
       (ctrl_all_qcfg.op == QOP_CREATE);
-  assign cfg_cq_delete = ctrl_all_qcfg_valid && cfg_in_range && ctrl_all_qcfg.is_cq &&
+
+  // The per-queue decodes leave out the range check, which the qid compare already makes.
+  assign cfg_sq_create_any = ctrl_all_qcfg_valid && !ctrl_all_qcfg.is_cq &&
+      (ctrl_all_qcfg.op == QOP_CREATE);
+  assign cfg_sq_retire_any = ctrl_all_qcfg_valid && !ctrl_all_qcfg.is_cq &&
+      ((ctrl_all_qcfg.op == QOP_CREATE) || (ctrl_all_qcfg.op == QOP_DELETE));
+  assign cfg_sq_delete_any = ctrl_all_qcfg_valid && !ctrl_all_qcfg.is_cq &&
+      (ctrl_all_qcfg.op == QOP_DELETE);
+  assign cfg_sq_stop_any = ctrl_all_qcfg_valid && !ctrl_all_qcfg.is_cq &&
+      (ctrl_all_qcfg.op == QOP_STOP);
+  assign cfg_sq_start_any = ctrl_all_qcfg_valid && !ctrl_all_qcfg.is_cq &&
+      (ctrl_all_qcfg.op == QOP_START);
+  assign cfg_cq_create_any = ctrl_all_qcfg_valid && ctrl_all_qcfg.is_cq &&
+      (ctrl_all_qcfg.op == QOP_CREATE);
+  assign cfg_cq_delete_any = ctrl_all_qcfg_valid && ctrl_all_qcfg.is_cq &&
       (ctrl_all_qcfg.op == QOP_DELETE);
 
   // A ninth urgent queue is demoted to high priority so the reserved tags stay bounded.
-  assign cfg_urgent_ok = (urgent_count_q < URGENT_CNT_W'(MAX_URGENT_QUEUES));
+  assign cfg_urgent_ok = (urgent_now < URGENT_CNT_W'(MAX_URGENT_QUEUES));
   always_comb begin
     cfg_prio = ctrl_all_qcfg.prio;
     if (ctrl_all_qcfg.qid == '0) begin
@@ -154,39 +167,35 @@ module okn_queue_state
   always_comb begin
     for (int i = 0; i < NUM_QUEUES; i++) begin
       sq_reserved[i] = sq_enable_q[i] && (sq_prio_q[i] == PRIO_URGENT);
+      cfg_qid_hit[i] = (ctrl_all_qcfg.qid == QID_W'(i));
     end
   end
 
   // STATE RAMS
-  // Read port 0 serves the doorbell, port 1 the admission lookup, and the
-  // admission and release RAMs have one more port for Q_INFLIGHT.
-  logic              db_read;
-  qidx_t             db_read_index;
-  logic              lookup_read;
-  qidx_t             lookup_sq_index;
-  qidx_t             lookup_cq_index;
-  logic              stat_in_range;
-  qidx_t             stat_index;
+  // Read port 0 serves the doorbell and port 1 the admission lookup.
+  logic        db_read;
+  qidx_t       db_read_index;
+  logic        lookup_read;
+  qidx_t       lookup_sq_index;
+  qidx_t       lookup_cq_index;
+  logic        stat_in_range;
+  qidx_t       stat_index;
 
-  logic              tail_write;
-  qidx_t             tail_write_index;
-  qptr_t             tail_write_value;
-  logic              admit_write;
-  qidx_t             admit_write_index;
-  admit_word_t       admit_write_word;
-  logic              reserve_write;
-  qidx_t             reserve_write_index;
-  qptr_t             reserve_write_value;
-  logic              release_write;
-  qidx_t             release_write_index;
-  inflight_t         release_write_value;
+  logic        tail_write;
+  qidx_t       tail_write_index;
+  qptr_t       tail_write_value;
+  logic        admit_write;
+  qidx_t       admit_write_index;
+  qptr_t       admit_write_value;
+  logic        reserve_write;
+  qidx_t       reserve_write_index;
+  qptr_t       reserve_write_value;
 
-  qptr_t       [1:0] sq_size_rd;
-  qptr_t       [1:0] cq_size_rd;
-  qptr_t       [0:0] sq_tail_rd;
-  admit_word_t [2:0] admit_rd;
-  qptr_t       [1:0] reserve_rd;
-  inflight_t   [1:0] release_rd;
+  qptr_t [1:0] sq_size_rd;
+  qptr_t [1:0] cq_size_rd;
+  qptr_t [0:0] sq_tail_rd;
+  qptr_t [1:0] admit_rd;
+  qptr_t [1:0] reserve_rd;
 
   okn_queue_state_ram #(
       .WIDTH(QPTR_W),
@@ -243,20 +252,20 @@ module okn_queue_state
   );
 
   okn_queue_state_ram #(
-      .WIDTH(ADMIT_WORD_W),
+      .WIDTH(QPTR_W),
       .DEPTH(NUM_QUEUES),
-      .READS(3)
+      .READS(2)
   ) u_sq_admit_ram (
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (ctrl_all_clear),
       .wr_en      (admit_write),
       .wr_addr    (admit_write_index),
-      .wr_data    (admit_write_word),
+      .wr_data    (admit_write_value),
       .forget_en  (cfg_sq_create),
       .forget_addr(cfg_index),
-      .rd_en      ({1'b1, lookup_read, db_read}),
-      .rd_addr    ({stat_index, lookup_sq_index, db_read_index}),
+      .rd_en      ({lookup_read, db_read}),
+      .rd_addr    ({lookup_sq_index, db_read_index}),
       .rd_data    (admit_rd)
   );
 
@@ -301,53 +310,24 @@ module okn_queue_state
       (sq_own_used_q[release_index_s1] != '0);
   assign state_pool_release = release_valid_s1 && !release_to_own;
 
-  okn_queue_state_ram #(
-      .WIDTH(INFLIGHT_W),
-      .DEPTH(NUM_QUEUES),
-      .READS(2)
-  ) u_sq_release_ram (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (ctrl_all_clear),
-      .wr_en      (release_write),
-      .wr_addr    (release_write_index),
-      .wr_data    (release_write_value),
-      .forget_en  (cfg_sq_create),
-      .forget_addr(cfg_index),
-      .rd_en      ({1'b1, release_valid_s1}),
-      .rd_addr    ({stat_index, release_index_s1}),
-      .rd_data    (release_rd)
-  );
-
   // RELEASE STAGE 2
-  logic      release_valid_s2;
-  qidx_t     release_index_s2;
-  logic      release_bypass_s2;  // the previous release wrote this queue in the read cycle
-  inflight_t release_bypass_value_s2;
+  // The in-flight count drops a cycle after R1, where the release count used to be written.
+  logic  release_valid_s2;
+  qidx_t release_index_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_valid_s2        <= 1'b0;
-      release_index_s2        <= '0;
-      release_bypass_s2       <= 1'b0;
-      release_bypass_value_s2 <= '0;
+      release_valid_s2 <= 1'b0;
+      release_index_s2 <= '0;
     end else if (ctrl_all_clear) begin
-      release_valid_s2  <= 1'b0;
-      release_bypass_s2 <= 1'b0;
+      release_valid_s2 <= 1'b0;
     end else begin
       release_valid_s2 <= release_valid_s1;
-      release_bypass_s2 <= release_valid_s1 && release_write &&
-          (release_write_index == release_index_s1);
       if (release_valid_s1) begin
-        release_index_s2        <= release_index_s1;
-        release_bypass_value_s2 <= release_write_value;
+        release_index_s2 <= release_index_s1;
       end
     end
   end
-
-  assign release_write = release_valid_s2;
-  assign release_write_index = release_index_s2;
-  assign release_write_value = (release_bypass_s2 ? release_bypass_value_s2 : release_rd[0]) + 1'b1;
 
   // DOORBELL
   logic                        db_sq_write;
@@ -389,7 +369,7 @@ module okn_queue_state
       .ram_read_index      (db_read_index),
       .ram_sq_size         (sq_size_rd[0]),
       .ram_cq_size         (cq_size_rd[0]),
-      .ram_admitted        (admit_rd[0].admitted),
+      .ram_admitted        (admit_rd[0]),
       .ram_reserve         (reserve_rd[0]),
       .db_sq_early_s2      (db_sq_early_s2),
       .db_sq_write         (db_sq_write),
@@ -429,23 +409,21 @@ module okn_queue_state
   // ADMISSION COMMIT
   // The admission words need no bypass because the count stage drops a pick
   // whose SQ or CQ was admitted in either of the two cycles before.
-  qptr_t     commit_sq_size;
-  qptr_t     commit_cq_size;
-  qptr_t     commit_tail;
-  inflight_t commit_total_next;
+  qptr_t commit_sq_size;
+  qptr_t commit_cq_size;
+  qptr_t commit_tail;
 
   assign commit_sq_index = QIDX_W'(arb_state_commit_qid);
   assign commit_cq_index = QIDX_W'(arb_state_commit_cqid);
   assign commit_sq_size = sq_size_rd[1];
   assign commit_cq_size = cq_size_rd[1];
   assign commit_tail = lookup_tail_bypass_s4 ? lookup_tail_value_s4 : sq_tail_rd[0];
-  assign admitted_next = ring_add(admit_rd[1].admitted, arb_state_commit_count, commit_sq_size);
+  assign admitted_next = ring_add(admit_rd[1], arb_state_commit_count, commit_sq_size);
   assign reserve_next = ring_add(reserve_rd[1], arb_state_commit_count, commit_cq_size);
-  assign commit_total_next = admit_rd[1].total + INFLIGHT_W'(arb_state_commit_count);
 
   assign admit_write = arb_state_commit_valid;
   assign admit_write_index = commit_sq_index;
-  assign admit_write_word = '{admitted: admitted_next, total: commit_total_next};
+  assign admit_write_value = admitted_next;
   assign reserve_write = arb_state_commit_valid && arb_state_commit_io;
   assign reserve_write_index = commit_cq_index;
   assign reserve_write_value = reserve_next;
@@ -535,29 +513,29 @@ module okn_queue_state
       end
     end else begin
       for (int i = 0; i < NUM_QUEUES; i++) begin
-        if (cfg_sq_create && (cfg_index == QIDX_W'(i))) begin
+        if (cfg_sq_create_any && cfg_qid_hit[i]) begin
           sq_level_q[i] <= '0;
         end else if (db_sq_write && (db_index_s2 == QIDX_W'(i))) begin
           sq_level_q[i] <= db_level;
         end else if (level_sq_valid_s5 && (level_sq_index_s5 == QIDX_W'(i))) begin
           sq_level_q[i] <= level_sq;
         end
-      end
-      if (cfg_sq_stop) begin
-        sq_stop_q[cfg_index] <= 1'b1;
-      end
-      if (cfg_sq_start) begin
-        sq_stop_q[cfg_index] <= 1'b0;
-      end
-      if (cfg_sq_delete) begin
-        sq_enable_q[cfg_index] <= 1'b0;
-      end
-      if (cfg_sq_create) begin
-        sq_enable_q[cfg_index] <= 1'b1;
-        sq_stop_q[cfg_index]   <= 1'b0;
-        sq_prio_q[cfg_index]   <= cfg_prio;
-        sq_group_q[cfg_index]  <= (ctrl_all_qcfg.qid == '0) ? '0 : ctrl_all_qcfg.group;
-        sq_cqid_q[cfg_index]   <= (ctrl_all_qcfg.qid == '0) ? '0 : ctrl_all_qcfg.cqid;
+        if (cfg_sq_stop_any && cfg_qid_hit[i]) begin
+          sq_stop_q[i] <= 1'b1;
+        end
+        if (cfg_sq_start_any && cfg_qid_hit[i]) begin
+          sq_stop_q[i] <= 1'b0;
+        end
+        if (cfg_sq_delete_any && cfg_qid_hit[i]) begin
+          sq_enable_q[i] <= 1'b0;
+        end
+        if (cfg_sq_create_any && cfg_qid_hit[i]) begin
+          sq_enable_q[i] <= 1'b1;
+          sq_stop_q[i]   <= 1'b0;
+          sq_prio_q[i]   <= cfg_prio;
+          sq_group_q[i]  <= (i == 0) ? '0 : ctrl_all_qcfg.group;
+          sq_cqid_q[i]   <= (i == 0) ? '0 : ctrl_all_qcfg.cqid;
+        end
       end
     end
   end
@@ -568,17 +546,28 @@ module okn_queue_state
   logic urgent_create;
   logic urgent_delete;
 
+  // The step of a CREATE or DELETE is registered and added in the next cycle, which keeps the
+  // configuration port out of the adder. Every reader takes the count with that step.
+  assign urgent_now = urgent_count_q + URGENT_CNT_W'(urgent_up_q) - URGENT_CNT_W'(urgent_down_q);
+
   assign cfg_sq_retire = cfg_sq_delete || cfg_sq_create;
   assign urgent_create = cfg_sq_create && (ctrl_all_qcfg.qid != '0) && cfg_reserved;
-  assign urgent_delete = cfg_sq_retire && (ctrl_all_qcfg.qid != '0) && sq_reserved[cfg_index];
+  assign urgent_delete = cfg_sq_retire && (ctrl_all_qcfg.qid != '0)
+      && ((cfg_qid_hit & sq_reserved) != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       urgent_count_q <= '0;
+      urgent_up_q    <= 1'b0;
+      urgent_down_q  <= 1'b0;
     end else if (ctrl_all_clear) begin
       urgent_count_q <= '0;
-    end else if (urgent_create != urgent_delete) begin
-      urgent_count_q <= urgent_create ? urgent_count_q + 1'b1 : urgent_count_q - 1'b1;
+      urgent_up_q    <= 1'b0;
+      urgent_down_q  <= 1'b0;
+    end else begin
+      urgent_count_q <= urgent_now;
+      urgent_up_q    <= urgent_create && !urgent_delete;
+      urgent_down_q  <= urgent_delete && !urgent_create;
     end
   end
 
@@ -587,9 +576,12 @@ module okn_queue_state
   // cycle late, which keeps the configuration port out of the pool adder. The
   // clear of the own count wins over a release and an admission in the same
   // cycle, so a release to the own count adds one to the return and the own
-  // tags of the admission come off it.
+  // tags of the admission come off it. The terms are registered as they are
+  // and summed in the cycle of the return.
   logic       unhold_q;
-  admit_cnt_t unhold_count_q;
+  admit_cnt_t unhold_used_q;
+  logic       unhold_release_q;
+  admit_cnt_t unhold_commit_own_q;
   logic       unhold_release;
   logic       unhold_commit;
 
@@ -598,22 +590,26 @@ module okn_queue_state
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unhold_q       <= 1'b0;
-      unhold_count_q <= '0;
+      unhold_q            <= 1'b0;
+      unhold_used_q       <= '0;
+      unhold_release_q    <= 1'b0;
+      unhold_commit_own_q <= '0;
     end else if (ctrl_all_clear) begin
       unhold_q <= 1'b0;
     end else begin
-      unhold_q <= cfg_sq_retire && sq_reserved[cfg_index];
+      unhold_q <= cfg_sq_retire && ((cfg_qid_hit & sq_reserved) != '0);
       if (cfg_sq_retire) begin
-        unhold_count_q <= OWN_TAGS - sq_own_used_q[cfg_index] + admit_cnt_t'(unhold_release) -
-            (unhold_commit ? arb_state_commit_own : '0);
+        unhold_used_q       <= sq_own_used_q[cfg_index];
+        unhold_release_q    <= unhold_release;
+        unhold_commit_own_q <= unhold_commit ? arb_state_commit_own : '0;
       end
     end
   end
 
   assign state_pool_hold = cfg_sq_create && cfg_reserved;
   assign state_pool_unhold = unhold_q;
-  assign state_pool_unhold_count = unhold_count_q;
+  assign state_pool_unhold_count = OWN_TAGS - unhold_used_q + admit_cnt_t'(unhold_release_q)
+      - unhold_commit_own_q;
 
   // OWED QUEUES
   // Every reserved CREATE marks its queue owed, and any pool at zero or above
@@ -625,7 +621,7 @@ module okn_queue_state
       sq_owed_q <= '0;
     end else begin
       for (int i = 0; i < NUM_QUEUES; i++) begin
-        if (cfg_sq_retire && (cfg_index == QIDX_W'(i))) begin
+        if (cfg_sq_retire_any && cfg_qid_hit[i]) begin
           sq_owed_q[i] <= cfg_sq_create && cfg_reserved;
         end else if (arb_state_pool_ok) begin
           sq_owed_q[i] <= 1'b0;
@@ -637,8 +633,10 @@ module okn_queue_state
   // PER-SQ COUNTS
   admit_cnt_t [NUM_QUEUES-1:0] unfetched_next;
   admit_cnt_t [NUM_QUEUES-1:0] own_used_next;
+  inflight_t  [NUM_QUEUES-1:0] inflight_next;
   logic       [NUM_QUEUES-1:0] unfetched_load;
   logic       [NUM_QUEUES-1:0] own_used_load;
+  logic       [NUM_QUEUES-1:0] inflight_load;
 
   always_comb begin
     for (int i = 0; i < NUM_QUEUES; i++) begin
@@ -647,24 +645,30 @@ module okn_queue_state
       logic       own_release_here;
       logic       cfg_here;
       logic       create_here;
+      logic       release_here;
       admit_cnt_t add_count;
-      admit_cnt_t sub_count;
+      admit_cnt_t unfetched_kept;
       admit_cnt_t add_own;
 
       commit_here = arb_state_commit_valid && (commit_sq_index == QIDX_W'(i));
       fetched_here = fetch_arb_fetched_valid && (fetch_arb_fetched.qid == QID_W'(i));
       own_release_here = release_to_own && (release_index_s1 == QIDX_W'(i));
-      cfg_here = cfg_sq_retire && (cfg_index == QIDX_W'(i));
-      create_here = cfg_sq_create && (cfg_index == QIDX_W'(i));
+      cfg_here = cfg_sq_retire_any && cfg_qid_hit[i];
+      create_here = cfg_sq_create_any && cfg_qid_hit[i];
+      release_here = release_valid_s2 && (release_index_s2 == QIDX_W'(i));
       add_count = commit_here ? arb_state_commit_count : '0;
-      sub_count = fetched_here ? fetch_arb_fetched.count : '0;
       add_own = commit_here ? arb_state_commit_own : '0;
 
       unfetched_load[i] = create_here || commit_here || fetched_here;
-      unfetched_next[i] = create_here ? '0 : sq_unfetched_q[i] + add_count - sub_count;
+      unfetched_kept = sq_unfetched_q[i] + add_count;
+      unfetched_next[i] = create_here ? '0 :
+          fetched_here ? unfetched_kept - fetch_arb_fetched.count : unfetched_kept;
       own_used_load[i] = cfg_here || commit_here || own_release_here;
       own_used_next[i] = cfg_here ? '0 :
           sq_own_used_q[i] + add_own - admit_cnt_t'(own_release_here);
+      inflight_load[i] = create_here || commit_here || release_here;
+      inflight_next[i] = create_here ? '0 :
+          sq_inflight_q[i] + INFLIGHT_W'(add_count) - INFLIGHT_W'(release_here);
     end
   end
 
@@ -673,23 +677,28 @@ module okn_queue_state
       for (int i = 0; i < NUM_QUEUES; i++) begin
         sq_unfetched_q[i] <= '0;
         sq_own_used_q[i]  <= '0;
+        sq_inflight_q[i]  <= '0;
       end
     end else if (ctrl_all_clear) begin
       for (int i = 0; i < NUM_QUEUES; i++) begin
         sq_unfetched_q[i] <= '0;
         sq_own_used_q[i]  <= '0;
+        sq_inflight_q[i]  <= '0;
       end
     end else begin
       for (int i = 0; i < NUM_QUEUES; i++) begin
         if (unfetched_load[i]) sq_unfetched_q[i] <= unfetched_next[i];
         if (own_used_load[i]) sq_own_used_q[i] <= own_used_next[i];
+        if (inflight_load[i]) sq_inflight_q[i] <= inflight_next[i];
       end
     end
   end
 
   // IN FLIGHT
-  logic stat_in_range_q;
-  logic stat_running_q;
+  // The count of the SQ is registered in the cycle of its qid. A CREATE in that cycle reads as
+  // zero, as a forgotten RAM word did.
+  inflight_t stat_inflight_q;
+  logic      stat_running_q;
 
   assign stat_in_range = (mbx_arb_stat_qid < QID_W'(NUM_QUEUES));
   assign stat_index = stat_in_range ? QIDX_W'(mbx_arb_stat_qid) : '0;
@@ -697,11 +706,11 @@ module okn_queue_state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inflight_total_q <= '0;
-      stat_in_range_q  <= 1'b0;
+      stat_inflight_q  <= '0;
       stat_running_q   <= 1'b0;
     end else if (ctrl_all_clear) begin
       inflight_total_q <= '0;
-      stat_in_range_q  <= 1'b0;
+      stat_inflight_q  <= '0;
       stat_running_q   <= 1'b0;
     end else begin
       if (arb_state_commit_valid || release_valid_s1) begin
@@ -709,17 +718,15 @@ module okn_queue_state
             INFLIGHT_W'(arb_state_commit_valid ? arb_state_commit_count : '0) -
             INFLIGHT_W'(release_valid_s1);
       end
-      stat_in_range_q <= stat_in_range;
-      stat_running_q  <= stat_in_range && sq_enable_q[stat_index] && !sq_stop_q[stat_index];
+      stat_inflight_q <= (!stat_in_range || (cfg_sq_create && (cfg_index == stat_index))) ? '0 :
+          sq_inflight_q[stat_index];
+      stat_running_q <= stat_in_range && sq_enable_q[stat_index] && !sq_stop_q[stat_index];
     end
   end
 
-  assign arb_mbx_stat_inflight = stat_in_range_q ? admit_rd[2].total - release_rd[1] : '0;
+  assign arb_mbx_stat_inflight = stat_inflight_q;
   assign arb_ctrl_inflight = inflight_total_q;
-
-  // An equality on the RAM outputs, so the busy bit adds no subtractor to the stat path.
-  assign arb_ctrl_stat_busy = stat_running_q ||
-      (stat_in_range_q && (admit_rd[2].total != release_rd[1]));
+  assign arb_ctrl_stat_busy = stat_running_q || (stat_inflight_q != '0);
 
   // CQ CONFIGURATION, HEAD AND LEVEL
   always_ff @(posedge clk or negedge rst_n) begin
@@ -737,7 +744,7 @@ module okn_queue_state
       end
     end else begin
       for (int i = 0; i < NUM_QUEUES; i++) begin
-        if (cfg_cq_create && (cfg_index == QIDX_W'(i))) begin
+        if (cfg_cq_create_any && cfg_qid_hit[i]) begin
           cq_head_q[i]  <= '0;
           cq_level_q[i] <= admit_level(ctrl_all_qcfg.size);
         end else begin
@@ -749,11 +756,13 @@ module okn_queue_state
           end
         end
       end
-      if (cfg_cq_delete) begin
-        cq_enable_q[cfg_index] <= 1'b0;
-      end
-      if (cfg_cq_create) begin
-        cq_enable_q[cfg_index] <= 1'b1;
+      for (int i = 0; i < NUM_QUEUES; i++) begin
+        if (cfg_cq_delete_any && cfg_qid_hit[i]) begin
+          cq_enable_q[i] <= 1'b0;
+        end
+        if (cfg_cq_create_any && cfg_qid_hit[i]) begin
+          cq_enable_q[i] <= 1'b1;
+        end
       end
     end
   end

@@ -529,7 +529,7 @@ module tb_okn_queue_arb;
              n,
              shared_before,
              $signed(
-                 u_dut.shared_free_q
+                 u_dut.shared_free
              )
              ));
       end

@@ -856,9 +856,9 @@ module tb_queue_arb_cases;
       int cfg_qid;
 
       // compare
-      if (int'(u_dut.shared_free_q) != model_pool) begin
+      if (int'(u_dut.shared_free) != model_pool) begin
         if (model_errors < 10) begin
-          fail($sformatf("shared pool %0d, model %0d", int'(u_dut.shared_free_q), model_pool));
+          fail($sformatf("shared pool %0d, model %0d", int'(u_dut.shared_free), model_pool));
         end
         model_errors++;
       end
@@ -1121,7 +1121,7 @@ module tb_queue_arb_cases;
     $display(
         "[%0d] tag accounting: %s, met%s, %0d of 5 admitted, %0d refused, %0d dropped, pool %0d",
         cycle, label, meet_name(meet), sq_admitted[2], sq_refused[2], sq_dropped[2],
-        int'(u_dut.shared_free_q));
+        int'(u_dut.shared_free));
   endtask
 
   // The measured pool must hold every tag but the dropped ones.
