@@ -1119,3 +1119,31 @@ window. The points below were reported.
        window done.
      - none forces the case. unit_prp_ahead_after_finish passes on seeds
        1 to 20 with the change
+
+Registered push of the fetch ready lists
+----------------------------------------
+
+``okn_fetch_queue_list`` registers the admission push and links it a cycle
+later, showing it as the head of an empty list meanwhile, and the requeue of
+a finished fetch no longer reads the admission port. The reviewers worked
+pops, pairs of pushes and stale tail links through the list at counts 0 to
+2, an admission in the done cycle of its own queue with and without entries
+pending, an issue held back for one cycle, and the doorbell latency. They
+found no fault. The one change of behaviour is recorded below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RL-01
+     - An admission of queue A and the requeue of queue B in the same cycle
+       now enter the list as B then A, where they entered as A then B.
+     - none
+     - None needed. The entries of B were admitted before those of A, so
+       the list keeps admission order, and A waits at most one fetch more.
+     - fetch_parse unit suite, top_lat_doorbell_urgent
