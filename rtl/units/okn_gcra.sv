@@ -30,6 +30,8 @@ module okn_gcra
   logic [          PROD_W-1:0] product_sum;
   logic [          PROD_W-1:0] product_carry;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [           TAT_W-1:0] product_sum_wide;
+  logic [           TAT_W-1:0] product_carry_wide;
   logic [            HALF_W:0] diff_lo;
   logic [          HALF_W-1:0] diff_hi;
   logic [          HALF_W-1:0] diff_hi_borrow;
@@ -159,6 +161,9 @@ module okn_gcra
     assign product_carry = '0;
   end
 
+  assign product_sum_wide = TAT_W'(product_sum);
+  assign product_carry_wide = TAT_W'(product_carry);
+
   // TAT - t is formed after the stage 1 register, with the upper half taken both ways and
   // selected by the borrow of the lower.
   assign diff_lo = {1'b0, tat_s1[HALF_W-1:0]} - {1'b0, time_s1[HALF_W-1:0]};
@@ -200,10 +205,10 @@ module okn_gcra
       police_s2 <= police_s1;
       offset_s2 <= ROUND_UP - OFFSET_W'(limit_s1);
       diff_s2 <= {diff_lo[HALF_W] ? diff_hi_borrow : diff_hi, diff_lo[HALF_W-1:0]};
-      product_sum_hi_s2 <= product_sum[TAT_W-1:HALF_W];
-      product_carry_hi_s2 <= product_carry[TAT_W-1:HALF_W];
-      {product_cy_s2, product_lo_s2} <= {1'b0, product_sum[HALF_W-1:0]} +
-                                        {1'b0, product_carry[HALF_W-1:0]};
+      product_sum_hi_s2 <= product_sum_wide[TAT_W-1:HALF_W];
+      product_carry_hi_s2 <= product_carry_wide[TAT_W-1:HALF_W];
+      {product_cy_s2, product_lo_s2} <= {1'b0, product_sum_wide[HALF_W-1:0]} +
+                                        {1'b0, product_carry_wide[HALF_W-1:0]};
     end
   end
 
