@@ -94,7 +94,7 @@ module okn_sqe_fetch
   limit_t cfg_limit;
   logic cfg_valid_s1;
   qidx_t cfg_idx_s1;
-  page_num_t cfg_base_s1;
+  base_hi_t cfg_base_s1;
   logic cfg_valid_s2;
   qidx_t cfg_idx_s2;
   base_hi_t cfg_base_s2;
@@ -130,12 +130,12 @@ module okn_sqe_fetch
   always_ff @(posedge clk) begin
     if (cfg_create) begin
       cfg_idx_s1  <= cfg_idx;
-      cfg_base_s1 <= ctrl_all_qcfg.base_page;
+      cfg_base_s1 <= ctrl_all_qcfg.base_page[PAGE_NUM_W-1:PAGE_ENTRY_W];
     end
     if (cfg_valid_s1) begin
       cfg_idx_s2          <= cfg_idx_s1;
-      cfg_base_s2         <= cfg_base_s1[PAGE_NUM_W-1:PAGE_ENTRY_W];
-      cfg_base_low_inc_s2 <= {1'b0, cfg_base_s1[PAGE_ENTRY_W+:BASE_SPLIT_W]} + 1'b1;
+      cfg_base_s2         <= cfg_base_s1;
+      cfg_base_low_inc_s2 <= {1'b0, cfg_base_s1[BASE_SPLIT_W-1:0]} + 1'b1;
     end
   end
 
