@@ -139,7 +139,11 @@ consumer holds the context before the tag can reach it.
 
 The FTL queue keeps a registered output stage in front of its RAM FIFO and
 writes straight into that stage when the FIFO is empty, so an idle Read
-reaches ``nvme_ftl_cmd_valid`` one cycle after dispatch.
+reaches ``nvme_ftl_cmd_valid`` one cycle after dispatch. The RAM write enable
+is formed as the complement of that bypass, so ``ftl_nvme_cmd_ready`` passes
+two gates before it. Alone at release sizes (``syn/run_flow.sh unit
+okn_parse``) the path from ``ftl_nvme_cmd_ready`` to the RAM macro meets the
+port budget by 13.0 ps.
 
 SQ head, fetch done and charge
 ------------------------------

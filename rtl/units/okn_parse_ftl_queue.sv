@@ -20,6 +20,7 @@ module okn_parse_ftl_queue
   ftl_cmd_t             out_data_q;
   logic                 out_free;
   logic                 bypass;
+  logic                 ram_push;
   logic                 ram_push_ready;
   logic                 ram_pop_valid;
   logic                 ram_pop_ready;
@@ -28,6 +29,10 @@ module okn_parse_ftl_queue
 
   assign out_free      = !out_valid_q || pop_ready;
   assign bypass        = push_valid && (ram_count == '0) && out_free;
+
+  // The RAM push is the complement of the bypass, written so that pop_ready passes two gates
+  // before the RAM write enable.
+  assign ram_push      = push_valid && ((ram_count != '0) || (out_valid_q && !pop_ready));
   assign ram_pop_ready = out_free;
   assign push_ready    = bypass || ram_push_ready;
   assign pop_valid     = out_valid_q;
@@ -40,7 +45,7 @@ module okn_parse_ftl_queue
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (clear),
-      .push_valid(push_valid && !bypass),
+      .push_valid(ram_push),
       .push_ready(ram_push_ready),
       .push_data (push_data),
       .pop_valid (ram_pop_valid),
