@@ -252,7 +252,7 @@ register-to-register slack of 435 ps at 1739 ps. Placement and routing
 were not run for the unit alone, so wire delay is not in this figure.
 
 At the layout sizes under the port budget (``syn/run_flow.sh unit
-okn_sqe_fetch pnr``) the unit meets 1739 ps with a worst slack of 34.3 ps,
-from ``rd_fetch_req_ready`` to the tail of the normal list. Before the
+okn_sqe_fetch pnr``) the unit meets 1739 ps with a worst slack of 44.8 ps,
+from ``ctrl_all_qcfg`` to the count of reserved fetch tags. Before the
 changes above it missed by 364.4 ps on 410 endpoints, from
 ``rd_fetch_req_ready`` through the issue select to the request registers.
