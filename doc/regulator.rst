@@ -298,6 +298,12 @@ adds are split at bit 24 over two stages, and each product is a carry-save
 tree, finished after the stage 1 register, followed by a split add. Each
 40-bit compare is split at bit 20 with the upper half taken both ways.
 
+``okn_regulator_verdict`` takes its inputs from the pipe at stages 6 and 8.
+The half adds, subtracts and compares on those inputs are built in three
+8-bit blocks, the upper two formed for both carries and selected by AND and
+OR. The allowance of each contract is a level vector, so the least of the
+three is an AND and one encode.
+
 Each operation carries a cancel bit, which is set when an admission of the
 same group issues behind it. The state write at stage 6 also counts an
 issue of the same group in that cycle, because that read returns the old

@@ -81,15 +81,53 @@ module okn_regulator_verdict
     logic late1;
   } split_cmp_t;
 
+  // HALF ADDS
+  // Adds and subtracts that start from the ports are built in three blocks, the upper two formed
+  // for both carries and selected by AND and OR, which synthesis keeps apart. A half of 20 bits
+  // is taken zero-extended to 24.
+  localparam int unsigned BLOCK_W = HALF_W / 3;
+
+  function automatic logic [HALF_W:0] add_half(logic [HALF_W-1:0] a, logic [HALF_W-1:0] b,
+                                               logic carry_in);
+    logic [BLOCK_W:0] low;
+    logic [BLOCK_W:0] mid0;
+    logic [BLOCK_W:0] mid1;
+    logic [BLOCK_W:0] mid;
+    logic [BLOCK_W:0] top0;
+    logic [BLOCK_W:0] top1;
+    logic [BLOCK_W:0] top;
+    low  = {1'b0, a[BLOCK_W-1:0]} + {1'b0, b[BLOCK_W-1:0]} + (BLOCK_W + 1)'(carry_in);
+    mid0 = {1'b0, a[BLOCK_W+:BLOCK_W]} + {1'b0, b[BLOCK_W+:BLOCK_W]};
+    mid1 = {1'b0, a[BLOCK_W+:BLOCK_W]} + {1'b0, b[BLOCK_W+:BLOCK_W]} + (BLOCK_W + 1)'(1);
+    top0 = {1'b0, a[2*BLOCK_W+:BLOCK_W]} + {1'b0, b[2*BLOCK_W+:BLOCK_W]};
+    top1 = {1'b0, a[2*BLOCK_W+:BLOCK_W]} + {1'b0, b[2*BLOCK_W+:BLOCK_W]} + (BLOCK_W + 1)'(1);
+    mid  = ({(BLOCK_W + 1) {low[BLOCK_W]}} & mid1) | ({(BLOCK_W + 1) {!low[BLOCK_W]}} & mid0);
+    top  = ({(BLOCK_W + 1) {mid[BLOCK_W]}} & top1) | ({(BLOCK_W + 1) {!mid[BLOCK_W]}} & top0);
+    return {top, mid[BLOCK_W-1:0], low[BLOCK_W-1:0]};
+  endfunction
+
+  // {borrow, a - b}
+  function automatic logic [HALF_W:0] sub_half(logic [HALF_W-1:0] a, logic [HALF_W-1:0] b);
+    logic [HALF_W:0] sum;
+    sum = add_half(a, ~b, 1'b1);
+    return {!sum[HALF_W], sum[HALF_W-1:0]};
+  endfunction
+
+  function automatic logic less_half(logic [HALF_W-1:0] a, logic [HALF_W-1:0] b);
+    logic [HALF_W:0] diff;
+    diff = sub_half(a, b);
+    return diff[HALF_W];
+  endfunction
+
   function automatic split_cmp_t compare_split(okn_time_t a, okn_time_t b);
-    logic [TIME_HALF_W:0] lo;
-    logic [TIME_HALF_W-1:0] hi0;
-    logic [TIME_HALF_W-1:0] hi1;
+    logic [HALF_W:0] lo;
+    logic [HALF_W:0] hi0;
+    logic [HALF_W:0] hi1;
     split_cmp_t result;
-    lo = {1'b0, a[TIME_HALF_W-1:0]} - {1'b0, b[TIME_HALF_W-1:0]};
-    hi0 = a[TIME_W-1:TIME_HALF_W] - b[TIME_W-1:TIME_HALF_W];
-    hi1 = a[TIME_W-1:TIME_HALF_W] + ~b[TIME_W-1:TIME_HALF_W];
-    result.borrow = lo[TIME_HALF_W];
+    lo = sub_half(HALF_W'(a[TIME_HALF_W-1:0]), HALF_W'(b[TIME_HALF_W-1:0]));
+    hi0 = sub_half(HALF_W'(a[TIME_W-1:TIME_HALF_W]), HALF_W'(b[TIME_W-1:TIME_HALF_W]));
+    hi1 = add_half(HALF_W'(a[TIME_W-1:TIME_HALF_W]), HALF_W'(~b[TIME_W-1:TIME_HALF_W]), 1'b0);
+    result.borrow = lo[HALF_W];
     result.late0 = hi0[TIME_HALF_W-1];
     result.late1 = hi1[TIME_HALF_W-1];
     return result;
@@ -98,12 +136,12 @@ module okn_regulator_verdict
   // the same split at bit 24 for two values with their fraction bits
   function automatic split_cmp_t compare_split_tat(tat_t a, tat_t b);
     logic [HALF_W:0] lo;
-    logic [HALF_W-1:0] hi0;
-    logic [HALF_W-1:0] hi1;
+    logic [HALF_W:0] hi0;
+    logic [HALF_W:0] hi1;
     split_cmp_t result;
-    lo = {1'b0, a[HALF_W-1:0]} - {1'b0, b[HALF_W-1:0]};
-    hi0 = a[TAT_W-1:HALF_W] - b[TAT_W-1:HALF_W];
-    hi1 = a[TAT_W-1:HALF_W] + ~b[TAT_W-1:HALF_W];
+    lo = sub_half(a[HALF_W-1:0], b[HALF_W-1:0]);
+    hi0 = sub_half(a[TAT_W-1:HALF_W], b[TAT_W-1:HALF_W]);
+    hi1 = add_half(a[TAT_W-1:HALF_W], ~b[TAT_W-1:HALF_W], 1'b0);
     result.borrow = lo[HALF_W];
     result.late0 = hi0[HALF_W-1];
     result.late1 = hi1[HALF_W-1];
@@ -192,15 +230,15 @@ module okn_regulator_verdict
       vside_s7 <= advance(vside_in);
       release_p_s7 <= release_p_in;
       release_s_s7 <= release_s_in;
-      {limit_b_cy_s7, limit_b_lo_s7} <= {1'b0, in_tat_b[HALF_W-1:0]} + {1'b0, in_tau_b[HALF_W-1:0]};
+      {limit_b_cy_s7, limit_b_lo_s7} <= add_half(in_tat_b[HALF_W-1:0], in_tau_b[HALF_W-1:0], 1'b0);
       cmp_ps_s7 <= compare_split(release_p_in, release_s_in);
       cmp_ahead_p_s7 <= compare_split(time_ahead_8, release_p_in);
       cmp_ahead_s_s7 <= compare_split(time_ahead_8, release_s_in);
-      {rel_p_cy_s7, rel_p_lo_s7} <= {1'b0, in_tat_p[HALF_W-1:0]} - {1'b0, in_tau_p[HALF_W-1:0]};
-      {rel_s_cy_s7, rel_s_lo_s7} <= {1'b0, in_tat_s[HALF_W-1:0]} - {1'b0, in_tau_s[HALF_W-1:0]};
-      gap_p_cy_s7 <= in_tat_p[HALF_W-1:0] < in_allow_time[HALF_W-1:0];
-      gap_s_cy_s7 <= in_tat_s[HALF_W-1:0] < in_allow_time[HALF_W-1:0];
-      gap_b_cy_s7 <= in_tat_b[HALF_W-1:0] < in_allow_time[HALF_W-1:0];
+      {rel_p_cy_s7, rel_p_lo_s7} <= sub_half(in_tat_p[HALF_W-1:0], in_tau_p[HALF_W-1:0]);
+      {rel_s_cy_s7, rel_s_lo_s7} <= sub_half(in_tat_s[HALF_W-1:0], in_tau_s[HALF_W-1:0]);
+      gap_p_cy_s7 <= less_half(in_tat_p[HALF_W-1:0], in_allow_time[HALF_W-1:0]);
+      gap_s_cy_s7 <= less_half(in_tat_s[HALF_W-1:0], in_allow_time[HALF_W-1:0]);
+      gap_b_cy_s7 <= less_half(in_tat_b[HALF_W-1:0], in_allow_time[HALF_W-1:0]);
       tat_p_s7 <= in_tat_p;
       tat_s_s7 <= in_tat_s;
       tat_b_s7 <= in_tat_b;
@@ -320,8 +358,7 @@ module okn_regulator_verdict
       cmp_ahead_b_s9 <= compare_split(time_ahead_6, in_release_b);
       rel_p_s9 <= rel_p_s8;
       rel_s_s9 <= rel_s_s8;
-      {rel_b_cy_s9, rel_b_lo_s9} <= {1'b0, in_reserve_tat[HALF_W-1:0]} -
-                                    {1'b0, tau_b_s8[HALF_W-1:0]};
+      {rel_b_cy_s9, rel_b_lo_s9} <= sub_half(in_reserve_tat[HALF_W-1:0], tau_b_s8[HALF_W-1:0]);
       reserve_hi_s9 <= in_reserve_tat[TAT_W-1:HALF_W];
       tau_b_hi_s9 <= HALF_W'(tau_b_s8 >> HALF_W);
       eval_p_s9 <= eval_p_s8;
@@ -506,17 +543,24 @@ module okn_regulator_verdict
   end
 
   // STAGE 15: ALLOWANCE
-  function automatic admit_cnt_t allowance(logic [3:0] quotient, logic late, logic on);
-    if (!on) return admit_cnt_t'(MAX_FETCH_ENTRIES);
+  // Each allowance is a level vector, bit k set when k + 1 commands are allowed, so the least of
+  // the three is an AND and one encode.
+  localparam int unsigned LEVELS = MAX_FETCH_ENTRIES;
+
+  function automatic logic [LEVELS-1:0] allowance(logic [3:0] quotient, logic late, logic on);
+    logic [LEVELS-1:0] levels;
+    if (!on || (!late && quotient[3])) return '1;
     if (late) return '0;
-    if (quotient[3]) return admit_cnt_t'(MAX_FETCH_ENTRIES);
-    return admit_cnt_t'(quotient[2:0]) + admit_cnt_t'(1);
+    for (int k = 0; k < LEVELS; k++) begin
+      levels[k] = (3'(k) <= quotient[2:0]);
+    end
+    return levels;
   endfunction
 
-  admit_cnt_t allow_p;
-  admit_cnt_t allow_s;
-  admit_cnt_t allow_b;
-  admit_cnt_t allow_ps;
+  logic [LEVELS-1:0] allow_p;
+  logic [LEVELS-1:0] allow_s;
+  logic [LEVELS-1:0] allow_b;
+  logic [LEVELS-1:0] allow_levels;
 
   // the increments in the sideband were used up by the division steps
   /* verilator lint_off UNUSEDSIGNAL */
@@ -533,10 +577,19 @@ module okn_regulator_verdict
   assign allow_b = allowance(
       div_b_s12[DIV_STEPS-1].quotient, div_b_s12[DIV_STEPS-1].late, vside_last.on_b
   );
-  assign allow_ps = (allow_p < allow_s) ? allow_p : allow_s;
+  assign allow_levels = allow_p & allow_s & allow_b;
 
   assign allow_valid = valid_div_q[DIV_STEPS-1] && !vside_last.cancel;
   assign allow_group = vside_last.group;
-  assign allow = (allow_ps < allow_b) ? allow_ps : allow_b;
+  always_comb begin
+    logic [LEVELS:0] padded;
+    padded = {1'b0, allow_levels};
+    allow  = '0;
+    for (int k = 0; k < LEVELS; k++) begin
+      if (padded[k] && !padded[k+1]) begin
+        allow = allow | admit_cnt_t'(k + 1);
+      end
+    end
+  end
 
 endmodule
