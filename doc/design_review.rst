@@ -1146,3 +1146,31 @@ cycles after it, a vector number past the table, and a time set to 0 while
 the vector is armed. The settings apply one cycle later than before, the
 first tick after ``rst_n`` comes one cycle later, and the CQE path is not
 changed. No fault was found.
+
+Registered push of the fetch ready lists
+----------------------------------------
+
+``okn_fetch_queue_list`` registers the admission push and links it a cycle
+later, showing it as the head of an empty list meanwhile, and the requeue of
+a finished fetch no longer reads the admission port. The reviewers worked
+pops, pairs of pushes and stale tail links through the list at counts 0 to
+2, an admission in the done cycle of its own queue with and without entries
+pending, an issue held back for one cycle, and the doorbell latency. They
+found no fault. The one change of behaviour is recorded below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RL-01
+     - An admission of queue A and the requeue of queue B in the same cycle
+       now enter the list as B then A, where they entered as A then B.
+     - none
+     - None needed. The entries of B were admitted before those of A, so
+       the list keeps admission order, and A waits at most one fetch more.
+     - fetch_parse unit suite, top_lat_doorbell_urgent
