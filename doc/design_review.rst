@@ -1119,3 +1119,46 @@ window. The points below were reported.
        window done.
      - none forces the case. unit_prp_ahead_after_finish passes on seeds
        1 to 20 with the change
+
+Host port input registers
+-------------------------
+
+The two muxes were changed so that no request ready depends on another
+source's valid (Host memory port). The change was reviewed three times
+before it was committed, with cases of a full AWID, stuck data AWs, CQE and
+MSI-X bursts, the drain and ``rst_n``. The points below were reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - HP-01
+     - With a two-entry input register per write source, a request is
+       accepted before it is picked. The last data AW of a Read on an AWID
+       with all 64 records in use is accepted and waits, its data-done
+       raises the CQE, and that CQE waits at the head of the completion
+       register for the data AW. A CQE of another AWID behind it waits for
+       the first B of the full AWID, about a host round trip, where it
+       would go out in 7 cycles otherwise.
+     - medium
+     - The write mux keeps a one-entry copy of each request and picks among
+       the copies, and the pick is the handshake. Nothing is accepted
+       before it is picked, so data-done, the CQE and the MSI-X request
+       follow the AW they depend on, as before the change.
+     - unit_axi_wr_mux (a request is never taken in the cycle it
+       appears, completion not taken over a waiting interrupt),
+       top_cqe_back_to_back, top_mix_stress
+   * - HP-02
+     - The MSI-X request is raised on the CQE take, which is now a cycle
+       later than the CQE's valid, and the message itself is also taken a
+       cycle after its valid. CQE AW to MSI-X AW on the host port becomes 3
+       cycles, not 2.
+     - low
+     - None in the mux. 3 is within the limit of 4, and the figure is
+       given as measured.
+     - top_lat_msix
