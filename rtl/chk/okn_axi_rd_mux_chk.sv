@@ -30,7 +30,16 @@ module okn_axi_rd_mux_chk
     input axi_r_t  host_dma_r,
     input logic    r_last_fire,
     input logic    rd_ctrl_idle,
-    input logic    [RD_TAG_W+2:0] outstanding_q
+    input logic    [RD_TAG_W+2:0] outstanding_q,
+    input logic    ar_slot_free,
+    input logic    grant_fetch,
+    input logic    grant_prp,
+    input logic    grant_dm,
+    input logic    prp_skid_valid,
+    input logic    prp_in_fire,
+    input logic    dm_skid_valid,
+    input logic    prp_skid_ready,
+    input logic    dm_skid_ready
 );
 
   default clocking cb @(posedge clk);
@@ -63,14 +72,21 @@ module okn_axi_rd_mux_chk
   ));
 
   // SOURCES AND QUIESCE
-  a_one_grant :
-  assert property ($onehot0(
-      {
-        fetch_rd_req_valid && rd_fetch_req_ready,
-        prp_rd_req_valid && rd_prp_req_ready,
-        dm_rd_req_valid && rd_dm_req_ready
-      }
-  ));
+  a_one_load :
+  assert property ($onehot0({grant_fetch, grant_prp, grant_dm}));
+  a_fetch_loaded :
+  assert property (fetch_rd_req_valid && rd_fetch_req_ready |-> grant_fetch);
+  a_prp_before_data :
+  assert property (grant_dm |-> !prp_skid_valid && !prp_in_fire);
+  a_waiting_loaded :
+  assert property (ar_slot_free && (prp_skid_valid || dm_skid_valid) |-> grant_prp || grant_dm
+      || grant_fetch);
+  a_prp_ready_room :
+  assert property (rd_prp_req_ready |-> prp_skid_ready);
+  a_dm_ready_room :
+  assert property (rd_dm_req_ready |-> dm_skid_ready);
+  a_fetch_ready_room :
+  assert property (rd_fetch_req_ready |-> ar_slot_free);
   a_no_accept_in_quiesce :
   assert property (ctrl_all_quiesce |-> !rd_fetch_req_ready && !rd_prp_req_ready
       && !rd_dm_req_ready);
@@ -92,7 +108,8 @@ module okn_axi_rd_mux_chk
   a_r_only_outstanding :
   assert property (r_last_fire |-> outstanding_q != '0);
   a_idle_means_empty :
-  assert property (rd_ctrl_idle |-> !dma_host_arvalid && outstanding_q == '0);
+  assert property (rd_ctrl_idle |-> !dma_host_arvalid && outstanding_q == '0 && !prp_skid_valid
+      && !dm_skid_valid);
 
 endmodule
 
@@ -122,5 +139,14 @@ bind okn_axi_rd_mux okn_axi_rd_mux_chk u_okn_axi_rd_mux_chk (
     .host_dma_r        (host_dma_r),
     .r_last_fire       (r_last_fire),
     .rd_ctrl_idle      (rd_ctrl_idle),
-    .outstanding_q     (outstanding_q)
+    .outstanding_q     (outstanding_q),
+    .ar_slot_free      (ar_slot_free),
+    .grant_fetch       (grant_fetch),
+    .grant_prp         (grant_prp),
+    .grant_dm          (grant_dm),
+    .prp_skid_valid    (prp_skid_valid),
+    .prp_in_fire       (prp_in_fire),
+    .dm_skid_valid     (dm_skid_valid),
+    .prp_skid_ready    (prp_skid_ready),
+    .dm_skid_ready     (dm_skid_ready)
 );

@@ -46,6 +46,7 @@ module okn_axi_rd_mux
   localparam logic [3:0] AR_CACHE = 4'b0011;
   localparam int unsigned AR_DEPTH = 2;
   localparam int unsigned R_DEPTH = 2;
+  localparam int unsigned SKID_DEPTH = 2;
 
   typedef logic [OUTSTANDING_W-1:0] outstanding_t;
 
@@ -68,46 +69,128 @@ module okn_axi_rd_mux
   logic               r_last_fire;
   outstanding_t       outstanding_q;
 
-  // DRAIN EXIT
+  // PRP AND DATA INPUT REGISTERS
+  // A request goes straight to the AR queue when nothing of its source is waiting and no higher
+  // source takes the slot, and into its own register otherwise. The ready is the register's
+  // room only, so it never waits on another source's valid.
+  logic               prp_skid_valid;
+  logic               prp_skid_pop;
+  logic               prp_skid_push;
+  // Room flags of the input registers, read by the checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               prp_skid_ready;
+  logic               dm_skid_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  rd_req_t            prp_skid_head;
+  logic         [1:0] prp_skid_count;
+  logic               prp_in_fire;
+  logic               prp_candidate;
+  rd_req_t            prp_candidate_req;
+  logic               dm_skid_valid;
+  logic               dm_skid_pop;
+  logic               dm_skid_push;
+  rd_req_t            dm_skid_head;
+  logic         [1:0] dm_skid_count;
+  logic               dm_in_fire;
+  logic               dm_candidate;
+  rd_req_t            dm_candidate_req;
+
+  // READIES
   // Quiesce falls in the cycle of the clear pulse, while the sources still show the requests
   // they held through the drain. Nothing is taken in that cycle, because the sources forget
-  // those requests at its end.
-  logic               quiesce_last_q;
-  logic               accept_open;
+  // those requests at its end. Each ready is a flop holding next cycle's room and the quiesce
+  // of this cycle, ANDed with quiesce, so the only input that reaches a ready is quiesce.
+  logic               fetch_open_q;
+  logic               prp_open_q;
+  logic               dm_open_q;
+  logic         [1:0] ar_count_next;
+  logic         [1:0] prp_skid_count_next;
+  logic         [1:0] dm_skid_count_next;
+
+  assign ar_count_next = ar_count + 2'(ar_load) - 2'(ar_fire);
+  assign prp_skid_count_next = prp_skid_count + 2'(prp_skid_push) - 2'(prp_skid_pop);
+  assign dm_skid_count_next = dm_skid_count + 2'(dm_skid_push) - 2'(dm_skid_pop);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quiesce_last_q <= 1'b0;
-    end else if (ctrl_all_quiesce || quiesce_last_q) begin
-      quiesce_last_q <= ctrl_all_quiesce;
+      fetch_open_q <= 1'b1;
+      prp_open_q   <= 1'b1;
+      dm_open_q    <= 1'b1;
+    end else begin
+      fetch_open_q <= (ar_count_next != 2'(AR_DEPTH)) && !ctrl_all_quiesce;
+      prp_open_q   <= (prp_skid_count_next != 2'(SKID_DEPTH)) && !ctrl_all_quiesce;
+      dm_open_q    <= (dm_skid_count_next != 2'(SKID_DEPTH)) && !ctrl_all_quiesce;
     end
   end
 
-  assign accept_open = !ctrl_all_quiesce && !quiesce_last_q;
+  assign rd_fetch_req_ready = fetch_open_q && !ctrl_all_quiesce;
+  assign rd_prp_req_ready = prp_open_q && !ctrl_all_quiesce;
+  assign rd_dm_req_ready = dm_open_q && !ctrl_all_quiesce;
+
+  assign prp_in_fire = prp_rd_req_valid && rd_prp_req_ready;
+  assign dm_in_fire = dm_rd_req_valid && rd_dm_req_ready;
+
+  assign prp_candidate = prp_skid_valid || prp_in_fire;
+  assign prp_candidate_req = prp_skid_valid ? prp_skid_head : prp_rd_req;
+  assign dm_candidate = dm_skid_valid || dm_in_fire;
+  assign dm_candidate_req = dm_skid_valid ? dm_skid_head : dm_rd_req;
 
   // AR ARBITRATION
   // Two entries keep full rate without a path from ARREADY back to the sources.
   assign ar_slot_free = (ar_count != 2'(AR_DEPTH));
 
-  assign grant_fetch = fetch_rd_req_valid;
-  assign grant_prp = prp_rd_req_valid && !fetch_rd_req_valid;
-  assign grant_dm = dm_rd_req_valid && !fetch_rd_req_valid && !prp_rd_req_valid;
+  assign grant_fetch = fetch_rd_req_valid && rd_fetch_req_ready;
+  assign grant_prp = ar_slot_free && prp_candidate && !grant_fetch;
+  assign grant_dm = ar_slot_free && dm_candidate && !grant_fetch && !prp_candidate;
 
-  assign rd_fetch_req_ready = ar_slot_free && accept_open;
-  assign rd_prp_req_ready = ar_slot_free && accept_open && !fetch_rd_req_valid;
-  assign rd_dm_req_ready = ar_slot_free && accept_open && !fetch_rd_req_valid && !prp_rd_req_valid;
+  assign ar_load = grant_fetch || grant_prp || grant_dm;
 
-  assign ar_load = ar_slot_free && accept_open && (grant_fetch || grant_prp || grant_dm);
+  assign prp_skid_pop = grant_prp && prp_skid_valid;
+  assign prp_skid_push = prp_in_fire && !(grant_prp && !prp_skid_valid);
+  assign dm_skid_pop = grant_dm && dm_skid_valid;
+  assign dm_skid_push = dm_in_fire && !(grant_dm && !dm_skid_valid);
+
+  okn_fifo #(
+      .WIDTH($bits(rd_req_t)),
+      .DEPTH(SKID_DEPTH)
+  ) u_prp_skid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (1'b0),
+      .push_valid(prp_skid_push),
+      .push_ready(prp_skid_ready),
+      .push_data (prp_rd_req),
+      .pop_valid (prp_skid_valid),
+      .pop_ready (prp_skid_pop),
+      .pop_data  (prp_skid_head),
+      .count     (prp_skid_count)
+  );
+
+  okn_fifo #(
+      .WIDTH($bits(rd_req_t)),
+      .DEPTH(SKID_DEPTH)
+  ) u_dm_skid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (1'b0),
+      .push_valid(dm_skid_push),
+      .push_ready(dm_skid_ready),
+      .push_data (dm_rd_req),
+      .pop_valid (dm_skid_valid),
+      .pop_ready (dm_skid_pop),
+      .pop_data  (dm_skid_head),
+      .count     (dm_skid_count)
+  );
 
   always_comb begin
     grant_source = RD_SRC_DATA;
-    grant_req    = dm_rd_req;
+    grant_req    = dm_candidate_req;
     if (grant_fetch) begin
       grant_source = RD_SRC_FETCH;
       grant_req    = fetch_rd_req;
     end else if (grant_prp) begin
       grant_source = RD_SRC_PRP;
-      grant_req    = prp_rd_req;
+      grant_req    = prp_candidate_req;
     end
   end
 
@@ -203,6 +286,7 @@ module okn_axi_rd_mux
     end
   end
 
-  assign rd_ctrl_idle = (outstanding_q == '0) && (ar_count == '0) && (r_count == '0);
+  assign rd_ctrl_idle = (outstanding_q == '0) && (ar_count == '0) && (r_count == '0)
+      && (prp_skid_count == '0) && (dm_skid_count == '0);
 
 endmodule

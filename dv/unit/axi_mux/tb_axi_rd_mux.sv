@@ -152,13 +152,31 @@ module tb_axi_rd_mux;
     end
   end
 
-  // PRIORITY AND QUIESCE CHECKS
+  // ORDER AND QUIESCE CHECKS
+  // Each source's reads must reach AR in the order they were accepted, and a fetch accepted in
+  // one cycle must be on AR in the next unless AR was stalled.
+  int accepted_tags[NUM_SOURCES][$];
+  bit fetch_due;
+
   always @(posedge clk) begin
-    if (rst_n) begin
-      if (src_req_valid[1] && src_req_ready[1] && src_req_valid[0])
-        fail("PRP request accepted over a fetch request");
-      if (src_req_valid[2] && src_req_ready[2] && (src_req_valid[0] || src_req_valid[1]))
-        fail("data request accepted over a higher source");
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_SOURCES; s++) accepted_tags[s].delete();
+      fetch_due <= 1'b0;
+    end else begin
+      if (dma_host_arvalid && host_dma_arready) begin
+        automatic int s = int'(dma_host_ar.id[7:6]);
+        if (s < NUM_SOURCES) begin
+          if (accepted_tags[s].size() == 0)
+            fail($sformatf("source %0d AR with nothing accepted", s));
+          else if (accepted_tags[s].pop_front() != int'(dma_host_ar.id[5:0]))
+            fail($sformatf("source %0d AR out of acceptance order", s));
+        end
+      end
+      if (fetch_due && !(dma_host_arvalid && dma_host_ar.id[7:6] == 2'd0))
+        fail("fetch request not on AR in the cycle after its acceptance");
+      fetch_due <= src_req_valid[0] && src_req_ready[0] && !dma_host_arvalid;
+      for (int s = 0; s < NUM_SOURCES; s++)
+      if (src_req_valid[s] && src_req_ready[s]) accepted_tags[s].push_back(int'(src_req[s].tag));
       if (ctrl_all_quiesce && |(src_req_valid & src_req_ready))
         fail("request accepted during quiesce");
     end
