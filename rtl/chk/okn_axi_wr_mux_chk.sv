@@ -29,6 +29,14 @@ module okn_axi_wr_mux_chk
     input wr_beat_t        beat_selected,
     input logic            steer_pop,
     input logic            accept,
+    input logic     [ 2:0] held,
+    input logic     [ 2:0] src_valid,
+    input wr_req_t  [ 2:0] held_req,
+    input wr_req_t  [ 2:0] src_req,
+    input logic            dm_eligible,
+    input logic            cpl_eligible,
+    input logic            intr_eligible,
+    input logic            offer_open,
     input logic            w_fire,
     input logic     [ 6:0] b_record_count,
     input logic     [10:0] outstanding_q,
@@ -57,10 +65,27 @@ module okn_axi_wr_mux_chk
         intr_wr_req_valid && wr_intr_req_ready
       }
   ));
-  a_no_accept_in_quiesce :
-  assert property (ctrl_all_quiesce |-> !accept);
-  a_no_accept_at_clear :
+  // Only a request shown before quiesce rose can be taken, in its first cycle.
+  a_no_accept_after_quiesce :
   assert property ($past(ctrl_all_quiesce) |-> !accept);
+  // The pick reads the copy made a cycle earlier, so a source must hold its request until taken.
+  for (genvar src = 0; src < 3; src++) begin : g_copy
+    a_copy_current :
+    assert property (held[src] && src_valid[src] |-> held_req[src] == src_req[src]);
+  end
+  a_dm_offer_valid :
+  assert property (wr_dm_req_ready |-> dm_wr_req_valid && held[0]);
+  a_cpl_offer_valid :
+  assert property (wr_cpl_req_ready |-> cpl_wr_req_valid && held[1]);
+  a_intr_offer_valid :
+  assert property (wr_intr_req_ready |-> intr_wr_req_valid && held[2]);
+  // The offer made a cycle ahead must still be allowed by the records, owed beats and queues.
+  a_dm_offer_allowed :
+  assert property (wr_dm_req_ready |-> dm_eligible && offer_open);
+  a_cpl_offer_allowed :
+  assert property (wr_cpl_req_ready |-> cpl_eligible && offer_open);
+  a_intr_offer_allowed :
+  assert property (wr_intr_req_ready |-> intr_eligible && offer_open);
 
   // W STEERING
   a_source_last_matches :
@@ -79,7 +104,7 @@ module okn_axi_wr_mux_chk
   assert property ($onehot0({wr_cpl_data_rsp_valid, wr_cpl_cqe_rsp_valid, wr_intr_rsp_valid}));
   a_b_has_owner :
   assert property ($past(
-      host_dma_bvalid
+      host_dma_bvalid, 2
   ) |-> wr_cpl_data_rsp_valid || wr_cpl_cqe_rsp_valid || wr_intr_rsp_valid);
 
   a_idle_means_empty :
@@ -112,6 +137,14 @@ bind okn_axi_wr_mux okn_axi_wr_mux_chk u_okn_axi_wr_mux_chk (
     .beat_selected        (beat_selected),
     .steer_pop            (steer_pop),
     .accept               (accept),
+    .held                 (held_q),
+    .dm_eligible          (dm_eligible),
+    .cpl_eligible         (cpl_eligible),
+    .intr_eligible        (intr_eligible),
+    .offer_open           (offer_open),
+    .src_valid            (src_valid),
+    .held_req             (held_req_q),
+    .src_req              (src_req),
     .w_fire               (w_fire),
     .b_record_count       (record_count_q[b_id]),
     .outstanding_q        (outstanding_q),

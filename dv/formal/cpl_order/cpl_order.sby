@@ -4,9 +4,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 15
+bmc: depth 17
 cover: mode cover
-cover: depth 16
+cover: depth 18
 timeout 1800
 
 [engines]

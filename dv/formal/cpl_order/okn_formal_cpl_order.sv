@@ -193,6 +193,9 @@ module okn_formal_cpl_order
   logic                                           expect_valid_s1;
   outstanding_t                                   expect_s1;
   logic          [             1:0]               expect_resp_s1;
+  logic                                           expect_valid_s2;
+  outstanding_t                                   expect_s2;
+  logic          [             1:0]               expect_resp_s2;
 
   // HANDSHAKES
   logic                                           dispatch;
@@ -658,6 +661,21 @@ module okn_formal_cpl_order
     end
   end
 
+  // The write port delivers a response two cycles after its B.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_valid_s2 <= 1'b0;
+      expect_s2       <= '0;
+      expect_resp_s2  <= '0;
+    end else begin
+      expect_valid_s2 <= expect_valid_s1;
+      if (expect_valid_s1) begin
+        expect_s2      <= expect_s1;
+        expect_resp_s2 <= expect_resp_s1;
+      end
+    end
+  end
+
   // PROPERTY TERMS
   assign single_accept_ok = !(cpl_accept && dm_accept);
 
@@ -678,14 +696,14 @@ module okn_formal_cpl_order
 
   assign cqe_port_once_ok = (order_head.source != SRC_CQE) || !cqe_on_port_q[order_head.tag];
 
-  assign data_rsp_ok = (wr_cpl_data_rsp_valid == (expect_valid_s1 && expect_s1.source == SRC_DATA))
-      && (!wr_cpl_data_rsp_valid || (tag_idx_t'(wr_cpl_data_rsp.tag) == expect_s1.tag
-                                     && wr_cpl_data_rsp.resp == expect_resp_s1
+  assign data_rsp_ok = (wr_cpl_data_rsp_valid == (expect_valid_s2 && expect_s2.source == SRC_DATA))
+      && (!wr_cpl_data_rsp_valid || (tag_idx_t'(wr_cpl_data_rsp.tag) == expect_s2.tag
+                                     && wr_cpl_data_rsp.resp == expect_resp_s2
                                      && !wr_cpl_data_rsp.discard));
 
-  assign cqe_rsp_ok = (wr_cpl_cqe_rsp_valid == (expect_valid_s1 && expect_s1.source == SRC_CQE))
-      && (!wr_cpl_cqe_rsp_valid || (tag_idx_t'(wr_cpl_cqe_rsp.tag) == expect_s1.tag
-                                    && wr_cpl_cqe_rsp.resp == expect_resp_s1
+  assign cqe_rsp_ok = (wr_cpl_cqe_rsp_valid == (expect_valid_s2 && expect_s2.source == SRC_CQE))
+      && (!wr_cpl_cqe_rsp_valid || (tag_idx_t'(wr_cpl_cqe_rsp.tag) == expect_s2.tag
+                                    && wr_cpl_cqe_rsp.resp == expect_resp_s2
                                     && !wr_cpl_cqe_rsp.discard));
 
   assign intr_rsp_ok = !wr_intr_rsp_valid;
@@ -783,11 +801,11 @@ module okn_formal_cpl_order
 
   co_data_rsp_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (port_b && b_head.source == SRC_DATA) |=> wr_cpl_data_rsp_valid
+      (port_b && b_head.source == SRC_DATA) |=> ##1 wr_cpl_data_rsp_valid
       && tag_idx_t'(wr_cpl_data_rsp.tag) == $past(
-      b_head.tag
+      b_head.tag, 2
   ) && wr_cpl_data_rsp.resp == $past(
-      choose_bresp
+      choose_bresp, 2
   ))
   else begin
     sva_errors++;
@@ -796,11 +814,11 @@ module okn_formal_cpl_order
 
   co_cqe_rsp_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (port_b && b_head.source == SRC_CQE) |=> wr_cpl_cqe_rsp_valid
+      (port_b && b_head.source == SRC_CQE) |=> ##1 wr_cpl_cqe_rsp_valid
       && tag_idx_t'(wr_cpl_cqe_rsp.tag) == $past(
-      b_head.tag
+      b_head.tag, 2
   ) && wr_cpl_cqe_rsp.resp == $past(
-      choose_bresp
+      choose_bresp, 2
   ))
   else begin
     sva_errors++;
@@ -810,7 +828,7 @@ module okn_formal_cpl_order
   co_no_stray_rsp_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
       (wr_cpl_data_rsp_valid || wr_cpl_cqe_rsp_valid || wr_intr_rsp_valid) |-> $past(
-      port_b
+      port_b, 2
   ) && !wr_intr_rsp_valid)
   else begin
     sva_errors++;

@@ -120,6 +120,9 @@ module okn_formal_wr_order
   logic                                            expect_valid_s1;
   outstanding_t                                    expect_s1;
   logic         [            1:0]                  expect_resp_s1;
+  logic                                            expect_valid_s2;
+  outstanding_t                                    expect_s2;
+  logic         [            1:0]                  expect_resp_s2;
 
   // HANDSHAKES
   logic                                            any_accept;
@@ -363,6 +366,21 @@ module okn_formal_wr_order
     end
   end
 
+  // The write port delivers a response two cycles after its B.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_valid_s2 <= 1'b0;
+      expect_s2       <= '0;
+      expect_resp_s2  <= '0;
+    end else begin
+      expect_valid_s2 <= expect_valid_s1;
+      if (expect_valid_s1) begin
+        expect_s2      <= expect_s1;
+        expect_resp_s2 <= expect_resp_s1;
+      end
+    end
+  end
+
   // PROPERTY TERMS
   assign single_accept_ok = (accept & (accept - 1'b1)) == '0;
 
@@ -379,8 +397,8 @@ module okn_formal_wr_order
   always_comb begin
     rsp_ok = 1'b1;
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      if (rsp_valid[s] != (expect_valid_s1 && expect_s1.source == source_e'(s))) rsp_ok = 1'b0;
-      if (rsp_valid[s] && (tag_idx_t'(rsp[s].tag) != expect_s1.tag || rsp[s].resp != expect_resp_s1
+      if (rsp_valid[s] != (expect_valid_s2 && expect_s2.source == source_e'(s))) rsp_ok = 1'b0;
+      if (rsp_valid[s] && (tag_idx_t'(rsp[s].tag) != expect_s2.tag || rsp[s].resp != expect_resp_s2
                            || rsp[s].discard)) begin
         rsp_ok = 1'b0;
       end
@@ -388,7 +406,7 @@ module okn_formal_wr_order
   end
 
   assign idle_ok = !wr_ctrl_idle
-      || (order_count_q == '0 && steer_count_q == '0 && id_count_q == '0 && !expect_valid_s1);
+      || (order_count_q == '0 && steer_count_q == '0 && id_count_q == '0 && !expect_valid_s1 && !expect_valid_s2);
 
   assign model_room_ok = !(any_accept && order_count_q == ORDER_CNT_W'(ORDER_DEPTH))
       && !(any_accept && steer_count_q == STEER_PTR_W'(STEER_DEPTH))
@@ -447,11 +465,11 @@ module okn_formal_wr_order
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_rsp
     wo_rsp_sva :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (port_b && b_head.source == source_e'(s)) |=> rsp_valid[s]
+        (port_b && b_head.source == source_e'(s)) |=> ##1 rsp_valid[s]
         && tag_idx_t'(rsp[s].tag) == $past(
-        b_head.tag
+        b_head.tag, 2
     ) && rsp[s].resp == $past(
-        choose_bresp
+        choose_bresp, 2
     ))
     else begin
       sva_errors++;
@@ -460,7 +478,7 @@ module okn_formal_wr_order
   end
 
   wo_no_stray_rsp_sva :
-  assert property (@(posedge clk) disable iff (!rst_n) (|rsp_valid) |-> $past(port_b))
+  assert property (@(posedge clk) disable iff (!rst_n) (|rsp_valid) |-> $past(port_b, 2))
   else begin
     sva_errors++;
     $display("%m failed at %0t", $time);

@@ -196,14 +196,31 @@ module tb_axi_wr_mux;
     end
   end
 
-  // ARBITRATION AND QUIESCE CHECKS
+  logic quiesce_q;
+  logic quiesce_q2;
   always @(posedge clk) begin
-    if (rst_n) begin
-      if (ctrl_all_quiesce && |(src_req_valid & src_req_ready))
-        fail("write request accepted during quiesce");
-      if (src_req_valid[1] && src_req_ready[1] && src_req_valid[2]
+    quiesce_q  <= ctrl_all_quiesce;
+    quiesce_q2 <= quiesce_q;
+  end
+
+  // ARBITRATION AND QUIESCE CHECKS
+  // The mux picks from requests it saw in the cycle before, so a request is never taken in the
+  // cycle it first appears, and priority holds among requests that have waited a cycle.
+  logic [NUM_SOURCES-1:0] waiting_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+    end else begin
+      if (quiesce_q && |(src_req_valid & src_req_ready))
+        fail("write request accepted after the first cycle of quiesce");
+      for (int s = 0; s < NUM_SOURCES; s++)
+      if (src_req_valid[s] && src_req_ready[s] && !waiting_q[s])
+        fail($sformatf("source %0d taken in the cycle its request appeared", s));
+      if (src_req_valid[1] && src_req_ready[1] && waiting_q[2]
           && port_id_outstanding[src_req[2].awid] + 8 < RECORDS_PER_ID)
         fail("completion accepted over an interrupt request");
+      waiting_q <= src_req_valid & ~src_req_ready;
     end
   end
 
@@ -332,8 +349,6 @@ module tb_axi_wr_mux;
   end
 
   // B ROUTING CHECK
-  logic quiesce_q;
-  always @(posedge clk) quiesce_q <= ctrl_all_quiesce;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -345,7 +360,7 @@ module tb_axi_wr_mux;
             fail($sformatf("B routed to the wrong source, expected %0d", w.source));
           else if (int'(rsp[w.source].tag) != w.tag || int'(rsp[w.source].resp) != w.len)
             fail($sformatf("B tag or resp wrong for source %0d", w.source));
-          else if (rsp[w.source].discard != quiesce_q) fail("B discard flag wrong");
+          else if (rsp[w.source].discard != quiesce_q2) fail("B discard flag wrong");
           if (rsp[w.source].discard) discarded++;
           responded[w.source]++;
         end
