@@ -88,10 +88,10 @@ A PRP1-only Read takes this path, with the cycles measured at the top level
      - 7
    * - FTL completion to the CQE AW
      - ``okn_cpl`` (join, context, CQ state, address), ``okn_axi_wr_mux``
-     - 7
+     - 8
    * - CQE AW to the MSI-X AW
      - ``okn_intr``, ``okn_axi_wr_mux``
-     - 2
+     - 3
 
 Between the FTL command and its completion the FTL fills granted slots
 through the media port and posts them. ``okn_data_mover`` asks ``okn_prp``

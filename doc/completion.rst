@@ -111,12 +111,15 @@ completion handshake.
      - upper bits plus carry, CQE into the output queue
    * - 6
      - output
-     - AW offered to the write port and accepted
+     - AW offered to the write port, which copies it
    * - 7
+     - take
+     - AW taken by the write port
+   * - 8
      - port
      - AW valid on the host port
 
-The stated limit is 10 cycles. We measure 7.
+The stated limit is 10 cycles. We measure 8 (``top_lat_cpl``).
 
 Timing
 ~~~~~~

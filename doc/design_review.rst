@@ -1126,7 +1126,9 @@ Host port input registers
 The two muxes were changed so that no request ready depends on another
 source's valid (Host memory port). The change was reviewed three times
 before it was committed, with cases of a full AWID, stuck data AWs, CQE and
-MSI-X bursts, the drain and ``rst_n``. The points below were reported.
+MSI-X bursts, the drain and ``rst_n``. The last review, of the offer made a
+cycle ahead, the take in the first cycle of quiesce and the registered
+response, found no fault. The points below were reported earlier.
 
 .. list-table::
    :header-rows: 1

@@ -727,9 +727,11 @@ size. The flow buffers the port and sizes the driver, and on the routed
 ``okn_bar_regs`` the same feedthrough meets its budget by 6.1 ps. The
 other misses are logic depth on the input side:
 
-- ``okn_axi_wr_mux`` picks among the write requests of the completion,
-  interrupt and data mover ports and writes the record RAM, the steer FIFO
-  and the AW FIFO in the same cycle. Its readies depend on the same pick.
+- ``okn_axi_wr_mux`` picked among the write requests of the completion,
+  interrupt and data mover ports and wrote the record RAM, the steer FIFO
+  and the AW FIFO in the same cycle, and its readies depended on the same
+  pick. It now picks among registered copies of the requests (Host memory
+  port).
 - In ``okn_stage_buf`` the write slot limit from the mailbox enters the
   count compare and candidate pick of the slot pool (25 to 31 levels). Its
   five feedthroughs are the readies of the access arbitration.
@@ -740,6 +742,32 @@ other misses are logic depth on the input side:
 
 Closing them needs a register on the port side of each path, which adds a
 cycle to the unit.
+
+With their input registers the two muxes meet the budget before placement
+(``syn/run_flow.sh unit NAME pnr``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack (ps)
+     - Failing endpoints
+     - Worst feedthrough slack (ps)
+     - Worst path
+   * - ``okn_axi_rd_mux``
+     - 43.6
+     - 0
+     - 43.6
+     - ``ctrl_all_quiesce`` to ``rd_dm_req_ready``, one gate
+   * - ``okn_axi_wr_mux``
+     - 43.8
+     - 0
+     - none
+     - ``cpl_wr_beat_valid`` to the steering queue, 12 levels
+
+``okn_axi_wr_mux`` has no feedthrough left. The only feedthroughs of
+``okn_axi_rd_mux`` are ``ctrl_all_quiesce`` to the three readies and to
+``discard``.
 
 Regulator size
 --------------

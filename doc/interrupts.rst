@@ -161,9 +161,9 @@ vector's queued mark clears when the AW is accepted. A B with SLVERR or
 DECERR pulses ``intr_ctrl_fatal`` unless it is marked discard.
 
 With aggregation off the message AW is valid at the write port one cycle
-after the CQE event and on the host port one cycle later. The stated limit
-from the CQE AW handshake to the MSI-X AW on the host port is 4 cycles. We
-measure 3.
+after the CQE event, is taken a cycle later and is on the host port the
+cycle after that. The stated limit from the CQE AW to the MSI-X AW on the
+host port is 4 cycles. We measure 3 (``top_lat_msix``).
 
 Verification
 ------------

@@ -1507,7 +1507,7 @@ takes no implications or sequences.
      - ``okn_cpl`` and ``okn_axi_wr_mux``
      - 2 queues, 8 tags
      - smtbmc bitwuzla
-     - bounded, depth 15
+     - bounded, depth 17
    * - ``wr_order_bmc``
      - ``okn_axi_wr_mux``
      - three sources, two AWIDs
