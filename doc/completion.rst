@@ -159,9 +159,18 @@ they wait in a tag FIFO of ``NUM_CMD_TAGS`` entries, which cannot overflow
 because a tag is in it at most once.
 
 Nothing enters the pipeline unless the output queue (8 entries) has room for
-it and everything ahead of it. The FTL, firmware and parse inputs are ready
-only with room for two, because one completion may already be in the join
-stage.
+it and everything ahead of it. The FTL input is ready only with room for
+two, because one completion may already be in the join stage. A CQE that
+is sent or dropped leaves the count one cycle late, so for that cycle the
+count is high by one and can only hold an entry back.
+
+The firmware and parse inputs each have a one-entry holding register, and
+each is ready while its register is empty, whatever the other sources
+offer. A completion goes straight on to the input stage when no FTL
+completion arrives and there is room for two, and otherwise waits in its
+register. The firmware input goes ahead of the parse input, as before. A
+completion taken in the cycle of ``ctrl_all_clear`` is dropped, like one in
+the input stage.
 
 Status
 ~~~~~~
@@ -258,12 +267,14 @@ bit 4 and 16 strobe bits, length 0, AWID = vector mod 16 and the command tag
 as the write tag.
 
 While quiesce is high no CQE AW is newly offered. One already offered stays
-valid until the port takes it. The beat follows through a two-entry queue,
-and an AW is offered only when that queue has room, so an offered AW never
-waits on its own beat.
+valid until the port takes it. The beat follows through a two-entry queue
+whose head is a register of its own, and an AW is offered only when that
+queue has room, so an offered AW never waits on its own beat.
 
-In the cycle the AW is accepted the committed tail advances and, when the
-CQ's interrupt enable is set, ``cpl_intr_cqe_valid`` carries the vector.
+In the cycle the AW is accepted the committed tail advances. When the CQ's
+interrupt enable is set, ``cpl_intr_cqe_valid`` carries the vector in the
+next cycle, from a register, so neither quiesce nor the AW ready reaches
+``okn_intr``.
 
 Release
 ~~~~~~~

@@ -1119,3 +1119,41 @@ window. The points below were reported.
        window done.
      - none forces the case. unit_prp_ahead_after_finish passes on seeds
        1 to 20 with the change
+
+Completion inputs and the Write post pick at the port budget
+------------------------------------------------------------
+
+Three changes move a port path by a cycle so that ``okn_cpl`` and the data
+mover meet the unit port budget. The firmware and parse completions of
+``okn_cpl`` wait in holding registers when the FTL wins, so their readies
+come from flops, and the CQE event to ``okn_intr`` is registered. The Write
+post pick registers its tag and cancel bit, the hold covers F to F+3, and
+a record is cleared a cycle after its post (Completion, Input stage; Data
+path, Write direction). The rule of the FTL protocol for Writes is
+unchanged. The reviewer worked FTL, firmware and parse completions offered
+together for several cycles, room running out while entries are held, a
+held completion at ``ctrl_all_clear``, an error completion in F with the
+record picked and with a post already valid, a new pick in F+2 and F+3,
+the next chunk created while its predecessor retires, and a slot created
+again in the cycle of its registered clear, and found no lost or late
+completion and no post after the completion. The point below was reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PB-01
+     - The registered CQE event adds a cycle from the CQE AW to
+       ``okn_intr``. If the write mux also registered its acceptance and
+       the CQE event followed that, CQE to MSI-X would reach 5 cycles
+       against the limit of 4.
+     - low
+     - None here. The write mux keeps acceptance at its pick, so only
+       this flop lies between the CQE's acceptance and ``okn_intr``, and
+       CQE to MSI-X is 3 cycles. It is measured again on the merged RTL.
+     - top_lat_msix

@@ -240,14 +240,48 @@ module okn_cpl
 
   // INPUT STAGE
   // One FTL, firmware or parse completion per cycle, and only while the output queue has room
-  // for it and for one completion already in the join.
+  // for it and for one completion already in the join. A firmware or parse completion that
+  // loses to the FTL, or finds no room, waits in its own holding register. Its ready then
+  // depends on that register alone, so no other source's valid reaches it.
+  logic                             fw_held_q;
+  fw_cpl_t                          fw_held;
+  logic                             err_held_q;
+  tag_status_t                      err_held;
+  logic                             fw_in_valid;
+  fw_cpl_t                          fw_in;
+  logic                             err_in_valid;
+  tag_status_t                      err_in;
+
   assign pipeline_room = (occupancy_q < occupancy_t'(OUT_DEPTH - 1));
   assign nvme_ftl_cpl_ready = pipeline_room;
-  assign cpl_mbx_fw_ready = pipeline_room && !ftl_nvme_cpl_valid;
-  assign cpl_parse_err_ready = pipeline_room && !ftl_nvme_cpl_valid && !mbx_cpl_fw_valid;
+  assign cpl_mbx_fw_ready = !fw_held_q;
+  assign cpl_parse_err_ready = !err_held_q;
+  assign fw_in_valid = fw_held_q || mbx_cpl_fw_valid;
+  assign fw_in = fw_held_q ? fw_held : mbx_cpl_fw;
+  assign err_in_valid = err_held_q || parse_cpl_err_valid;
+  assign err_in = err_held_q ? err_held : parse_cpl_err;
   assign ftl_accept = ftl_nvme_cpl_valid && nvme_ftl_cpl_ready;
-  assign fw_accept = mbx_cpl_fw_valid && cpl_mbx_fw_ready;
-  assign err_accept = parse_cpl_err_valid && cpl_parse_err_ready;
+  assign fw_accept = fw_in_valid && pipeline_room && !ftl_nvme_cpl_valid;
+  assign err_accept = err_in_valid && pipeline_room && !ftl_nvme_cpl_valid && !fw_in_valid;
+
+  // A completion taken in the cycle of ctrl_all_clear is dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fw_held_q  <= 1'b0;
+      err_held_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      fw_held_q  <= 1'b0;
+      err_held_q <= 1'b0;
+    end else begin
+      if (fw_in_valid || fw_held_q) fw_held_q <= fw_in_valid && !fw_accept;
+      if (err_in_valid || err_held_q) err_held_q <= err_in_valid && !err_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!fw_held_q && mbx_cpl_fw_valid) fw_held <= mbx_cpl_fw;
+    if (!err_held_q && parse_cpl_err_valid) err_held <= parse_cpl_err;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -278,9 +312,9 @@ module okn_cpl
     end
     if (fw_accept || err_accept) begin
       direct_fw_s1     <= fw_accept;
-      direct_tag_s1    <= fw_accept ? mbx_cpl_fw.tag : parse_cpl_err.tag;
-      direct_status_s1 <= fw_accept ? mbx_cpl_fw.status : parse_cpl_err.status;
-      direct_dw0_s1    <= fw_accept ? mbx_cpl_fw.dw0 : '0;
+      direct_tag_s1    <= fw_accept ? fw_in.tag : err_in.tag;
+      direct_status_s1 <= fw_accept ? fw_in.status : err_in.status;
+      direct_dw0_s1    <= fw_accept ? fw_in.dw0 : '0;
     end
     if (wr_cpl_data_rsp_valid) begin
       bdata_tag_s1 <= wr_cpl_data_rsp.tag;
@@ -561,14 +595,25 @@ module okn_cpl
   end
 
   // OCCUPANCY OF THE BUILD PIPELINE AND OUTPUT QUEUE
+  // A CQE sent or dropped leaves the count a cycle late, from flops, which keeps the CQ head
+  // compare and the AW ready off it. The count is high by one for that cycle at most, which
+  // can only hold back an entry.
+  logic [1:0] occupancy_leave_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       occupancy_q <= '0;
+      occupancy_leave_q <= '0;
     end else if (ctrl_all_clear) begin
       occupancy_q <= '0;
-    end else if (entry_valid || cq_join_drop || cq_join_sent) begin
-      occupancy_q <= occupancy_q + occupancy_t'(entry_valid) - occupancy_t'(cq_join_drop)
-          - occupancy_t'(cq_join_sent);
+      occupancy_leave_q <= '0;
+    end else begin
+      if (entry_valid || (occupancy_leave_q != '0)) begin
+        occupancy_q <= occupancy_q + occupancy_t'(entry_valid) - occupancy_t'(occupancy_leave_q);
+      end
+      if (cq_join_drop || cq_join_sent || (occupancy_leave_q != '0)) begin
+        occupancy_leave_q <= 2'(cq_join_drop) + 2'(cq_join_sent);
+      end
     end
   end
 

@@ -102,7 +102,11 @@ module okn_cpl_cq
   logic                        alloc_phase;
   logic                        alloc_wrap;
   qptr_t                       alloc_next_tail;
+  // Room on any CQ is read by the checker only. The refusal needs the admin CQ's alone.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                        alloc_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        alloc_admin_full;
   logic                        alloc_refuse;
   logic                        alloc_take;
   cq_setup_t                   setup_write;
@@ -133,7 +137,6 @@ module okn_cpl_cq
   /* verilator lint_off UNUSEDSIGNAL */
   logic                        out_push_ready;
   logic      [  OUT_CNT_W-1:0] out_count;
-  logic      [            1:0] beat_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                        aw_offer;
   logic                        aw_fire;
@@ -240,12 +243,13 @@ module okn_cpl_cq
   assign alloc_wrap = (alloc_tail == alloc_size);
   assign alloc_next_tail = alloc_wrap ? '0 : alloc_tail + 1'b1;
   assign alloc_full = (alloc_next_tail == arb_cpl_cq_head[join_cq_cqid]);
+  assign alloc_admin_full = (alloc_next_tail == arb_cpl_cq_head[0]);
   assign tail_write.tail = alloc_next_tail;
   assign tail_write.phase = alloc_phase ^ alloc_wrap;
 
   // Firmware completions to a full admin queue or to a queue that is gone are handed back.
   assign alloc_refuse = join_cq_firmware && (!enabled_q[join_cq_cqid]
-      || (alloc_full && (join_cq_cqid == '0)));
+      || (alloc_admin_full && (join_cq_cqid == '0)));
   assign alloc_take = join_cq_valid && !alloc_refuse;
   assign cq_join_drop = join_cq_valid && alloc_refuse;
 
@@ -382,21 +386,42 @@ module okn_cpl_cq
     end
   end
 
-  okn_fifo #(
-      .WIDTH($bits(wr_beat_t)),
-      .DEPTH(2)
-  ) u_beat_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (ctrl_all_clear),
-      .push_valid(aw_fire),
-      .push_ready(beat_push_ready),
-      .push_data (beat_push),
-      .pop_valid (cpl_wr_beat_valid),
-      .pop_ready (wr_cpl_beat_ready),
-      .pop_data  (cpl_wr_beat),
-      .count     (beat_count)
-  );
+  // Two beats are held, the head in its own register so that the W port is driven from flops.
+  logic     beat_head_valid_q;
+  wr_beat_t beat_head_q;
+  logic     beat_spare_valid_q;
+  wr_beat_t beat_spare_q;
+  logic     beat_pop;
+  logic     beat_to_head;
+
+  assign beat_push_ready = !beat_spare_valid_q;
+  assign beat_pop = beat_head_valid_q && wr_cpl_beat_ready;
+  assign beat_to_head = !beat_head_valid_q || (beat_pop && !beat_spare_valid_q);
+  assign cpl_wr_beat_valid = beat_head_valid_q;
+  assign cpl_wr_beat = beat_head_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_head_valid_q  <= 1'b0;
+      beat_spare_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      beat_head_valid_q  <= 1'b0;
+      beat_spare_valid_q <= 1'b0;
+    end else begin
+      if (beat_pop || aw_fire) begin
+        beat_head_valid_q <= beat_spare_valid_q || aw_fire || (beat_head_valid_q && !beat_pop);
+      end
+      if (beat_pop || aw_fire) begin
+        beat_spare_valid_q <= aw_fire ? !beat_to_head : (beat_spare_valid_q && !beat_pop);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_pop && beat_spare_valid_q) beat_head_q <= beat_spare_q;
+    else if (aw_fire && beat_to_head) beat_head_q <= beat_push;
+    if (aw_fire && !beat_to_head) beat_spare_q <= beat_push;
+  end
 
   // COMMITTED TAIL AND INTERRUPT
   always_ff @(posedge clk or negedge rst_n) begin
@@ -415,7 +440,25 @@ module okn_cpl_cq
   end
 
   assign cpl_arb_cq_tail = tail_q;
-  assign cpl_intr_cqe_valid = aw_fire && out_head.ien;
-  assign cpl_intr_cqe_vector = out_head.vector;
+  // The interrupt event is registered, so okn_intr sees it the cycle after the CQE AW.
+  logic cqe_event_q;
+  vec_t cqe_event_vector_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cqe_event_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      cqe_event_q <= 1'b0;
+    end else if (aw_fire || cqe_event_q) begin
+      cqe_event_q <= aw_fire && out_head.ien;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_fire) cqe_event_vector_q <= out_head.vector;
+  end
+
+  assign cpl_intr_cqe_valid  = cqe_event_q;
+  assign cpl_intr_cqe_vector = cqe_event_vector_q;
 
 endmodule

@@ -607,6 +607,10 @@ module tb_cpl #(
   end
 
   // RELEASE, INTERRUPT AND FATAL CHECKS
+  bit intr_expect_valid = 1'b0;
+  bit intr_expect_ien;
+  int intr_expect_vector;
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (cpl_all_release_valid) begin
@@ -621,15 +625,20 @@ module tb_cpl #(
         completed++;
         free_tags.push_back(t);
       end
-      if (cpl_wr_req_valid && wr_cpl_req_ready) begin
-        automatic int t = int'(cpl_wr_req.tag);
-        automatic int q = cmd[t].cqid;
-        if (cpl_intr_cqe_valid != cq_ien[q]) fail("interrupt pulse does not follow the CQ's ien");
-        if (cpl_intr_cqe_valid && int'(cpl_intr_cqe_vector) != cq_vector[q])
-          fail($sformatf(
-               "interrupt vector %0d, CQ %0d has %0d", cpl_intr_cqe_vector, q, cq_vector[q]));
+      // The interrupt pulse follows the CQE AW handshake by one cycle.
+      if (intr_expect_valid) begin
+        if (cpl_intr_cqe_valid != intr_expect_ien)
+          fail("interrupt pulse does not follow the CQ's ien");
+        if (cpl_intr_cqe_valid && int'(cpl_intr_cqe_vector) != intr_expect_vector)
+          fail($sformatf("interrupt vector %0d, CQ has %0d", cpl_intr_cqe_vector, intr_expect_vector
+               ));
       end else if (cpl_intr_cqe_valid) begin
         fail("interrupt pulse without a CQE AW");
+      end
+      intr_expect_valid = cpl_wr_req_valid && wr_cpl_req_ready && !ctrl_all_clear;
+      if (intr_expect_valid) begin
+        intr_expect_ien    = cq_ien[cmd[int'(cpl_wr_req.tag)].cqid];
+        intr_expect_vector = cq_vector[cmd[int'(cpl_wr_req.tag)].cqid];
       end
       if (cpl_ctrl_fatal) fatal_seen++;
     end
