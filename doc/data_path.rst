@@ -13,6 +13,15 @@ thin top that shares the PRP port, the host port of the buffer, slot frees
 and the done port between them. ``okn_stage_buf`` holds the 128 KB of slots
 and the slot pool.
 
+Each shared port belongs to one path at a time, held in a flop, so the
+port mux is never selected by a path's valid. The owner keeps the port
+while its request waits, hands it over after a handshake when the other
+path asks, and gives it up when it has nothing to ask. A handover from an
+idle owner costs one cycle. A cancel's done still wins the done port at
+once, from a register loaded in the cycle the Read path reports it. Slot
+frees go out one cycle late from a register, the Read path's first when
+both free in one cycle.
+
 .. list-table:: Modules
    :header-rows: 1
 
@@ -49,7 +58,9 @@ output register.
 
 A command is done exactly once. The active bit clears when its done has
 been loaded, and a cancel for a tag that is no longer active is ignored.
-This covers a cancel that crosses the done on its way to okn_cpl.
+This covers a cancel that crosses the done on its way to okn_cpl. The Read
+path gets the cancel as it arrives, with the active Read bits, and drops it
+itself when its own done for the tag left in that cycle or the one before.
 
 The dispatch is registered before it is decoded. A parse dispatch or a
 firmware task taken in cycle D is held in one dispatch register: tag,
@@ -130,7 +141,7 @@ bypass:
      - D+4
      - Each comes at least two cycles after the context read above.
    * - dispatch, task bit
-     - done output register, Write post port
+     - done output register
      - after the chunk has moved
      -
    * - error bit
@@ -194,7 +205,9 @@ the same slot and those dwords are never strobed. Six windows may be in
 flight, counted by credits, so the data FIFO never overflows and RREADY is
 never involved. The slot is freed when the data of its last window has
 returned from the buffer, so a media write into the reused slot can never
-pass that read.
+pass that read. The job FIFO and the window data and meta FIFOs keep their
+head entry in a register of its own (``okn_fifo_head``), so the buffer
+request and the write beats leave from flops.
 
 Write direction
 ---------------
@@ -280,26 +293,45 @@ transfer can start before its slot, and then the leading dwords are
 disabled. RREADY drops only while the four-entry landing FIFO is nearly
 full, which is a wait for the buffer.
 
-Each slot has a chunk record in flops: tag, chunk, bytes, reads pending,
-issued, final, and a link to the slot of the previous chunk. A record is
-posted when all its reads are issued and have landed and the previous
-chunk has been posted, so posts of one command leave in chunk order. The
-done of a Write follows the handshake of its final post.
+Each slot has a chunk record in flops: tag, task flag, chunk, bytes, reads
+pending, issued, final, and a link to the slot of the previous chunk. A
+record is posted when all its reads are issued and have landed and the
+previous chunk has been posted, so posts of one command leave in chunk
+order. The done of a Write follows the handshake of its final post.
+
+A read is counted into the pending count of its slots one cycle after its
+handshake, from a register, so ``rd_dm_req_ready`` only reaches that
+register. The mark of a chunk's last read lands in the same cycle, and a
+read returns several cycles after its issue, so neither the post pick nor a
+land sees the count late. The next read of a turn is planned a cycle
+ahead (length, crossing, last dword and window start), in ``TURN_WAIT`` for
+the first read and at each issue for the one after it.
+
+The pick is made a cycle ahead and registers the record's slot, tag, final
+bit and cancel bit. The cancel bit is looked up at the pick and again every
+cycle while the record waits, so it is one cycle old. The post register
+loads from the pick, and the record is cleared one cycle later from a
+registered retire, in which cycle the pick skips it. Chunks of one Write
+therefore post at least three cycles apart. The turn engine sees a free in
+its own cycle and a post a cycle later. A record of a cancelled tag is
+never posted, so a cancel turn misses no retire.
 
 The cancel bit is set three cycles after ``okn_cpl`` takes the FTL's
 completion (F), so the post pick also watches the completion itself. The
-top registers the tag of every FTL completion handshake for two cycles, and
-the pick holds a record whose tag matches the completion offered at the
-port or a registered one in F+1 and F+2. A held record neither posts nor
-frees, and the records behind it wait. From F+3 the cancel bit turns it
-into a free.
+top registers the tag of every FTL completion handshake for three cycles,
+and the pick holds a record whose tag matches the completion offered at the
+port or a registered one in F+1 to F+3. A held record neither posts nor
+frees, and the records behind it wait. From F+4 the registered cancel bit
+turns it into a free.
 
-Two choices keep the path from the port short. The port term uses
+Three choices keep the path from the port short. The port term uses
 ``ftl_nvme_cpl_valid`` without the ready, so ``okn_cpl`` is not on it, and a
-completion that waits for its ready holds the pick while it waits. Any
-completion holds the pick, whatever its status, because a compliant FTL
-completes a Write with success only after taking its last post. Once a
-completion is taken, the hold lasts three cycles at most.
+completion that waits for its ready holds the pick while it waits. The
+port tag is compared with the registered pick tag, and the hold gates only
+the post register and the pick advance. Any completion holds the pick,
+whatever its status, because a compliant FTL completes a Write with
+success only after taking its last post. Once a completion is taken, the
+hold lasts four cycles at most.
 
 PRP lists
 ---------
@@ -538,7 +570,8 @@ bad at the hop, and the task's lookups are answered with
    * - Requests
      - Outcome
    * - a task and a parse dispatch in one cycle
-     - the parse dispatch goes first, the task waits a cycle
+     - the parse dispatch goes first, the task is taken into a holding
+       register and dispatched in the next cycle
    * - a probe and a data mover request both waiting for stage A
      - the probe goes when its turn flop is set, and the request takes the
        next free cycle
@@ -624,9 +657,10 @@ loads of each register:
   ``prp_mbx_task_ready``. ``prp_reload`` asks ``okn_prp`` to reload the
   command's PRP state, as described under `Task windows`_.
 - The dispatch register drives ``mbx_all_task`` until
-  ``all_mbx_task_ready``. The top gives ``parse_all_xfer`` priority, so
-  the ready is low in a cycle with a fast-path dispatch and while the data
-  mover still holds the previous task (``dm_mbx_task_ready``).
+  ``all_mbx_task_ready``. The data mover gives ``parse_all_xfer``
+  priority and holds a task taken in the cycle of a fast-path dispatch for
+  one cycle, so the ready is low while that register or the data mover's
+  hand-over register still holds the previous task (``dm_mbx_task_ready``).
 
 A raised register keeps its valid through quiesce until its handshake.
 ``ctrl_all_clear`` marks every busy entry discarded, whatever its state,
@@ -675,9 +709,9 @@ Host to device
   task's chunk starts on PRP1's offset in page k, like chunk 0 does in page
   0, so the start rule tests "chunk 0 or task" instead of "chunk 0". The
   chunk record is created in that cycle with no previous chunk to wait for.
-  When the record is posted, the top takes the post itself because the
-  tag's task bit is set, and ``nvme_ftl_wr_post_valid`` stays low. The done
-  follows that handshake as for a Write.
+  The record keeps the turn's task flag, and when it is posted the post
+  register takes the post itself, so ``nvme_ftl_wr_post_valid`` stays low.
+  The done follows that handshake as for a Write.
 
 A task is never cancelled, since ``okn_cpl`` cancels only fast-path tags.
 Under ``ctrl_all_quiesce`` the mailbox starts no prep and no dispatch, and
@@ -1021,15 +1055,15 @@ soon after the dispatch as its port allows:
 - Write cancels in D+3
 - a cancel in the cycle a done is loaded, and in the cycle it is sent
 - a cancel of a reused tag whose earlier done was the last one loaded
-- a task taken in the cycle after a fast-path dispatch, and a dispatch in
+- a task dispatched in the cycle after a fast-path dispatch, and a dispatch in
   the cycle after a task, in both directions
 
 Counters at the ports check that every case was reached in its cycle.
 The ``error_order`` scenario forces two error reports of one Write onto the
 report nets in consecutive cycles and checks that the first decides the
 status.
-The ``cpl_after_post`` scenario runs 24 Writes of six chunks. The FTL
-completes each with an error 0 to 2 cycles after it takes the post of
+The ``cpl_after_post`` scenario runs 32 Writes of six chunks. The FTL
+completes each with an error 0 to 3 cycles after it takes the post of
 chunk k (k = 1 to 4), and the cancel follows two cycles after the
 completion handshake, as ``okn_cpl`` sends it. Any post of that tag newly
 offered after the handshake fails the test. In half of the Writes the post
@@ -1187,11 +1221,3 @@ Known limits
   fast-path command that sends no request before they reach the head.
   They then take windows marked ahead that no lookup reads until the tag
   is dispatched once more.
-- Before placement at the slow corner ``okn_data_mover`` meets 1739 ps with
-  157 ps of slack, in 135,537 cells and 45 register file macros
-  (``syn/run_flow.sh unit okn_data_mover``). The worst path runs from
-  ``rd_dm_req_ready`` through the read issue to the pending read counts of
-  the chunk records. The worst paths into the per-tag vectors have 720 to
-  850 ps of slack, except the cancel bit, still decoded in the cycle of
-  ``cpl_dm_cancel``, with 330 ps (OpenSTA on the same netlist). No layout
-  of the unit has been run.

@@ -744,6 +744,52 @@ other misses are logic depth on the input side:
 Closing them needs a register on the port side of each path, which adds a
 cycle to the unit.
 
+The data mover, its pieces and ``okn_cpl`` were then changed so that no
+port path of theirs runs through a live pick, a wide decode or a sum (Data
+path; Completion). Synthesized alone at their layout sizes, with the cuts of
+``syn/asap7/pnr_params.txt`` and the cut-pin exception of the SDC
+(``syn/run_flow.sh unit NAME pnr``), they meet 1739 ps before placement:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack before (ps)
+     - Failing endpoints before
+     - Worst slack after (ps)
+     - Worst feedthrough after (ps)
+     - Worst path after
+   * - ``okn_data_mover`` (cut ``u_to_host``, ``u_to_dev``)
+     - -348.3
+     - 618
+     - 31.1
+     - 42.9
+     - ``cpl_dm_cancel`` to the cancel bits
+   * - ``okn_dm_to_dev`` (cut ``u_land``)
+     - -360.7
+     - 393
+     - 8.9
+     - 39.7
+     - ``buf_dm_alloc_ready`` to the chunk record wait bits
+   * - ``okn_dm_to_host``
+     - -201.4
+     - 251
+     - 19.8
+     - none
+     - ``cancel_tag`` to the cancel register
+   * - ``okn_dm_land``
+     - 4.6
+     - 0
+     - 9.7
+     - 41.5
+     - ``rd_dm_rsp`` to the pair RAM macros
+   * - ``okn_cpl``
+     - -143.5
+     - 38
+     - 32.1
+     - 48.1
+     - ``arb_cpl_cq_head`` to the occupancy release register
+
 Regulator size
 --------------
 

@@ -4,6 +4,7 @@ rtl/common/okn_reset_sync.sv
 rtl/common/okn_ram_1p.sv
 rtl/common/okn_ram_1r1w.sv
 rtl/common/okn_fifo.sv
+rtl/common/okn_fifo_head.sv
 rtl/common/okn_fifo_ram.sv
 rtl/units/okn_mbx_pkg.sv
 rtl/units/okn_arb_pick.sv

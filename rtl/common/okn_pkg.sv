@@ -35,6 +35,7 @@ package okn_pkg;
   localparam int unsigned RATE_FRAC_W = 8;
   localparam int unsigned REG_VERDICT_LEAD = 3;  // admission effect trails the verdict it used
   localparam int unsigned CPL_CANCEL_LEAD = 3;  // cancel bit trails the FTL completion
+  localparam int unsigned POST_HOLD_DEPTH = CPL_CANCEL_LEAD + 1;  // Write post hold, port included
 
   typedef logic [QID_W-1:0] qid_t;
   typedef logic [QPTR_W-1:0] qptr_t;

@@ -82,32 +82,61 @@ module okn_data_mover
 
   // DISPATCH
   // A firmware task is dispatched like a command whose transfer ends with the task, so its one
-  // chunk is the last. Parse goes first, and the task waits while the previous task's chunk
-  // still sits in a hand-over register.
+  // chunk is the last. Parse goes first. A task taken in a cycle of a parse dispatch waits one
+  // cycle in a holding register, so the task ready never depends on the parse valid. The task
+  // also waits while the previous task's chunk still sits in a hand-over register.
   logic           task_fire;
+  logic           task_held_q;
+  fw_task_t       task_held;
+  logic           task_in_valid;
+  fw_task_t       task_in;
+  logic           task_go;
+  logic           task_in_offer;
   logic           dev_task_ready;
   logic           host_task_valid_q;
   ftl_rd_post_t   host_task_q;
   logic           xfer_valid;
+  logic           xfer_load;
   xfer_dispatch_t xfer;
 
   // The command's transfer length and the list position matter to okn_prp only.
   logic           unused_task_bits;
 
-  assign unused_task_bits = ^{mbx_dm_task.xfer_len, mbx_dm_task.prp_reload};
-  assign dm_mbx_task_ready = !parse_all_xfer_valid && !host_task_valid_q && dev_task_ready;
+  assign unused_task_bits = ^{task_in.xfer_len, task_in.prp_reload};
+  assign dm_mbx_task_ready = !task_held_q && !host_task_valid_q && dev_task_ready;
   assign task_fire = mbx_dm_task_valid && dm_mbx_task_ready;
-  assign xfer_valid = parse_all_xfer_valid || task_fire;
+  assign task_in_valid = task_held_q || task_fire;
+  assign task_in = task_held_q ? task_held : mbx_dm_task;
+  assign task_go = task_in_valid && !parse_all_xfer_valid;
+  assign task_in_offer = task_held_q || mbx_dm_task_valid;
+  assign xfer_valid = parse_all_xfer_valid || task_go;
+
+  // The dispatch register loads whatever is offered, and only its valid follows the handshake.
+  assign xfer_load = parse_all_xfer_valid || task_in_offer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      task_held_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      task_held_q <= 1'b0;
+    end else if (task_in_valid || task_held_q) begin
+      task_held_q <= task_in_valid && !task_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mbx_dm_task_valid && !task_held_q) task_held <= mbx_dm_task;
+  end
 
   always_comb begin
     xfer = parse_all_xfer;
     if (!parse_all_xfer_valid) begin
-      xfer.tag         = mbx_dm_task.tag;
-      xfer.xfer.dir    = mbx_dm_task.dir;
-      xfer.xfer.length = mbx_dm_task.task_end;
-      xfer.xfer.prp1   = mbx_dm_task.prp1;
-      xfer.xfer.prp2   = mbx_dm_task.prp2;
-      xfer.xfer.awid   = mbx_dm_task.awid;
+      xfer.tag         = task_in.tag;
+      xfer.xfer.dir    = task_in.dir;
+      xfer.xfer.length = task_in.task_end;
+      xfer.xfer.prp1   = task_in.prp1;
+      xfer.xfer.prp2   = task_in.prp2;
+      xfer.xfer.awid   = task_in.awid;
       xfer.xfer.group  = '0;
     end
   end
@@ -134,11 +163,11 @@ module okn_data_mover
   end
 
   always_ff @(posedge clk) begin
-    if (xfer_valid) begin
+    if (xfer_load) begin
       dispatch_q       <= xfer;
       dispatch_task_q  <= !parse_all_xfer_valid;
-      dispatch_chunk_q <= mbx_dm_task.chunk;
-      dispatch_slot_q  <= mbx_dm_task.slot;
+      dispatch_chunk_q <= task_in.chunk;
+      dispatch_slot_q  <= task_in.slot;
     end
   end
 
@@ -209,13 +238,8 @@ module okn_data_mover
   logic        cancel_accept;
   logic        dispatch_data;
 
-  // A done clears its active bit a cycle after it is loaded, so a cancel that meets the done in
-  // either cycle is dropped here.
-  assign tag_err_any = tag_err_xfer_q | tag_err_offs_q;
+  assign tag_err_any   = tag_err_xfer_q | tag_err_offs_q;
   assign dispatch_data = dispatch_valid_q && (dispatch_q.xfer.dir != DIR_NONE);
-  assign cancel_accept = cpl_dm_cancel_valid && tag_active_q[cpl_dm_cancel[TAG_IDX_W-1:0]] &&
-      !(done_load && (done_load_tag == cpl_dm_cancel)) &&
-      !(done_valid_q && (done_q.tag == cpl_dm_cancel));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,15 +282,16 @@ module okn_data_mover
   end
 
   // FTL COMPLETIONS AHEAD OF THEIR CANCEL
-  // The cancel bit lands CPL_CANCEL_LEAD cycles after okn_cpl takes an FTL completion, so the
-  // Write post pick also holds a record whose tag is at the completion port or was taken there
-  // since. The ready is left out of the port term to keep okn_cpl off the path, so a completion
-  // that waits for it holds the pick too.
+  // The cancel bit lands CPL_CANCEL_LEAD cycles after okn_cpl takes an FTL completion, and the
+  // Write post pick reads it a cycle late, so the pick also holds a record whose tag is at the
+  // completion port or was taken there in any of the POST_HOLD_DEPTH - 1 cycles since. The
+  // ready is left out of the port term to keep okn_cpl off the path, so a completion that waits
+  // for it holds the pick too.
   logic                           cpl_taken;
-  logic     [CPL_CANCEL_LEAD-1:0] cpl_hold_valid;  // port, then one and two cycles after
-  cmd_tag_t [CPL_CANCEL_LEAD-1:0] cpl_hold_tag;
-  logic     [CPL_CANCEL_LEAD-1:1] cpl_taken_valid_q;
-  cmd_tag_t [CPL_CANCEL_LEAD-1:1] cpl_taken_tag_q;
+  logic     [POST_HOLD_DEPTH-1:0] cpl_hold_valid;  // port, then one to three cycles after
+  cmd_tag_t [POST_HOLD_DEPTH-1:0] cpl_hold_tag;
+  logic     [POST_HOLD_DEPTH-1:1] cpl_taken_valid_q;
+  cmd_tag_t [POST_HOLD_DEPTH-1:1] cpl_taken_tag_q;
 
   assign cpl_taken = ftl_nvme_cpl_valid && nvme_ftl_cpl_ready;
 
@@ -277,7 +302,7 @@ module okn_data_mover
       cpl_taken_valid_q <= '0;
     end else begin
       if (cpl_taken || cpl_taken_valid_q[1]) cpl_taken_valid_q[1] <= cpl_taken;
-      for (int i = 2; i < CPL_CANCEL_LEAD; i++) begin
+      for (int i = 2; i < POST_HOLD_DEPTH; i++) begin
         if (cpl_taken_valid_q[i-1] || cpl_taken_valid_q[i]) begin
           cpl_taken_valid_q[i] <= cpl_taken_valid_q[i-1];
         end
@@ -286,7 +311,7 @@ module okn_data_mover
   end
 
   always_ff @(posedge clk) begin
-    for (int i = 1; i < CPL_CANCEL_LEAD; i++) begin
+    for (int i = 1; i < POST_HOLD_DEPTH; i++) begin
       if (cpl_hold_valid[i-1]) cpl_taken_tag_q[i] <= cpl_hold_tag[i-1];
     end
   end
@@ -296,51 +321,41 @@ module okn_data_mover
 
   // PRP PORT
   // Each side keeps at most two lookups open and takes every response, so the response channel
-  // is always ready and a small FIFO of side bits routes the in-order responses.
+  // is always ready and a small FIFO of side bits routes the in-order responses. The port
+  // belongs to one side at a time, handed over as for the buffer port below.
   logic                                 host_prp_req_valid;
   logic                                 host_prp_req_ready;
   prp_req_t                             host_prp_req;
   logic                                 dev_prp_req_valid;
   logic                                 dev_prp_req_ready;
   prp_req_t                             dev_prp_req;
-  logic                                 prp_lock_q;
-  logic                                 prp_lock_dev_q;
-  logic                                 prp_pick_dev;
+  logic                                 prp_owner_dev_q;
   logic                                 prp_req_fire;
   logic                                 prp_side_ready;
   logic                                 prp_side_valid;
   logic                                 prp_side_dev;
-  logic                                 prp_pref_dev_q;
   // The fill count is read by the checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic     [$clog2(PRP_PENDING+1)-1:0] prp_side_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign prp_pick_dev = prp_lock_q ? prp_lock_dev_q :
-      (dev_prp_req_valid && (!host_prp_req_valid || prp_pref_dev_q));
-  assign dm_prp_req_valid = (prp_pick_dev ? dev_prp_req_valid : host_prp_req_valid) &&
+  assign dm_prp_req_valid = (prp_owner_dev_q ? dev_prp_req_valid : host_prp_req_valid) &&
       prp_side_ready;
-  assign dm_prp_req = prp_pick_dev ? dev_prp_req : host_prp_req;
+  assign dm_prp_req = prp_owner_dev_q ? dev_prp_req : host_prp_req;
   assign prp_req_fire = dm_prp_req_valid && prp_dm_req_ready;
-  assign host_prp_req_ready = !prp_pick_dev && prp_dm_req_ready && prp_side_ready;
-  assign dev_prp_req_ready = prp_pick_dev && prp_dm_req_ready && prp_side_ready;
+  assign host_prp_req_ready = !prp_owner_dev_q && prp_dm_req_ready && prp_side_ready;
+  assign dev_prp_req_ready = prp_owner_dev_q && prp_dm_req_ready && prp_side_ready;
   assign dm_prp_rsp_ready = 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prp_lock_q     <= 1'b0;
-      prp_lock_dev_q <= 1'b0;
-      prp_pref_dev_q <= 1'b0;
+      prp_owner_dev_q <= 1'b0;
     end else if (ctrl_all_clear) begin
-      prp_lock_q     <= 1'b0;
-      prp_lock_dev_q <= 1'b0;
-      prp_pref_dev_q <= 1'b0;
+      prp_owner_dev_q <= 1'b0;
+    end else if (prp_owner_dev_q) begin
+      if (host_prp_req_valid && (!dev_prp_req_valid || prp_req_fire)) prp_owner_dev_q <= 1'b0;
     end else begin
-      if (dm_prp_req_valid || prp_lock_q) begin
-        prp_lock_q     <= dm_prp_req_valid && !prp_dm_req_ready;
-        prp_lock_dev_q <= prp_pick_dev;
-      end
-      if (prp_req_fire) prp_pref_dev_q <= !prp_pick_dev;
+      if (dev_prp_req_valid && (!host_prp_req_valid || prp_req_fire)) prp_owner_dev_q <= 1'b1;
     end
   end
 
@@ -353,7 +368,7 @@ module okn_data_mover
       .clear     (ctrl_all_clear),
       .push_valid(prp_req_fire),
       .push_ready(prp_side_ready),
-      .push_data (prp_pick_dev),
+      .push_data (prp_owner_dev_q),
       .pop_valid (prp_side_valid),
       .pop_ready (prp_dm_rsp_valid),
       .pop_data  (prp_side_dev),
@@ -361,62 +376,73 @@ module okn_data_mover
   );
 
   // BUFFER HOST PORT
-  // The chosen side stays selected until the buffer takes its request, so the port sees a
-  // stable request and a side counts an access only when the buffer has really made it.
+  // The port belongs to one side at a time, chosen a cycle ahead, so the request mux is selected
+  // from a flop. A side keeps the port while its request waits, hands it over after a take when
+  // the other side asks, and gives it up when it has nothing to ask. The handover from an idle
+  // side costs one cycle.
   logic          host_buf_req_valid;
   logic          host_buf_req_ready;
   buf_host_req_t host_buf_req;
   logic          dev_buf_req_valid;
   logic          dev_buf_req_ready;
   buf_host_req_t dev_buf_req;
-  logic          buf_lock_q;
-  logic          buf_lock_dev_q;
-  logic          buf_pref_dev_q;
-  logic          buf_pick_dev;
+  logic          buf_owner_dev_q;
   logic          buf_fire;
 
-  assign buf_pick_dev = buf_lock_q ? buf_lock_dev_q :
-      (dev_buf_req_valid && (!host_buf_req_valid || buf_pref_dev_q));
-  assign dm_buf_req_valid = buf_pick_dev ? dev_buf_req_valid : host_buf_req_valid;
-  assign dm_buf_req = buf_pick_dev ? dev_buf_req : host_buf_req;
+  assign dm_buf_req_valid = buf_owner_dev_q ? dev_buf_req_valid : host_buf_req_valid;
+  assign dm_buf_req = buf_owner_dev_q ? dev_buf_req : host_buf_req;
   assign buf_fire = dm_buf_req_valid && buf_dm_req_ready;
-  assign host_buf_req_ready = !buf_pick_dev && buf_dm_req_ready;
-  assign dev_buf_req_ready = buf_pick_dev && buf_dm_req_ready;
+  assign host_buf_req_ready = !buf_owner_dev_q && buf_dm_req_ready;
+  assign dev_buf_req_ready = buf_owner_dev_q && buf_dm_req_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      buf_lock_q     <= 1'b0;
-      buf_lock_dev_q <= 1'b0;
-      buf_pref_dev_q <= 1'b0;
+      buf_owner_dev_q <= 1'b0;
     end else if (ctrl_all_clear) begin
-      buf_lock_q     <= 1'b0;
-      buf_lock_dev_q <= 1'b0;
-      buf_pref_dev_q <= 1'b0;
+      buf_owner_dev_q <= 1'b0;
+    end else if (buf_owner_dev_q) begin
+      if (host_buf_req_valid && (!dev_buf_req_valid || buf_fire)) buf_owner_dev_q <= 1'b0;
     end else begin
-      if (dm_buf_req_valid || buf_lock_q) begin
-        buf_lock_q     <= dm_buf_req_valid && !buf_dm_req_ready;
-        buf_lock_dev_q <= buf_pick_dev;
-      end
-      if (buf_fire) buf_pref_dev_q <= !buf_pick_dev;
+      if (dev_buf_req_valid && (!host_buf_req_valid || buf_fire)) buf_owner_dev_q <= 1'b1;
     end
   end
 
   // SLOT FREES
+  // The free port is driven from a register, one cycle after the side's free. The host side
+  // never waits, and the device side waits in a cycle the host side frees.
   logic  host_free_valid;
   logic  host_free_ready;
   slot_t host_free_slot;
   logic  dev_free_valid;
   logic  dev_free_ready;
   slot_t dev_free_slot;
+  logic  free_valid_q;
+  slot_t free_slot_q;
 
-  assign dm_buf_free_valid = host_free_valid || dev_free_valid;
-  assign dm_buf_free = host_free_valid ? host_free_slot : dev_free_slot;
   assign host_free_ready = 1'b1;
   assign dev_free_ready = !host_free_valid;
+  assign dm_buf_free_valid = free_valid_q;
+  assign dm_buf_free = free_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      free_valid_q <= 1'b0;
+    end else if (host_free_valid || dev_free_valid || free_valid_q) begin
+      free_valid_q <= host_free_valid || dev_free_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_free_valid || dev_free_valid)
+      free_slot_q <= host_free_valid ? host_free_slot : dev_free_slot;
+  end
 
   // COMMAND DONE
-  // A cancel that finds nothing of its Read in flight completes at once and wins the port,
-  // because it cannot wait. The two paths stall behind it for a cycle at most.
+  // A cancel that finds nothing of its Read in flight completes in the next cycle and wins the
+  // port, because it cannot wait. The two paths stall behind it for a cycle at most. Otherwise
+  // the port belongs to one path at a time, handed over as for the buffer port.
   logic     cancel_done_valid;
   cmd_tag_t cancel_done_tag;
   logic     host_done_valid;
@@ -426,15 +452,46 @@ module okn_data_mover
   logic     dev_done_ready;
   cmd_tag_t dev_done_tag;
   logic     done_task_q;
-  logic     done_pref_dev_q;
-  logic     done_pick_dev;
+  logic     done_owner_dev_q;
+  logic     host_done_fire;
+  logic     dev_done_fire;
 
-  assign done_pick_dev = dev_done_valid && (!host_done_valid || done_pref_dev_q);
-  assign host_done_ready = !cancel_done_valid && !done_pick_dev;
-  assign dev_done_ready = !cancel_done_valid && done_pick_dev;
-  assign done_load = cancel_done_valid || host_done_valid || dev_done_valid;
-  assign done_load_tag = cancel_done_valid ? cancel_done_tag :
-      (done_pick_dev ? dev_done_tag : host_done_tag);
+  logic     cancel_done_q;
+  cmd_tag_t cancel_done_tag_q;
+
+  assign host_done_fire = host_done_valid && host_done_ready;
+  assign dev_done_fire = dev_done_valid && dev_done_ready;
+  assign host_done_ready = !cancel_done_q && !done_owner_dev_q;
+  assign dev_done_ready = !cancel_done_q && done_owner_dev_q;
+  assign done_load = cancel_done_q || (done_owner_dev_q ? dev_done_valid : host_done_valid);
+  assign done_load_tag = cancel_done_q ? cancel_done_tag_q :
+      (done_owner_dev_q ? dev_done_tag : host_done_tag);
+
+  // The cancel's done is registered here, so the paths' readies come from flops.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_done_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      cancel_done_q <= 1'b0;
+    end else if (cancel_done_valid || cancel_done_q) begin
+      cancel_done_q <= cancel_done_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cancel_done_valid) cancel_done_tag_q <= cancel_done_tag;
+  end
+
+  // A done clears its active bit a cycle after it is loaded, so a cancel that meets the done in
+  // either cycle is dropped here. The cancel is compared with each done source, and the done
+  // pick only selects a match.
+  logic cancel_meets_load;
+
+  assign cancel_meets_load = cancel_done_q ? (cancel_done_tag_q == cpl_dm_cancel) :
+      (done_owner_dev_q ? (dev_done_valid && (dev_done_tag == cpl_dm_cancel)) :
+      (host_done_valid && (host_done_tag == cpl_dm_cancel)));
+  assign cancel_accept = cpl_dm_cancel_valid && tag_active_q[cpl_dm_cancel[TAG_IDX_W-1:0]] &&
+      !cancel_meets_load && !(done_valid_q && (done_q.tag == cpl_dm_cancel));
 
   nvme_status_t done_status;
 
@@ -449,15 +506,15 @@ module okn_data_mover
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_valid_q    <= 1'b0;
-      done_task_q     <= 1'b0;
-      done_q          <= '0;
-      done_pref_dev_q <= 1'b0;
+      done_valid_q     <= 1'b0;
+      done_task_q      <= 1'b0;
+      done_q           <= '0;
+      done_owner_dev_q <= 1'b0;
     end else if (ctrl_all_clear) begin
-      done_valid_q    <= 1'b0;
-      done_task_q     <= 1'b0;
-      done_q          <= '0;
-      done_pref_dev_q <= 1'b0;
+      done_valid_q     <= 1'b0;
+      done_task_q      <= 1'b0;
+      done_q           <= '0;
+      done_owner_dev_q <= 1'b0;
     end else begin
       if (done_load || done_valid_q) done_valid_q <= done_load;
       if (done_load) begin
@@ -465,8 +522,10 @@ module okn_data_mover
         done_q.tag    <= done_load_tag;
         done_q.status <= done_status;
       end
-      if (host_done_valid || dev_done_valid) begin
-        done_pref_dev_q <= !(dev_done_valid && dev_done_ready);
+      if (done_owner_dev_q) begin
+        if (host_done_valid && (!dev_done_valid || dev_done_fire)) done_owner_dev_q <= 1'b0;
+      end else begin
+        if (dev_done_valid && (!host_done_valid || host_done_fire)) done_owner_dev_q <= 1'b1;
       end
     end
   end
@@ -492,7 +551,7 @@ module okn_data_mover
       host_task_valid_q <= 1'b0;
     end else if (ctrl_all_clear) begin
       host_task_valid_q <= 1'b0;
-    end else if (task_fire && (mbx_dm_task.dir == DIR_TO_HOST)) begin
+    end else if (task_go && (task_in.dir == DIR_TO_HOST)) begin
       host_task_valid_q <= 1'b1;
     end else if (host_post_ready) begin
       host_task_valid_q <= 1'b0;
@@ -500,26 +559,13 @@ module okn_data_mover
   end
 
   always_ff @(posedge clk) begin
-    if (task_fire) begin
-      host_task_q.tag   <= mbx_dm_task.tag;
-      host_task_q.chunk <= mbx_dm_task.chunk;
-      host_task_q.slot  <= mbx_dm_task.slot;
-      host_task_q.bytes <= mbx_dm_task.bytes;
+    if (task_in_offer && !parse_all_xfer_valid && !host_task_valid_q) begin
+      host_task_q.tag   <= task_in.tag;
+      host_task_q.chunk <= task_in.chunk;
+      host_task_q.slot  <= task_in.slot;
+      host_task_q.bytes <= task_in.bytes;
     end
   end
-
-  // TASK POSTS
-  // A task's chunk is never posted to the FTL. Its post is taken here, and the done that
-  // follows it goes to the mailbox.
-  logic         dev_post_valid;
-  logic         dev_post_ready;
-  ftl_wr_post_t dev_post;
-  logic         dev_post_task;
-
-  assign dev_post_task = tag_task_q[dev_post.tag[TAG_IDX_W-1:0]];
-  assign nvme_ftl_wr_post_valid = dev_post_valid && !dev_post_task;
-  assign nvme_ftl_wr_post = dev_post;
-  assign dev_post_ready = dev_post_task || ftl_nvme_wr_post_ready;
 
   // READ DATA TO THE HOST
   okn_dm_to_host #(
@@ -540,8 +586,9 @@ module okn_data_mover
       .ftl_nvme_rd_post_valid(host_post_valid),
       .nvme_ftl_rd_post_ready(host_post_ready),
       .ftl_nvme_rd_post      (host_post),
-      .cancel_valid          (cancel_accept && tag_read_q[cpl_dm_cancel[TAG_IDX_W-1:0]]),
+      .cancel_valid          (cpl_dm_cancel_valid),
       .cancel_tag            (cpl_dm_cancel),
+      .tag_read_active       (tag_active_q & tag_read_q),
       .cancel_done_valid     (cancel_done_valid),
       .cancel_done_tag       (cancel_done_tag),
       .prp_req_valid         (host_prp_req_valid),
@@ -596,9 +643,9 @@ module okn_data_mover
       .dev_err_prp_offs      (dev_err_prp_offs),
       .dev_err_read_valid    (dev_err_read_valid),
       .dev_err_read_tag      (dev_err_read_tag),
-      .nvme_ftl_wr_post_valid(dev_post_valid),
-      .ftl_nvme_wr_post_ready(dev_post_ready),
-      .nvme_ftl_wr_post      (dev_post),
+      .nvme_ftl_wr_post_valid(nvme_ftl_wr_post_valid),
+      .ftl_nvme_wr_post_ready(ftl_nvme_wr_post_ready),
+      .nvme_ftl_wr_post      (nvme_ftl_wr_post),
       .prp_req_valid         (dev_prp_req_valid),
       .prp_req_ready         (dev_prp_req_ready),
       .prp_req               (dev_prp_req),

@@ -9,7 +9,8 @@ module okn_dm_land
     input logic ctrl_all_clear,
 
     // read record, written when the read is issued
-    input logic                           rec_wr_valid,
+    input logic                           rec_wr_offer,
+    input logic                           rd_dm_req_ready,
     input rd_tag_t                        rec_wr_rtag,
     input cmd_tag_t                       rec_wr_cmd_tag,
     input slot_t                          rec_wr_slot_first,
@@ -70,9 +71,11 @@ module okn_dm_land
   logic [NUM_DATA_READ_TAGS-1:0][BEAT_CNT_W-1:0] beat_count_q;
   logic [NUM_DATA_READ_TAGS-1:0] odd_start_q;  // first beat is the upper half of its window
   logic [NUM_DATA_READ_TAGS-1:0] error_q;  // an earlier beat of the read failed
+  logic rec_wr_valid;
   read_rec_t rec_wr;
   logic beat_error;
 
+  assign rec_wr_valid        = rec_wr_offer && rd_dm_req_ready;
   assign rec_wr.tag          = rec_wr_cmd_tag;
   assign rec_wr.slot_first   = rec_wr_slot_first;
   assign rec_wr.slot_next    = rec_wr_slot_next;

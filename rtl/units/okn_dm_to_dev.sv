@@ -25,8 +25,8 @@ module okn_dm_to_dev
 
     input  logic     [   NUM_CMD_TAGS-1:0] tag_cancel,
     input  logic     [   NUM_CMD_TAGS-1:0] tag_err_any,
-    input  logic     [CPL_CANCEL_LEAD-1:0] cpl_hold_valid,
-    input  cmd_tag_t [CPL_CANCEL_LEAD-1:0] cpl_hold_tag,
+    input  logic     [POST_HOLD_DEPTH-1:0] cpl_hold_valid,
+    input  cmd_tag_t [POST_HOLD_DEPTH-1:0] cpl_hold_tag,
     output logic                           dev_err_prp_valid,
     output cmd_tag_t                       dev_err_prp_tag,
     output logic                           dev_err_prp_offs,
@@ -199,6 +199,7 @@ module okn_dm_to_dev
   end
 
   // SCHEDULER
+  logic     turn_idle;
   logic     sched_any;
   logic     pop_req;
   group_t   pop_group;
@@ -231,6 +232,7 @@ module okn_dm_to_dev
       .requeue_first (requeue_first),
       .sched_any     (sched_any),
       .pop_req       (pop_req),
+      .pop_idle      (turn_idle),
       .pop_fire      (pop_fire),
       .pop_tag       (pop_tag),
       .pop_group     (pop_group),
@@ -310,46 +312,82 @@ module okn_dm_to_dev
   logic               mark_valid;
   slot_t              mark_slot;
   logic               mark_final;
-  logic               retire_fire;
-  slot_t              retire_slot;
+  logic               query_retire;
+  logic               query_retire_offered;
   logic               cancel_direct;
   logic               cancel_done_ready;
   logic               query_busy;
   cmd_tag_t           query_tag;
   chunk_t             query_chunk;
 
-  assign pop_req = (turn_q == TURN_IDLE) && sched_any && !ctrl_all_quiesce;
+  assign turn_idle = turn_q == TURN_IDLE;
+  assign pop_req   = turn_idle && sched_any && !ctrl_all_quiesce;
 
   // Read split
-  // Both candidate lengths (to the next 512-byte boundary, or to the end of the transfer) are
-  // worked out side by side and one is picked, so no sum waits on a compare.
+  // The next read is planned a cycle ahead into plan_q: in TURN_WAIT for the first read of the
+  // turn, and at each issue for the one after it. The plan for the read after an issue is
+  // formed from flops and the handshake only picks it, so rd_dm_req_ready stays off the sums.
   localparam int unsigned SHORT_W = 10;
 
   typedef logic [SHORT_W-1:0] short_t;
 
-  logic read_last;
-  logic read_cross;
-  logic read_ends_turn;
-  short_t read_bytes;
-  short_t split_tail;  // in-beat offset plus length minus one, cut at the split
-  short_t remain_tail;  // the same, cut at the transfer end
-  // Offsets and lengths are whole dwords, so the two low bits of the tail are never needed.
-  /* verilator lint_off UNUSEDSIGNAL */
-  short_t read_tail;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [3:0] read_last_dword;
+  typedef struct packed {
+    logic                             crossing;      // runs into the next chunk's slot
+    logic                             ends_turn;
+    short_t                           bytes;
+    logic [AXI_LEN_W-1:0]             len;
+    logic [3:0]                       last_dword;
+    logic signed [WINDOW_DWORD_W-1:0] window_dword;
+  } read_plan_t;
 
-  assign read_last = turn_remain_q <= turn_to_split_q;
-  assign read_bytes = read_last ? short_t'(turn_remain_q) : short_t'(turn_to_split_q);
-  assign read_cross = read_last ? (turn_chunk_left_q < turn_remain_q) :
-      (turn_chunk_left_q < turn_to_split_q);
-  assign read_ends_turn = read_last || (turn_chunk_left_q <= turn_to_split_q);
-  assign split_tail = short_t'(turn_addr_q[4:0]) + short_t'(turn_to_split_q) - 1'b1;
-  assign remain_tail = short_t'(turn_addr_q[4:0]) + short_t'(turn_remain_q) - 1'b1;
-  assign read_tail = read_last ? remain_tail : split_tail;
-  assign read_last_dword = {read_tail[5] ^ turn_addr_q[5], read_tail[4:2]};
+  // Both candidate lengths (to the next 512-byte boundary, or to the end of the transfer) are
+  // worked out side by side and one is picked, so no sum waits on a compare. Offsets and
+  // lengths are whole dwords, so the two low bits of the tail are never needed. The first
+  // window of a transfer can begin before the slot, so the window offset is signed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic read_plan_t plan_read(input cursor_t remain, input cursor_t to_split,
+                                           input cursor_t chunk_left, input cursor_t addr,
+                                           input cursor_t cursor);
+    logic                     last;
+    short_t                   split_tail;
+    short_t                   remain_tail;
+    short_t                   tail;
+    logic signed [CURSOR_W:0] window_byte;
+    last = remain <= to_split;
+    plan_read.bytes = last ? short_t'(remain) : short_t'(to_split);
+    plan_read.crossing = last ? (chunk_left < remain) : (chunk_left < to_split);
+    plan_read.ends_turn = last || (chunk_left <= to_split);
+    split_tail = short_t'(addr[4:0]) + short_t'(to_split) - 1'b1;
+    remain_tail = short_t'(addr[4:0]) + short_t'(remain) - 1'b1;
+    tail = last ? remain_tail : split_tail;
+    plan_read.len = AXI_LEN_W'(tail[SHORT_W-1:5]);
+    plan_read.last_dword = {tail[5] ^ addr[5], tail[4:2]};
+    window_byte = $signed({1'b0, cursor}) - $signed({8'd0, addr[5:0]});
+    plan_read.window_dword = WINDOW_DWORD_W'(window_byte >>> 2);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  read_plan_t plan_q;
+  read_plan_t plan_first;
+  read_plan_t plan_after;
+
+  assign plan_first = plan_read(
+      turn_end_q - turn_cursor_q,
+      turn_to_split_q,
+      CHUNK_LIMIT - turn_cursor_q,
+      turn_addr_q,
+      turn_cursor_q
+  );
+  assign plan_after = plan_read(
+      turn_remain_q - cursor_t'(plan_q.bytes),
+      SPLIT_BYTES,
+      turn_chunk_left_q - cursor_t'(plan_q.bytes),
+      turn_addr_q + cursor_t'(plan_q.bytes),
+      turn_cursor_q + cursor_t'(plan_q.bytes)
+  );
 
   // Read tags
+  // The first free tag is found both with and without the candidate, and the handshake picks.
   logic    [NUM_DATA_READ_TAGS-1:0] rtag_free_q;
   logic                             rtag_cand_valid_q;
   rd_tag_t                          rtag_cand_q;
@@ -358,24 +396,28 @@ module okn_dm_to_dev
   logic                             ar_fire;
   logic                             ar_wait;
 
-  assign ar_wait = (turn_q == TURN_ISSUE) && (!read_cross || turn_cross_valid_q);
+  assign ar_wait = (turn_q == TURN_ISSUE) && (!plan_q.crossing || turn_cross_valid_q);
   assign dm_rd_req_valid = ar_wait && rtag_cand_valid_q;
   assign dm_rd_req.addr = {turn_page_q[turn_addr_q[PAGE_SHIFT]], turn_addr_q[PAGE_SHIFT-1:0]};
-  assign dm_rd_req.len = AXI_LEN_W'(read_tail[SHORT_W-1:5]);
+  assign dm_rd_req.len = plan_q.len;
   assign dm_rd_req.tag = rtag_cand_q;
   assign ar_fire = dm_rd_req_valid && rd_dm_req_ready;
 
-  logic    [NUM_DATA_READ_TAGS-1:0] rtag_free_next;
-  rd_tag_t                          rtag_first_next;
+  function automatic rd_tag_t first_free(input logic [NUM_DATA_READ_TAGS-1:0] free);
+    first_free = '0;
+    for (int i = NUM_DATA_READ_TAGS - 1; i >= 0; i--) begin
+      if (free[i]) first_free = rd_tag_t'(i);
+    end
+  endfunction
+
+  logic [NUM_DATA_READ_TAGS-1:0] rtag_free_kept;
+  logic [NUM_DATA_READ_TAGS-1:0] rtag_free_issued;
 
   always_comb begin
-    rtag_free_next = rtag_free_q;
-    if (ar_fire) rtag_free_next[rtag_cand_q[RTAG_IDX_W-1:0]] = 1'b0;
-    if (rtag_release) rtag_free_next[rtag_release_tag[RTAG_IDX_W-1:0]] = 1'b1;
-    rtag_first_next = '0;
-    for (int i = NUM_DATA_READ_TAGS - 1; i >= 0; i--) begin
-      if (rtag_free_next[i]) rtag_first_next = rd_tag_t'(i);
-    end
+    rtag_free_kept = rtag_free_q;
+    if (rtag_release) rtag_free_kept[rtag_release_tag[RTAG_IDX_W-1:0]] = 1'b1;
+    rtag_free_issued = rtag_free_kept;
+    rtag_free_issued[rtag_cand_q[RTAG_IDX_W-1:0]] = 1'b0;
   end
 
   // The candidate is held while a read waits on it, so the request stays stable.
@@ -389,10 +431,16 @@ module okn_dm_to_dev
       rtag_cand_valid_q <= 1'b0;
       rtag_cand_q <= '0;
     end else begin
-      if (ar_fire || rtag_release) rtag_free_q <= rtag_free_next;
-      if (!(dm_rd_req_valid && !rd_dm_req_ready)) begin
-        rtag_cand_valid_q <= |rtag_free_next;
-        rtag_cand_q <= rtag_first_next;
+      if (ar_fire) begin
+        rtag_free_q <= rtag_free_issued;
+        rtag_cand_valid_q <= |rtag_free_issued;
+        rtag_cand_q <= first_free(rtag_free_issued);
+      end else begin
+        if (rtag_release) rtag_free_q <= rtag_free_kept;
+        if (!dm_rd_req_valid) begin
+          rtag_cand_valid_q <= |rtag_free_kept;
+          rtag_cand_q <= first_free(rtag_free_kept);
+        end
       end
     end
   end
@@ -419,23 +467,29 @@ module okn_dm_to_dev
   logic   claim_own;
 
   assign claim_other = claim_q && !turn_task_q && (claim_group_q != turn_group_q);
-  assign claim_own = claim_q && !turn_task_q && (claim_group_q == turn_group_q);
+  assign claim_own   = claim_q && !turn_task_q && (claim_group_q == turn_group_q);
 
   // Slot allocation
   // A new chunk is only asked for when the buffer can grant it, and otherwise the Write gives
   // up its turn. Waiting here would hold the turn that other Writes need to fill the slots
   // their crossing reads already took.
   // A task brings its own slot and never asks the pool or touches the claim.
-  assign dm_buf_alloc_valid = ((turn_q == TURN_ALLOC) && !turn_ctx_q.fw_task && buf_dm_alloc_ready &&
-      !claim_other) || (turn_q == TURN_CONT);
-  assign dm_buf_alloc_cont = turn_q == TURN_CONT;
-
+  logic  alloc_new_offer;
+  logic  alloc_cont_offer;
+  logic  task_slot_take;
   logic  alloc_fire;
   logic  slot_take;
   slot_t slot_taken;
 
-  assign alloc_fire = dm_buf_alloc_valid && buf_dm_alloc_ready;
-  assign slot_take  = (turn_q == TURN_ALLOC) && (turn_ctx_q.fw_task || alloc_fire);
+  // The ready only selects between terms made from flops.
+  assign alloc_new_offer = (turn_q == TURN_ALLOC) && !turn_ctx_q.fw_task && !claim_other;
+  assign alloc_cont_offer = turn_q == TURN_CONT;
+  assign task_slot_take = (turn_q == TURN_ALLOC) && turn_ctx_q.fw_task;
+  assign dm_buf_alloc_valid = buf_dm_alloc_ready ? (alloc_new_offer || alloc_cont_offer) :
+      alloc_cont_offer;
+  assign dm_buf_alloc_cont = alloc_cont_offer;
+  assign alloc_fire = buf_dm_alloc_ready && (alloc_new_offer || alloc_cont_offer);
+  assign slot_take = task_slot_take || (buf_dm_alloc_ready && alloc_new_offer);
   assign slot_taken = turn_ctx_q.fw_task ? turn_ctx_q.slot : buf_dm_alloc_slot;
 
   // Previous chunk of the same Write, if it has not retired
@@ -447,18 +501,13 @@ module okn_dm_to_dev
       (query_chunk == (turn_st_q.next_chunk - 1'b1));
 
   always_comb begin
-    create_valid = 1'b0;
-    create_slot  = buf_dm_alloc_slot;
+    create_valid = task_slot_take || alloc_fire;
+    create_slot  = slot_taken;
     create_chunk = turn_st_q.next_chunk;
     create_bytes = turn_bytes_q;
-    create_wait  = last_rec_live && !(retire_fire && retire_slot == last_slot);
+    create_wait  = last_rec_live && !query_retire;
     create_prev  = last_slot;
-    if (slot_take) begin
-      create_valid = 1'b1;
-      create_slot  = slot_taken;
-    end
-    if (alloc_fire && (turn_q == TURN_CONT)) begin
-      create_valid = 1'b1;
+    if (alloc_cont_offer) begin
       create_chunk = turn_st_q.next_chunk + 1'b1;
       create_bytes = turn_next_bytes_q;
       create_wait  = 1'b1;
@@ -469,8 +518,10 @@ module okn_dm_to_dev
   // A cancelled Write hands its done to the newest chunk still on the way, or gives it now.
   logic cancel_mark;
 
+  // A free offered but not yet taken counts as a retire here, so the cancel turn waits a cycle
+  // rather than mark a record that may leave, and free_ready stays off the record marks.
   assign cancel_mark = (turn_q == TURN_CANCEL) && (turn_st_q.carry_valid || (last_rec_live &&
-      !(retire_fire && retire_slot == last_slot)));
+      !query_retire_offered));
   assign cancel_direct = (turn_q == TURN_CANCEL) && !turn_st_q.carry_valid && !last_rec_live &&
       cancel_done_ready;
 
@@ -585,8 +636,8 @@ module okn_dm_to_dev
           if (prp_done) turn_q <= turn_prp_bad_q ? TURN_END : TURN_ISSUE;
         end
         TURN_ISSUE: begin
-          if (read_cross && !turn_cross_valid_q) turn_q <= TURN_CONT;
-          else if (ar_fire && read_ends_turn) turn_q <= TURN_END;
+          if (plan_q.crossing && !turn_cross_valid_q) turn_q <= TURN_CONT;
+          else if (ar_fire && plan_q.ends_turn) turn_q <= TURN_END;
         end
         TURN_CONT: begin
           if (alloc_fire) begin
@@ -655,28 +706,24 @@ module okn_dm_to_dev
     if (turn_q == TURN_WAIT) begin
       turn_remain_q <= turn_end_q - turn_cursor_q;
       turn_chunk_left_q <= CHUNK_LIMIT - turn_cursor_q;
+      plan_q <= plan_first;
     end
     if (ar_fire) begin
-      turn_cursor_q <= turn_cursor_q + cursor_t'(read_bytes);
-      turn_addr_q <= turn_addr_q + cursor_t'(read_bytes);
-      turn_remain_q <= turn_remain_q - cursor_t'(read_bytes);
-      turn_chunk_left_q <= turn_chunk_left_q - cursor_t'(read_bytes);
+      turn_cursor_q <= turn_cursor_q + cursor_t'(plan_q.bytes);
+      turn_addr_q <= turn_addr_q + cursor_t'(plan_q.bytes);
+      turn_remain_q <= turn_remain_q - cursor_t'(plan_q.bytes);
+      turn_chunk_left_q <= turn_chunk_left_q - cursor_t'(plan_q.bytes);
       turn_to_split_q <= SPLIT_BYTES;
+      plan_q <= plan_after;
     end
   end
 
 
   // READ RECORDS AND LANDING
-  logic land_valid;
+  logic  land_valid;
   slot_t land_slot_first;
   slot_t land_slot_next;
-  logic land_cross;
-  logic signed [WINDOW_DWORD_W-1:0] issue_window_dword;
-  logic signed [CURSOR_W:0] issue_window_byte;
-
-  // The first window of a transfer can begin before the slot, so the offset is signed.
-  assign issue_window_byte  = $signed({1'b0, turn_cursor_q}) - $signed({8'd0, turn_addr_q[5:0]});
-  assign issue_window_dword = WINDOW_DWORD_W'(issue_window_byte >>> 2);
+  logic  land_cross;
 
   okn_dm_land #(
       .NUM_DATA_READ_TAGS(NUM_DATA_READ_TAGS)
@@ -684,15 +731,16 @@ module okn_dm_to_dev
       .clk                (clk),
       .rst_n              (rst_n),
       .ctrl_all_clear     (ctrl_all_clear),
-      .rec_wr_valid       (ar_fire),
+      .rec_wr_offer       (dm_rd_req_valid),
+      .rd_dm_req_ready    (rd_dm_req_ready),
       .rec_wr_rtag        (rtag_cand_q),
       .rec_wr_cmd_tag     (turn_tag_q),
       .rec_wr_slot_first  (turn_slot_q),
       .rec_wr_slot_next   (turn_cross_slot_q),
-      .rec_wr_cross       (read_cross),
-      .rec_wr_window_dword(issue_window_dword),
+      .rec_wr_cross       (plan_q.crossing),
+      .rec_wr_window_dword(plan_q.window_dword),
       .rec_wr_first_dword (turn_addr_q[5:2]),
-      .rec_wr_last_dword  (read_last_dword),
+      .rec_wr_last_dword  (plan_q.last_dword),
       .rec_wr_odd_start   (turn_addr_q[5]),
       .rd_dm_rsp_valid    (rd_dm_rsp_valid),
       .dm_rd_rsp_ready    (dm_rd_rsp_ready),
@@ -724,6 +772,7 @@ module okn_dm_to_dev
       .create_valid          (create_valid),
       .create_slot           (create_slot),
       .create_tag            (turn_tag_q),
+      .create_task           (turn_task_q),
       .create_chunk          (create_chunk),
       .create_bytes          (create_bytes),
       .create_wait           (create_wait),
@@ -734,7 +783,7 @@ module okn_dm_to_dev
       .issue_valid           (ar_fire),
       .issue_slot_first      (turn_slot_q),
       .issue_slot_next       (turn_cross_slot_q),
-      .issue_cross           (read_cross),
+      .issue_cross           (plan_q.crossing),
       .land_valid            (land_valid),
       .land_slot_first       (land_slot_first),
       .land_slot_next        (land_slot_next),
@@ -743,8 +792,8 @@ module okn_dm_to_dev
       .query_busy            (query_busy),
       .query_tag             (query_tag),
       .query_chunk           (query_chunk),
-      .retire_fire           (retire_fire),
-      .retire_slot           (retire_slot),
+      .query_retire          (query_retire),
+      .query_retire_offered  (query_retire_offered),
       .cancel_done_ready     (cancel_done_ready),
       .cancel_done_valid     (cancel_direct),
       .cancel_done_tag       (turn_tag_q),

@@ -23,10 +23,11 @@ module okn_dm_to_host
     output logic         nvme_ftl_rd_post_ready,
     input  ftl_rd_post_t ftl_nvme_rd_post,
 
-    input  logic     cancel_valid,
-    input  cmd_tag_t cancel_tag,
-    output logic     cancel_done_valid,
-    output cmd_tag_t cancel_done_tag,
+    input  logic                        cancel_valid,
+    input  cmd_tag_t                    cancel_tag,
+    input  logic     [NUM_CMD_TAGS-1:0] tag_read_active,
+    output logic                        cancel_done_valid,
+    output cmd_tag_t                    cancel_done_tag,
 
     output logic     prp_req_valid,
     input  logic     prp_req_ready,
@@ -462,20 +463,36 @@ module okn_dm_to_host
   assign done_tag   = done_pending_tag_q;
 
   // CANCEL WITH NOTHING IN FLIGHT
+  // The top's active bit of a Read clears two cycles after its done leaves here, so a cancel
+  // that meets the done in that cycle or the next is dropped here.
+  logic     cancel_take;
   logic     cancel_s1;
   cmd_tag_t cancel_tag_s1;
   logic     cancel_busy;
+  logic     done_left_q;
+  cmd_tag_t done_left_tag_q;
+
+  assign cancel_take = cancel_valid && tag_read_active[cancel_tag[TAG_IDX_W-1:0]] &&
+      !(done_pending_q && done_ready && (done_pending_tag_q == cancel_tag)) &&
+      !(done_left_q && (done_left_tag_q == cancel_tag));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cancel_s1 <= 1'b0;
       cancel_tag_s1 <= '0;
+      done_left_q <= 1'b0;
+      done_left_tag_q <= '0;
     end else if (ctrl_all_clear) begin
       cancel_s1 <= 1'b0;
       cancel_tag_s1 <= '0;
+      done_left_q <= 1'b0;
+      done_left_tag_q <= '0;
     end else begin
-      if (cancel_valid || cancel_s1) cancel_s1 <= cancel_valid;
-      if (cancel_valid) cancel_tag_s1 <= cancel_tag;
+      if (cancel_take || cancel_s1) cancel_s1 <= cancel_take;
+      if (cancel_take) cancel_tag_s1 <= cancel_tag;
+      if ((done_pending_q && done_ready) || done_left_q)
+        done_left_q <= done_pending_q && done_ready;
+      if (done_pending_q && done_ready) done_left_tag_q <= done_pending_tag_q;
     end
   end
 
@@ -494,7 +511,7 @@ module okn_dm_to_host
   logic       job_pop;
   write_job_t job_head;
 
-  okn_fifo #(
+  okn_fifo_head #(
       .WIDTH($bits(write_job_t)),
       .DEPTH(JOB_DEPTH)
   ) u_job_fifo (
@@ -583,7 +600,7 @@ module okn_dm_to_host
   logic         beat_half_q;
   logic         beat_fire;
 
-  okn_fifo #(
+  okn_fifo_head #(
       .WIDTH($bits(window_meta_t)),
       .DEPTH(WINDOW_DEPTH)
   ) u_meta_fifo (
@@ -599,7 +616,7 @@ module okn_dm_to_host
       .count     (meta_count)
   );
 
-  okn_fifo #(
+  okn_fifo_head #(
       .WIDTH(BUF_ROW_BITS),
       .DEPTH(WINDOW_DEPTH)
   ) u_data_fifo (

@@ -27,6 +27,7 @@ module okn_dm_write_sched
     // next turn, tag and group valid with pop_fire
     output logic     sched_any,
     input  logic     pop_req,
+    input  logic     pop_idle,
     output logic     pop_fire,
     output cmd_tag_t pop_tag,
     output group_t   pop_group,
@@ -130,8 +131,11 @@ module okn_dm_write_sched
   assign pop_group = pop_task ? '0 : group_t'(pick_q);
   assign pop_first = pick_first_q;
 
-  assign requeue_ready = !pop_fire && !pop_s1;
-  assign enq_ready = !pop_fire && !pop_s1 && !requeue_valid;
+  // A requeue comes only while no pop can be asked for. An enqueue gives way to any pop that
+  // would fire with quiesce low, which keeps ctrl_all_quiesce off enq_ready. Nothing pops
+  // during quiesce, so an enqueue then waits for ctrl_all_clear.
+  assign requeue_ready = !pop_s1;
+  assign enq_ready = !(pop_idle && pick_found_q && pick_ok_q) && !pop_s1 && !requeue_valid;
   assign push_valid = (requeue_valid && requeue_ready) || (enq_valid && enq_ready);
   assign push_link.tag = requeue_valid ? requeue_tag : enq_tag;
   assign push_link.first = requeue_valid ? requeue_first : 1'b1;

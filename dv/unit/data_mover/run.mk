@@ -9,6 +9,7 @@ SRCS := $(ROOT)/rtl/common/okn_pkg.sv \
 	$(ROOT)/rtl/common/okn_ram_1p.sv \
 	$(ROOT)/rtl/common/okn_ram_1r1w.sv \
 	$(ROOT)/rtl/common/okn_fifo.sv \
+	$(ROOT)/rtl/common/okn_fifo_head.sv \
 	$(ROOT)/rtl/units/okn_stage_pool.sv \
 	$(ROOT)/rtl/units/okn_stage_buf.sv \
 	$(ROOT)/rtl/units/okn_dm_write_sched.sv \

@@ -1052,9 +1052,9 @@ module tb_data_mover;
     mbx_dm_task.chunk = chunk_t'(task_offset / CHUNK_BYTES);
     mbx_dm_task.slot = slot;
     mbx_dm_task.bytes = chunk_bytes_t'(task_len);
-    // a fast-path dispatch in the same cycle goes first
+    // a fast-path dispatch in the same cycle goes first, and the task then waits a cycle inside
     #1;
-    while (!dm_mbx_task_ready || parse_all_xfer_valid) begin
+    while (!dm_mbx_task_ready) begin
       @(negedge clk);
       #1;
     end
@@ -1471,7 +1471,7 @@ module tb_data_mover;
   endtask
 
   // FTL ERROR COMPLETION RIGHT BEHIND A WRITE POST
-  // The FTL completes a six-chunk Write with an error 0 to 2 cycles after it takes the post of
+  // The FTL completes a six-chunk Write with an error 0 to 3 cycles after it takes the post of
   // chunk k, and the cancel follows two cycles after the handshake, as okn_cpl sends it. No post
   // of the tag may be offered after the handshake cycle. A post that was already waiting in that
   // cycle may still be taken.
@@ -1542,7 +1542,7 @@ module tb_data_mover;
     read_latency_max  = 40;
     wr_post_ready_pct = 100;
     for (int k = 1; k <= 4; k++) begin
-      for (int unsigned d = 0; d <= 2; d++) begin
+      for (int unsigned d = 0; d <= 3; d++) begin
         for (int waits = 0; waits < 2; waits++) begin
           s = spec_of(1'b0, 24576, (waits == 0) ? 12'h000 : 12'h100, k);
           cpl_err_chunk = k;
@@ -1887,7 +1887,7 @@ module tb_data_mover;
       if (dispatch_prev && parse_dm_write_valid && dm_parse_write_ready &&
           parse_dm_write == dispatch_prev_tag)
         seen_enq_next++;
-      if (dispatch_prev && mbx_dm_task_valid && dm_mbx_task_ready) seen_task_next++;
+      if (dispatch_prev && dut.task_go) seen_task_next++;
       if (task_prev && parse_all_xfer_valid) seen_dispatch_after_task++;
       if (cpl_dm_cancel_valid && dut.done_load && dut.done_load_tag == cpl_dm_cancel)
         seen_cancel_load++;
@@ -1998,7 +1998,7 @@ module tb_data_mover;
     check_and_retire("cancel_reused_tag");
     ftl_on = 1'b1;
 
-    // A task taken in the cycle after a fast-path dispatch, and a dispatch in the cycle after a
+    // A task dispatched in the cycle after a fast-path dispatch, and a dispatch in the cycle after a
     // task, in both directions
     mbx_buf_fw_limit = (SLOT_W + 1)'(4);
     for (int i = 0; i < 4; i++) begin
