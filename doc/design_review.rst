@@ -1137,6 +1137,14 @@ record picked and with a post already valid, a new pick in F+2 and F+3,
 the next chunk created while its predecessor retires, and a slot created
 again in the cycle of its registered clear, and found no lost or late
 completion and no post after the completion. The point below was reported.
+A second review covered the shared ports of the data mover top (owner
+flops for the PRP, buffer and done ports, registered slot frees and
+cancel done, the task holding register), the Write enqueue ready during
+quiesce and the late occupancy release of ``okn_cpl``. It worked a cancel
+meeting the Read's done in each of three cycles, two cancels in
+consecutive cycles, a task beside two parse dispatches in a row, an
+enqueue during quiesce with a turn pending and a slot freed and granted
+again, and reported no fault.
 
 .. list-table::
    :header-rows: 1
