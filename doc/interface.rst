@@ -703,8 +703,11 @@ Firmware completions
   if the completion was taken and SLVERR if it was refused, in which case
   firmware posts it again later. A post is refused when the admin CQ is
   full, and when a data task of the same tag is in flight. A completion
-  posted during a controller reset is never written, whether the post is
-  answered OKAY or SLVERR, and firmware does not post it again. Completions for
+  posted during a controller reset is never written, and firmware does not
+  post it again. A post that the completion unit took before the clear is
+  answered as at any other time. One still waiting for it at the clear, or
+  written in the clear cycle, is answered OKAY at the clear. The refusal for
+  a task in flight is made when the write is taken, as at any other time. Completions for
   I/O queues are never refused, because admission reserved their CQ entry.
   A firmware completion carries no data. For a command with data it is
   posted after the done events of the command's tasks (`Firmware data`_).
@@ -1064,7 +1067,10 @@ reset event, so firmware pops EVT_POP until its valid bit is clear before it
 writes CTRL_ACK[0], or the clear empties the FIFO under it.
 
 The slot window keeps working during the reset. An access to a slot that
-firmware holds is made until the clear, and refused after it. A task taken
+firmware holds is made until the clear, and refused after it. An access
+that the buffer has not accepted by the end of the clear cycle is refused
+too (SLVERR, and a read returns zero), and is never made. A SLOT_ALLOC read
+in the clear cycle returns zero. A task taken
 during the reset does not hold its slot against window accesses or
 SLOT_FREE.
 

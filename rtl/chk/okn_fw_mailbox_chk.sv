@@ -118,11 +118,15 @@ module okn_fw_mailbox_chk
       mbx_ctrl_qcfg
   ));
 
+  // The clear withdraws a post, because okn_cpl forgets it there.
   a_cpl_held :
   assert property (disable iff (!checks_on_q)
-    mbx_cpl_fw_valid && !cpl_mbx_fw_ready |=> mbx_cpl_fw_valid && $stable(
+    mbx_cpl_fw_valid && !cpl_mbx_fw_ready && !ctrl_all_clear |=> mbx_cpl_fw_valid && $stable(
       mbx_cpl_fw
   ));
+
+  a_cpl_gone_after_clear :
+  assert property (disable iff (!checks_on_q) mbx_cpl_fw_valid && ctrl_all_clear |=> !mbx_cpl_fw_valid);
 
   // INCOMING CHANNELS HOLD
   a_fwd_held :
@@ -181,7 +185,9 @@ module okn_fw_mailbox_chk
     end else begin
       win_sent_q <= mbx_parse_win_valid;
       win_owed_q <= win_sent_q;
-      if (mbx_cpl_fw_valid && cpl_mbx_fw_ready && !cpl_mbx_fw_result_valid) begin
+      if (ctrl_all_clear) begin
+        result_owed_q <= 1'b0;
+      end else if (mbx_cpl_fw_valid && cpl_mbx_fw_ready && !cpl_mbx_fw_result_valid) begin
         result_owed_q <= 1'b1;
       end else if (cpl_mbx_fw_result_valid) begin
         result_owed_q <= 1'b0;
@@ -193,11 +199,16 @@ module okn_fw_mailbox_chk
   assert property (disable iff (!checks_on_q) parse_mbx_win_valid |-> win_owed_q);
 
   // SLOT WINDOW AND TASKS
+  // The clear withdraws a window request, as firmware holds no slot after it.
   a_slot_req_stable :
-  assert property (disable iff (!checks_on_q) mbx_buf_win_req_valid && !buf_mbx_win_req_ready |=>
+  assert property (disable iff (!checks_on_q)
+    mbx_buf_win_req_valid && !buf_mbx_win_req_ready && !ctrl_all_clear |=>
     mbx_buf_win_req_valid && $stable(
       mbx_buf_win_req
   ));
+
+  a_slot_req_gone_after_clear :
+  assert property (disable iff (!checks_on_q) ctrl_all_clear |=> !mbx_buf_win_req_valid);
 
   a_slot_write_one_dword :
   assert property (disable iff (!checks_on_q) mbx_buf_win_req_valid && mbx_buf_win_req.write |->

@@ -239,6 +239,7 @@ module okn_fw_mailbox
   okn_mbx_read u_read (
       .clk                    (clk),
       .rst_n                  (rst_n),
+      .ctrl_all_clear         (ctrl_all_clear),
       .fw_mbx_arvalid         (fw_mbx_arvalid),
       .mbx_fw_arready         (mbx_fw_arready),
       .fw_mbx_ar              (fw_mbx_ar),
@@ -275,6 +276,7 @@ module okn_fw_mailbox
   ) u_slot_window (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .ctrl_all_clear       (ctrl_all_clear),
       .row_slot             (row_slot),
       .row_row              (row_row),
       .slot_held            (slot_held),

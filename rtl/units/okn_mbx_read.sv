@@ -5,6 +5,7 @@ module okn_mbx_read
 (
     input logic clk,
     input logic rst_n,
+    input logic ctrl_all_clear,
 
     // MAILBOX READ CHANNEL
     input  logic     fw_mbx_arvalid,
@@ -100,7 +101,11 @@ module okn_mbx_read
           if (parse_mbx_win_valid && rd_owner_s2_q) rd_state_q <= RD_RESP;
         end
         RD_SLOT_REQ: begin
-          if (win_rd_fire) rd_state_q <= RD_SLOT_DATA;
+          if (win_rd_fire) begin
+            rd_state_q <= RD_SLOT_DATA;
+          end else if (ctrl_all_clear) begin
+            rd_state_q <= RD_RESP;
+          end
         end
         RD_SLOT_DATA: begin
           if (buf_mbx_win_rdata_valid) rd_state_q <= RD_RESP;
@@ -122,7 +127,11 @@ module okn_mbx_read
       end else if (rd_state_q == RD_STAT) begin
         rd_data_q <= 32'(arb_mbx_stat_inflight);
       end else if (rd_state_q == RD_ALLOC) begin
-        rd_data_q <= buf_mbx_fw_alloc_ready ? {1'b1, 26'd0, buf_mbx_fw_alloc_slot} : '0;
+        // The clear returns a slot taken in its own cycle, so the read answers none.
+        rd_data_q <= (buf_mbx_fw_alloc_ready && !ctrl_all_clear) ?
+            {1'b1, 26'd0, buf_mbx_fw_alloc_slot} : '0;
+      end else if ((rd_state_q == RD_SLOT_REQ) && !win_rd_fire && ctrl_all_clear) begin
+        rd_data_q <= '0;
       end else if ((rd_state_q == RD_WIN_WAIT) && parse_mbx_win_valid && rd_owner_s2_q) begin
         rd_data_q <= parse_mbx_win_data;
       end else if ((rd_state_q == RD_SLOT_DATA) && buf_mbx_win_rdata_valid) begin
@@ -138,6 +147,8 @@ module okn_mbx_read
     end else if (ar_fire) begin
       rresp_q    <= (rd_slot_data && !slot_window_ok) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
       rd_dword_q <= rd_reg[3:0];
+    end else if ((rd_state_q == RD_SLOT_REQ) && !win_rd_fire && ctrl_all_clear) begin
+      rresp_q <= AXI_RESP_SLVERR;
     end
   end
 

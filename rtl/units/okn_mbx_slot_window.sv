@@ -6,6 +6,7 @@ module okn_mbx_slot_window
 ) (
     input logic clk,
     input logic rst_n,
+    input logic ctrl_all_clear,
 
     // FIRMWARE ACCESS
     input  slot_t                 row_slot,
@@ -28,14 +29,15 @@ module okn_mbx_slot_window
 
   // REQUEST REGISTER
   // It holds a request stable until the buffer takes it. A write is loaded first when both
-  // channels ask in one cycle.
+  // channels ask in one cycle. The clear empties it, because firmware holds no slot after the
+  // clear, and the access still waiting is refused.
   logic       win_req_valid_q;
   media_req_t win_req_q;
   logic       win_load_wr;
   logic       win_load_rd;
   logic       win_fire;
 
-  assign slot_window_ok = slot_held[row_slot] && !slot_in_task[row_slot];
+  assign slot_window_ok = slot_held[row_slot] && !slot_in_task[row_slot] && !ctrl_all_clear;
   assign win_load_wr = wr_slot_wait && !win_req_valid_q;
   assign win_load_rd = rd_slot_wait && !win_req_valid_q && !win_load_wr;
   assign win_fire = win_req_valid_q && buf_mbx_win_req_ready;
@@ -44,6 +46,8 @@ module okn_mbx_slot_window
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      win_req_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
       win_req_valid_q <= 1'b0;
     end else if (win_load_wr || win_load_rd) begin
       win_req_valid_q <= 1'b1;

@@ -126,9 +126,12 @@ module okn_mbx_write
       wr_state_q <= WR_IDLE;
     end else begin
       case (wr_state_q)
+        // A post or queue command taken in the clear cycle is dropped and answered at once.
         WR_IDLE: begin
           if (wr_exec) begin
-            if ((wr_reg == CPL_POST) && !cpl_tag_in_task) begin
+            if (ctrl_all_clear && ((wr_reg == CPL_POST) || (wr_reg == Q_CMD))) begin
+              wr_state_q <= WR_RESP;
+            end else if ((wr_reg == CPL_POST) && !cpl_tag_in_task) begin
               wr_state_q <= WR_CPL_POST;
             end else if (wr_reg == Q_CMD) begin
               wr_state_q <= WR_QCFG;
@@ -145,17 +148,26 @@ module okn_mbx_write
           if (post_answer_valid) wr_state_q <= WR_RESP;
         end
         WR_WIN: begin
-          if (win_wr_fire) wr_state_q <= WR_RESP;
+          if (win_wr_fire || ctrl_all_clear) wr_state_q <= WR_RESP;
         end
+        // okn_cpl drops a post it takes in the clear cycle, so the clear ends the post either way.
         WR_CPL_POST: begin
-          if (cpl_fire) wr_state_q <= cpl_mbx_fw_result_valid ? WR_RESP : WR_CPL_WAIT;
+          if (ctrl_all_clear) begin
+            wr_state_q <= WR_RESP;
+          end else if (cpl_fire) begin
+            wr_state_q <= cpl_mbx_fw_result_valid ? WR_RESP : WR_CPL_WAIT;
+          end
         end
         // A controller reset drops a completion still owed, so the post is answered OKAY.
         WR_CPL_WAIT: begin
           if (cpl_mbx_fw_result_valid || ctrl_all_clear) wr_state_q <= WR_RESP;
         end
         WR_QCFG: begin
-          if (qcfg_fire) wr_state_q <= WR_SETTLE;
+          if (ctrl_all_clear) begin
+            wr_state_q <= WR_RESP;
+          end else if (qcfg_fire) begin
+            wr_state_q <= WR_SETTLE;
+          end
         end
         WR_SETTLE: begin
           if (settle_done) wr_state_q <= WR_RESP;
@@ -178,8 +190,11 @@ module okn_mbx_write
   end
 
   // WRITE RESPONSE
-  assign cpl_result_ok = cpl_mbx_fw_result_valid && !cpl_mbx_fw_refused
-      && ((wr_state_q == WR_CPL_WAIT) || cpl_fire);
+  logic cpl_result_taken;
+
+  assign cpl_result_taken = cpl_mbx_fw_result_valid
+      && ((wr_state_q == WR_CPL_WAIT) || (cpl_fire && !ctrl_all_clear));
+  assign cpl_result_ok = cpl_result_taken && !cpl_mbx_fw_refused;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -187,7 +202,9 @@ module okn_mbx_write
     end else begin
       if (wr_exec) begin
         bresp_q <= wr_refused ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-      end else if (cpl_mbx_fw_result_valid && ((wr_state_q == WR_CPL_WAIT) || cpl_fire)) begin
+      end else if ((wr_state_q == WR_WIN) && !win_wr_fire && ctrl_all_clear) begin
+        bresp_q <= AXI_RESP_SLVERR;
+      end else if (cpl_result_taken) begin
         bresp_q <= cpl_mbx_fw_refused ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
       end else if ((wr_state_q == WR_TASK) && post_answer_valid) begin
         bresp_q <= post_refused ? AXI_RESP_SLVERR : AXI_RESP_OKAY;

@@ -518,12 +518,14 @@ module tb_fw_mailbox;
   end
 
   // completion unit: random ready, result after 0 to 3 cycles, refusals on request
+  // Like okn_cpl, the stub forgets a post it takes in the clear cycle and a result still owed.
   fw_cpl_t cpl_taken[$];
   int unsigned cpl_ready_percent;
   logic cpl_refuse_next;
   int unsigned cpl_result_wait;
   logic cpl_result_pending;
   logic cpl_result_refused;
+  int unsigned cpl_dropped_at_clear;
 
   always @(negedge clk) begin
     cpl_mbx_fw_result_valid = 1'b0;
@@ -542,7 +544,9 @@ module tb_fw_mailbox;
     // a result in the cycle of the handshake itself
     if (cpl_mbx_fw_ready && $urandom_range(0, 3) == 0) begin
       #1;
-      if (mbx_cpl_fw_valid) begin
+      if (mbx_cpl_fw_valid && ctrl_all_clear) begin
+        cpl_dropped_at_clear++;
+      end else if (mbx_cpl_fw_valid) begin
         cpl_mbx_fw_result_valid = 1'b1;
         cpl_mbx_fw_refused = cpl_refuse_next;
         cpl_taken.push_back(mbx_cpl_fw);
@@ -550,7 +554,10 @@ module tb_fw_mailbox;
       end
     end else begin
       #1;
-      if (mbx_cpl_fw_valid && cpl_mbx_fw_ready) begin
+      if (ctrl_all_clear) begin
+        cpl_result_pending = 1'b0;
+        if (mbx_cpl_fw_valid && cpl_mbx_fw_ready) cpl_dropped_at_clear++;
+      end else if (mbx_cpl_fw_valid && cpl_mbx_fw_ready) begin
         cpl_taken.push_back(mbx_cpl_fw);
         cpl_result_pending = 1'b1;
         cpl_result_refused = cpl_refuse_next;
@@ -2046,6 +2053,152 @@ module tb_fw_mailbox;
     end
   endtask
 
+  // COMPLETION POSTS AND WINDOW ACCESSES ACROSS THE CLEAR
+  // Waits for a write's B for at most a bound, so a post left waiting for ever fails the test.
+  logic [1:0] bounded_resp;
+  bit bounded_answered;
+
+  task automatic write_bounded(input logic [15:0] addr, input logic [31:0] data);
+    bounded_answered = 1'b0;
+    fork
+      begin
+        logic [1:0] resp;
+        m_write(addr, data, 4'hF, resp);
+        bounded_resp = resp;
+        bounded_answered = 1'b1;
+      end
+      repeat (400) @(negedge clk);
+    join_any
+    disable fork;
+  endtask
+
+  task automatic stop_if_hung(input bit answered, input string what);
+    if (!answered) begin
+      fail($sformatf("%s: no write response", what));
+      $display("TEST FAIL fw_mailbox: %0d errors", errors);
+      $finish;
+    end
+  endtask
+
+  // A post still waiting for the completion unit at the clear is answered OKAY and never
+  // offered after it. One taken in the clear cycle is dropped there and still answered.
+  task automatic cpl_post_across_clear();
+    int unsigned taken_before;
+    int unsigned dropped_before;
+    cpl_refuse_next = 1'b0;
+
+    // not ready through the drain and the clear, ready at once after it
+    cpl_ready_percent = 0;
+    taken_before = cpl_taken.size();
+    @(negedge clk);
+    ctrl_all_quiesce = 1'b1;
+    fork
+      write_bounded(A_CPL_POST, 32'h0005_0123);
+      begin
+        while (!mbx_cpl_fw_valid) @(negedge clk);
+        repeat (20) @(negedge clk);
+        ctrl_all_clear = 1'b1;
+        @(negedge clk);
+        ctrl_all_clear = 1'b0;
+        ctrl_all_quiesce = 1'b0;
+        cpl_ready_percent = 100;
+      end
+    join
+    stop_if_hung(bounded_answered, "post waiting at the clear");
+    repeat (20) @(negedge clk);
+    if (cpl_taken.size() != taken_before) fail("a post waiting at the clear was offered after it");
+    if (bounded_resp != AXI_RESP_OKAY) begin
+      fail($sformatf("post waiting at the clear answered %0d", bounded_resp));
+    end
+
+    // ready in the clear cycle only
+    cpl_ready_percent = 0;
+    dropped_before = cpl_dropped_at_clear;
+    taken_before = cpl_taken.size();
+    @(negedge clk);
+    ctrl_all_quiesce = 1'b1;
+    fork
+      write_bounded(A_CPL_POST, 32'h0006_0124);
+      begin
+        while (!mbx_cpl_fw_valid) @(negedge clk);
+        repeat (5) @(negedge clk);
+        @(posedge clk);
+        #1 cpl_ready_percent = 100;
+        @(negedge clk);
+        ctrl_all_clear = 1'b1;
+        @(posedge clk);
+        #1 cpl_ready_percent = 0;
+        @(negedge clk);
+        ctrl_all_clear = 1'b0;
+        ctrl_all_quiesce = 1'b0;
+      end
+    join
+    stop_if_hung(bounded_answered, "post taken in the clear cycle");
+    if (cpl_dropped_at_clear != dropped_before + 1) fail("no post was taken in the clear cycle");
+    if (cpl_taken.size() != taken_before) fail("a post taken in the clear cycle was kept");
+    if (bounded_resp != AXI_RESP_OKAY) begin
+      fail($sformatf("post taken in the clear cycle answered %0d", bounded_resp));
+    end
+    cpl_ready_percent = 50;
+    post_completions(5, 30);
+  endtask
+
+  // A window access the buffer has not accepted by the clear is refused and never made.
+  task automatic window_across_clear();
+    int slot;
+    int written_slot;
+    logic [31:0] data;
+    int unsigned accesses_before;
+    do alloc_slot(written_slot, "window clear alloc"); while (written_slot < 0);
+    write_ok(A_SLOT_ROW, {18'd0, 6'd9, 3'd0, 5'(written_slot)}, "window clear row");
+    buf_model[written_slot][9][3] = 32'h0BAD_0000;
+    win_ready_percent = 0;
+    accesses_before = win_buf_accesses;
+    @(negedge clk);
+    ctrl_all_quiesce = 1'b1;
+    fork
+      write_bounded(A_SLOT_DATA + 16'd12, 32'h1234_0003);
+      begin
+        while (!mbx_buf_win_req_valid) @(negedge clk);
+        repeat (10) @(negedge clk);
+        ctrl_all_clear = 1'b1;
+        @(negedge clk);
+        ctrl_all_clear = 1'b0;
+        model_slot_held = '0;
+        for (int s = 0; s < 32; s++) pool_free[s] = 1'b1;
+        win_ready_percent = 60;
+      end
+    join
+    stop_if_hung(bounded_answered, "window write waiting at the clear");
+    if (bounded_resp != AXI_RESP_SLVERR) begin
+      fail($sformatf("window write waiting at the clear answered %0d", bounded_resp));
+    end
+
+    // the same for a read, with the slot held again
+    win_ready_percent = 0;
+    do alloc_slot(slot, "window clear alloc"); while (slot < 0);
+    write_ok(A_SLOT_ROW, {18'd0, 6'd9, 3'd0, 5'(slot)}, "window clear row");
+    fork
+      read_resp(A_SLOT_DATA + 16'd16, AXI_RESP_SLVERR, data, "window read waiting at the clear");
+      begin
+        while (!mbx_buf_win_req_valid) @(negedge clk);
+        repeat (10) @(negedge clk);
+        ctrl_all_clear = 1'b1;
+        @(negedge clk);
+        ctrl_all_clear = 1'b0;
+        ctrl_all_quiesce = 1'b0;
+        model_slot_held = '0;
+        for (int s = 0; s < 32; s++) pool_free[s] = 1'b1;
+        win_ready_percent = 60;
+      end
+    join
+    if (data != '0) fail($sformatf("window read waiting at the clear returned %h", data));
+    repeat (20) @(negedge clk);
+    if (win_buf_accesses != accesses_before) fail("a window access waiting at the clear was made");
+    if (buf_model[written_slot][9][3] !== 32'h0BAD_0000) fail("window write landed after the clear");
+    read_expect(A_SLOT_HELD, 32'd0, "held after the window clears");
+  endtask
+
   // MAIN
   initial begin
     errors = 0;
@@ -2086,6 +2239,7 @@ module tb_fw_mailbox;
     cpl_ready_percent = 50;
     cpl_refuse_next = 1'b0;
     cpl_result_pending = 1'b0;
+    cpl_dropped_at_clear = 0;
     ctrl_mbx_qcfg_ready = 1'b0;
     ctrl_mbx_qcfg_refused = 1'b0;
     qcfg_refuse_next = 1'b0;
@@ -2134,6 +2288,8 @@ module tb_fw_mailbox;
     task_beside_window_reads();
     task_controller_reset();
     task_clear_in_each_state();
+    cpl_post_across_clear();
+    window_across_clear();
     random_settings(50);
 
     // reset alone restores every reset value
