@@ -704,10 +704,11 @@ Firmware completions
   firmware posts it again later. A post is refused when the admin CQ is
   full, and when a data task of the same tag is in flight. A completion
   posted during a controller reset is never written, and firmware does not
-  post it again. A post that the completion unit took before the clear is
-  answered as at any other time. One still waiting for it at the clear, or
-  written in the clear cycle, is answered OKAY at the clear. The refusal for
-  a task in flight is made when the write is taken, as at any other time. Completions for
+  post it again. From the cycle the reset starts until the admin SQ is
+  loaded at the next enable, a post is answered OKAY at once and is not
+  passed on. A post passed on before the reset started and still waiting at
+  the clear is answered OKAY at the clear. The refusal for a task in flight
+  is made when the write is taken, as at any other time. Completions for
   I/O queues are never refused, because admission reserved their CQ entry.
   A firmware completion carries no data. For a command with data it is
   posted after the done events of the command's tasks (`Firmware data`_).
@@ -1070,7 +1071,8 @@ The slot window keeps working during the reset. An access to a slot that
 firmware holds is made until the clear, and refused after it. An access
 that the buffer has not accepted by the end of the clear cycle is refused
 too (SLVERR, and a read returns zero), and is never made. A SLOT_ALLOC read
-in the clear cycle returns zero. A task taken
+whose AR is accepted two cycles before the clear returns zero, because the
+slot it would take is returned by the clear. A task taken
 during the reset does not hold its slot against window accesses or
 SLOT_FREE.
 

@@ -351,8 +351,14 @@ discarded, so a post that meets the clear halfway still reports once.
 
 ``ctrl_all_clear`` empties the forwarded tag FIFO and the event FIFO and
 zeroes FW_HELD. Every register that firmware writes keeps its value. A
-completion post still waiting for its result when the clear comes is
-answered OKAY, because ``okn_cpl`` drops it.
+completion post still offered or waiting for its result when the clear
+comes is answered OKAY, because ``okn_cpl`` drops it, a handshake in the
+clear cycle included. A flag set by ``ctrl_all_quiesce`` and cleared when
+the broadcast loads the admin SQ keeps later posts away from ``okn_cpl``
+until the next enable, so a post written between the clear and that load
+cannot reach a new admin CQ. A Q_CMD in the clear cycle is answered OKAY
+and not offered. The clear also empties the slot window request register,
+and the SLOT_DATA access it held is answered SLVERR.
 
 Verification
 ------------
@@ -408,7 +414,9 @@ consistent.
        events held for B responses, write and read errors, eight tasks in
        flight, list positions, a completion refused while its task runs,
        task SQE reads beside WIN_DATA reads, tasks across a controller
-       reset, ``rst_n`` alone
+       reset, completion posts waiting at the clear, taken in the clear
+       cycle and written during the reset, window accesses waiting at the
+       clear, ``rst_n`` alone
 
 Run them with ``make -f dv/unit/front/run.mk run``. Each prints
 ``TEST PASS <name>`` or ``TEST FAIL <name>``. The suite runs on fixed seeds

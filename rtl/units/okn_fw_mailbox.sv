@@ -166,10 +166,17 @@ module okn_fw_mailbox
   fw_event_t                    task_event;
 
   // WRITE CHANNEL
+  logic                         admin_sq_load;
+
+  assign admin_sq_load = ctrl_all_qcfg_valid && !ctrl_all_qcfg.is_cq && (ctrl_all_qcfg.qid == '0)
+      && (ctrl_all_qcfg.op == QOP_CREATE);
+
   okn_mbx_write u_write (
       .clk                    (clk),
       .rst_n                  (rst_n),
+      .ctrl_all_quiesce       (ctrl_all_quiesce),
       .ctrl_all_clear         (ctrl_all_clear),
+      .admin_sq_load          (admin_sq_load),
       .fw_mbx_awvalid         (fw_mbx_awvalid),
       .mbx_fw_awready         (mbx_fw_awready),
       .fw_mbx_aw              (fw_mbx_aw),

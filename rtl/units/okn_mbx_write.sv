@@ -5,7 +5,9 @@ module okn_mbx_write
 (
     input logic clk,
     input logic rst_n,
+    input logic ctrl_all_quiesce,
     input logic ctrl_all_clear,
+    input logic admin_sq_load,     // the admin SQ is created at an enable
 
     // MAILBOX WRITE CHANNEL
     input  logic           fw_mbx_awvalid,
@@ -76,6 +78,23 @@ module okn_mbx_write
   logic                        wr_slot_data;
   logic                        wr_refused;
 
+  // COMPLETION POSTS DURING A RESET
+  // From the start of a controller reset until the admin SQ is loaded at the next enable, a
+  // completion can only belong to a command of the old controller. It is answered at once and
+  // never offered, because the new admin CQ may already exist when it would reach okn_cpl.
+  logic                        cpl_drop_q;
+  logic                        cpl_drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_drop_q <= 1'b0;
+    end else if (ctrl_all_quiesce || admin_sq_load) begin
+      cpl_drop_q <= ctrl_all_quiesce;
+    end
+  end
+
+  assign cpl_drop = cpl_drop_q || ctrl_all_quiesce || ctrl_all_clear;
+
   // Writes that are answered SLVERR at once, with no effect
   assign wr_slot_data = wr_reg[REG_W:4] == SLOT_DATA[REG_W:4];
   assign wr_refused = ((wr_reg == CPL_POST) && cpl_tag_in_task) ||
@@ -126,10 +145,10 @@ module okn_mbx_write
       wr_state_q <= WR_IDLE;
     end else begin
       case (wr_state_q)
-        // A post or queue command taken in the clear cycle is dropped and answered at once.
+        // A queue command taken in the clear cycle is dropped and answered at once.
         WR_IDLE: begin
           if (wr_exec) begin
-            if (ctrl_all_clear && ((wr_reg == CPL_POST) || (wr_reg == Q_CMD))) begin
+            if ((cpl_drop && (wr_reg == CPL_POST)) || (ctrl_all_clear && (wr_reg == Q_CMD))) begin
               wr_state_q <= WR_RESP;
             end else if ((wr_reg == CPL_POST) && !cpl_tag_in_task) begin
               wr_state_q <= WR_CPL_POST;

@@ -2080,22 +2080,43 @@ module tb_fw_mailbox;
     end
   endtask
 
-  // A post still waiting for the completion unit at the clear is answered OKAY and never
-  // offered after it. One taken in the clear cycle is dropped there and still answered.
+  // The controller loads the admin SQ at an enable, which ends the reset for completion posts.
+  task automatic admin_sq_load();
+    @(negedge clk);
+    ctrl_all_qcfg_valid = 1'b1;
+    ctrl_all_qcfg = '0;
+    ctrl_all_qcfg.op = QOP_CREATE;
+    @(negedge clk);
+    ctrl_all_qcfg_valid = 1'b0;
+  endtask
+
+  task automatic post_dropped(input logic [31:0] data, input string what);
+    int unsigned taken_before;
+    taken_before = cpl_taken.size();
+    write_bounded(A_CPL_POST, data);
+    stop_if_hung(bounded_answered, what);
+    if (bounded_resp != AXI_RESP_OKAY) fail($sformatf("%s: answered %0d", what, bounded_resp));
+    repeat (10) @(negedge clk);
+    if (cpl_taken.size() != taken_before) fail($sformatf("%s: offered to the completion unit", what));
+  endtask
+
+  // A post offered before the reset and still waiting at the clear is answered OKAY and is not
+  // offered after it, and one taken in the clear cycle is dropped there and still answered.
+  // Posts from the start of the reset until the admin SQ is loaded again are never offered.
   task automatic cpl_post_across_clear();
     int unsigned taken_before;
     int unsigned dropped_before;
     cpl_refuse_next = 1'b0;
+    admin_sq_load();
 
     // not ready through the drain and the clear, ready at once after it
     cpl_ready_percent = 0;
     taken_before = cpl_taken.size();
-    @(negedge clk);
-    ctrl_all_quiesce = 1'b1;
     fork
       write_bounded(A_CPL_POST, 32'h0005_0123);
       begin
         while (!mbx_cpl_fw_valid) @(negedge clk);
+        ctrl_all_quiesce = 1'b1;
         repeat (20) @(negedge clk);
         ctrl_all_clear = 1'b1;
         @(negedge clk);
@@ -2111,16 +2132,19 @@ module tb_fw_mailbox;
       fail($sformatf("post waiting at the clear answered %0d", bounded_resp));
     end
 
+    // written after the clear and before the admin SQ is loaded
+    post_dropped(32'h0007_0125, "post after the clear");
+    admin_sq_load();
+
     // ready in the clear cycle only
     cpl_ready_percent = 0;
     dropped_before = cpl_dropped_at_clear;
     taken_before = cpl_taken.size();
-    @(negedge clk);
-    ctrl_all_quiesce = 1'b1;
     fork
       write_bounded(A_CPL_POST, 32'h0006_0124);
       begin
         while (!mbx_cpl_fw_valid) @(negedge clk);
+        ctrl_all_quiesce = 1'b1;
         repeat (5) @(negedge clk);
         @(posedge clk);
         #1 cpl_ready_percent = 100;
@@ -2139,6 +2163,18 @@ module tb_fw_mailbox;
     if (bounded_resp != AXI_RESP_OKAY) begin
       fail($sformatf("post taken in the clear cycle answered %0d", bounded_resp));
     end
+
+    // written during the drain, with the completion unit ready
+    cpl_ready_percent = 100;
+    @(negedge clk);
+    ctrl_all_quiesce = 1'b1;
+    post_dropped(32'h0008_0126, "post during the drain");
+    ctrl_all_clear = 1'b1;
+    @(negedge clk);
+    ctrl_all_clear = 1'b0;
+    ctrl_all_quiesce = 1'b0;
+    post_dropped(32'h0009_0127, "second post after the clear");
+    admin_sq_load();
     cpl_ready_percent = 50;
     post_completions(5, 30);
   endtask
