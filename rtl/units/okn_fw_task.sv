@@ -623,9 +623,13 @@ module okn_fw_task
             (entry_q[e].result == RESULT_DONE)) begin
           entry_q[e].result <= RESULT_XFER;
         end
+        // A failed B in the cycle of the done counts as having come first.
         if (done_hit[e]) begin
           entry_q[e].done <= 1'b1;
-          if (entry_q[e].result == RESULT_DONE) entry_q[e].result <= done_result;
+          if (entry_q[e].result == RESULT_DONE) begin
+            entry_q[e].result <= (write_sub[e] && wr_mbx_data_rsp.resp[1] &&
+                                  !wr_mbx_data_rsp.discard) ? RESULT_XFER : done_result;
+          end
         end
         if (window_hit[e]) entry_q[e].state <= TASK_READY;
       end

@@ -430,6 +430,7 @@ module tb_fw_mailbox;
   int unsigned dp_bad_b_plan;
   logic [7:0] dp_done_sc_plan;
   bit dp_hold;
+  bit dp_b_with_done;  // every B waits, and the first comes in the cycle of the done
 
   always @(negedge clk) begin
     all_mbx_task_ready = ($urandom_range(0, 99) < task_ready_percent);
@@ -479,7 +480,7 @@ module tb_fw_mailbox;
       b_left = job.writes;
       b_index = 0;
       // B responses of early writes may come back before the done
-      while (b_left != 0 && $urandom_range(0, 1) == 0) begin
+      while (b_left != 0 && !dp_b_with_done && $urandom_range(0, 1) == 0) begin
         wr_mbx_data_rsp_valid = 1'b1;
         wr_mbx_data_rsp.tag = job.task_value.tag;
         wr_mbx_data_rsp.resp = (b_index == job.bad_b) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
@@ -494,7 +495,7 @@ module tb_fw_mailbox;
       dm_mbx_task_done.status = STATUS_SUCCESS;
       dm_mbx_task_done.status.sc = job.done_sc;
       // a B response in the cycle of the done
-      if (b_left != 0 && $urandom_range(0, 1) == 0) begin
+      if (b_left != 0 && (dp_b_with_done || $urandom_range(0, 1) == 0)) begin
         wr_mbx_data_rsp_valid = 1'b1;
         wr_mbx_data_rsp.tag = job.task_value.tag;
         wr_mbx_data_rsp.resp = (b_index == job.bad_b) ? AXI_RESP_DECERR : AXI_RESP_OKAY;
@@ -1758,6 +1759,14 @@ module tb_fw_mailbox;
     post_task(t, AXI_RESP_OKAY, "last write error");
     expect_dispatch(t, "last write error");
     expect_done_event(t, 1, "last write error");
+    dp_b_with_done = 1'b1;
+    dp_bad_b_plan = 0;
+    t.tag = 10'h033;
+    set_sqe(t.tag, t.prp1, t.prp2);
+    post_task(t, AXI_RESP_OKAY, "write error with the done");
+    expect_dispatch(t, "write error with the done");
+    expect_done_event(t, 1, "write error with the done");
+    dp_b_with_done = 1'b0;
     dp_bad_b_plan = 99;
     dp_done_sc_plan = SC_DATA_XFER_ERROR;
     t = good_task(10'h033, slots[2], 1'b0);
@@ -2259,6 +2268,7 @@ module tb_fw_mailbox;
     win_buf_accesses = 0;
     model_slot_held = '0;
     dp_hold = 1'b0;
+    dp_b_with_done = 1'b0;
     dp_writes_plan = 3;
     dp_bad_b_plan = 99;
     dp_done_sc_plan = 8'h00;
