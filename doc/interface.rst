@@ -792,9 +792,9 @@ Slot window
   of the buffer. A write is answered after the buffer has accepted it, and
   a read after its data has returned, so a read issued after a write's B
   response sees the written value. While a write waits, a read whose AR is
-  accepted after the cycle in which that write's W was accepted returns the
-  new value, and one accepted in that cycle or earlier returns the old
-  value. An access
+  accepted in or after the cycle in which the later of that write's AW and
+  W was accepted returns the new value, and one accepted earlier returns the
+  old value. An access
   answers SLVERR, reads as zero and makes no media access when firmware
   does not hold the selected slot or a task on it is in flight. Slot
   contents are not cleared between uses.

@@ -178,7 +178,11 @@ Firmware mailbox
 ----------------
 
 The mailbox serves one write and one read at a time. Firmware accesses are
-rare next to the host's, and this keeps the slow answers simple.
+rare next to the host's, and this keeps the slow answers simple. The read
+address is registered at AR and decoded in the next cycle, so a register
+read has R valid two cycles after AR and reads follow each other every
+third cycle. The decode and the register read mux then start from a flop
+instead of the AR input.
 
 ``okn_fw_mailbox`` holds the forwarded-tag FIFO, FW_HELD, the status
 read-back and the interrupt, and places these modules:
@@ -221,7 +225,7 @@ The register indices are in the package ``okn_mbx_pkg``.
    * - Q_INFLIGHT read
      - one wait cycle for ``okn_queue_arb`` to answer for Q_QID
    * - WIN_DATA read
-     - ``mbx_parse_win_valid`` in the cycle after AR, data two cycles later
+     - ``mbx_parse_win_valid`` two cycles after AR, data two cycles later
 
 Forwarded tags are pulled from parse into an 8-entry FIFO. Parse keeps its
 own queue for every tag, so a full FIFO never blocks the read channel, and
@@ -230,14 +234,19 @@ its valid bit is clear rather than trust FWD_COUNT for the total. A pop
 increments FW_HELD. An accepted completion post decrements it, and a refused
 one leaves it, because firmware still owns the tag.
 
-Events from ``okn_queue_arb``, ``okn_ctrl_fsm`` and ``okn_cpl`` enter a
-32-entry FIFO in a two-port RAM, one per cycle. A source that was left
-waiting in the previous cycle goes ahead of new arrivals, and round robin
-settles ties. Events that arrive in different cycles while the FIFO has room
-therefore keep their order of arrival, and events of one cycle take the round
-robin order. Every source holds its valid until taken, so a full FIFO stalls
-the sources and loses nothing, but the order between sources that waited on
-a full FIFO is then the round robin order.
+Events from ``okn_queue_arb``, ``okn_ctrl_fsm``, ``okn_cpl`` and the task
+engine each enter a one-entry register of their own, and from there a
+32-entry FIFO in a two-port RAM, one per cycle. A source is ready while its
+register is empty or is emptied in that cycle, so no ready depends on any
+source's valid, and an event reaches the FIFO one cycle after its
+handshake. A register that was passed over in the previous cycle goes ahead
+of newly loaded ones, and round robin settles ties. Events that arrive in
+different cycles while the FIFO has room therefore keep their order of
+arrival, and events of one cycle take the round robin order. A full FIFO
+stalls each source once its register is full, so nothing is lost, but the
+order between sources that waited on a full FIFO is then the round robin
+order. EVT_COUNT counts the FIFO alone, and the clear empties the registers
+with it.
 
 ``mbx_fw_irq`` is registered from IRQ_STATUS and IRQ_ENABLE. Status bit 0
 follows a tag at the FIFO head and bit 1 an event at the FIFO head.
@@ -274,7 +283,7 @@ register, which holds the access stable until the buffer takes it. The
 channel that asks first is loaded first, and the write when both ask in one
 cycle. The task engine shares the SQE window port to
 ``okn_parse`` with WIN_DATA reads. A WIN_DATA read has the port in the cycle
-after its AR, and the engine sends a dword request only in a cycle the read
+after its decode, and the engine sends a dword request only in a cycle the read
 channel leaves free. A two-stage shift of owner bits routes each answer,
 which comes back two cycles after its request.
 
@@ -282,7 +291,7 @@ which comes back two cycles after its request.
 macros, so it comes straight from a flop (``table_tag_q``) with no mux or
 hold loop behind it. The flop is loaded every cycle with the tag of the next
 cycle's request, which is the next value of WIN_TAG when a WIN_DATA read is
-accepted and the next tag of the posting task otherwise. Its value differs
+decoded and the next tag of the posting task otherwise. Its value differs
 from the WIN_TAG register, so synthesis keeps both flops. The buffer tree on
 the net to the macros is left to placement.
 

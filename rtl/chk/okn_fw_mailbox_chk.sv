@@ -154,10 +154,18 @@ module okn_fw_mailbox_chk
       cpl_mbx_event
   ));
 
-  a_one_event_taken :
-  assert property (disable iff (!checks_on_q) $onehot0(
-      {mbx_arb_event_ready, mbx_ctrl_event_ready, mbx_cpl_event_ready}
-  ));
+  // Each source has a register of its own, so its ready falls only after one of its events.
+  a_arb_event_ready_falls :
+  assert property (disable iff (!checks_on_q)
+    mbx_arb_event_ready && !(arb_mbx_event_valid && !ctrl_all_clear) |=> mbx_arb_event_ready);
+
+  a_ctrl_event_ready_falls :
+  assert property (disable iff (!checks_on_q)
+    mbx_ctrl_event_ready && !(ctrl_mbx_event_valid && !ctrl_all_clear) |=> mbx_ctrl_event_ready);
+
+  a_cpl_event_ready_falls :
+  assert property (disable iff (!checks_on_q)
+    mbx_cpl_event_ready && !(cpl_mbx_event_valid && !ctrl_all_clear) |=> mbx_cpl_event_ready);
 
   // PULSES
   a_reg_cfg_pulse :

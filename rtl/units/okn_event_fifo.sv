@@ -24,9 +24,36 @@ module okn_event_fifo
 
   localparam int unsigned SRC_W = (NUM_SOURCES > 1) ? $clog2(NUM_SOURCES) : 1;
 
+  // SOURCE REGISTERS
+  // Each source parks its event in a register of its own and the pick is made among the
+  // registers, so no ready depends on any source's valid.
+  logic      [NUM_SOURCES-1:0] held_q;
+  fw_event_t [NUM_SOURCES-1:0] held_event_q;
+  logic      [NUM_SOURCES-1:0] src_fire;
+  logic      [NUM_SOURCES-1:0] pushed;
+
+  assign src_fire  = src_valid & src_ready;
+  assign src_ready = ~held_q | pushed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else if (clear) begin
+      held_q <= '0;
+    end else if ((src_fire | pushed) != '0) begin
+      held_q <= (held_q & ~pushed) | src_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      if (src_fire[source]) held_event_q[source] <= src_event[source];
+    end
+  end
+
   // ROUND ROBIN PICK
-  // Sources left waiting in the last cycle go ahead of new arrivals, so events keep their order
-  // of arrival whenever the FIFO has room.
+  // Registers passed over in the last cycle go ahead of newly loaded ones, so events keep their
+  // order of arrival whenever the FIFO has room.
   logic      [NUM_SOURCES-1:0] grant;
   logic      [NUM_SOURCES-1:0] waiting_q;
   logic      [NUM_SOURCES-1:0] candidates;
@@ -36,7 +63,7 @@ module okn_event_fifo
   logic                        push_ready;
   fw_event_t                   push_data;
 
-  assign candidates = ((src_valid & waiting_q) != '0) ? (src_valid & waiting_q) : src_valid;
+  assign candidates = ((held_q & waiting_q) != '0) ? (held_q & waiting_q) : held_q;
 
   always_comb begin
     grant = '0;
@@ -53,9 +80,9 @@ module okn_event_fifo
     end
   end
 
-  assign push_valid = (src_valid != '0);
-  assign push_data  = src_event[grant_index];
-  assign src_ready  = push_ready ? grant : '0;
+  assign push_valid = (held_q != '0);
+  assign push_data  = held_event_q[grant_index];
+  assign pushed     = push_ready ? grant : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -68,8 +95,10 @@ module okn_event_fifo
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       waiting_q <= '0;
+    end else if (clear) begin
+      waiting_q <= '0;
     end else begin
-      waiting_q <= src_valid & ~src_ready;
+      waiting_q <= held_q & ~pushed;
     end
   end
 

@@ -49,7 +49,8 @@ module okn_mbx_read
     RD_RESP      = 3'd3,
     RD_ALLOC     = 3'd4,
     RD_SLOT_REQ  = 3'd5,
-    RD_SLOT_DATA = 3'd6
+    RD_SLOT_DATA = 3'd6,
+    RD_DECODE    = 3'd7
   } rd_state_e;
 
   logic unused_axil_bits;
@@ -57,21 +58,25 @@ module okn_mbx_read
   assign unused_axil_bits = ^{fw_mbx_ar.prot, fw_mbx_ar.addr[1:0]};
 
   // READ STATE
-  rd_state_e        rd_state_q;
-  logic             ar_fire;
-  logic             rd_win;
-  logic             rd_slot_data;
-  logic      [ 3:0] rd_dword_q;
-  logic      [ 1:0] rresp_q;
-  logic             rd_owner_s1_q;
-  logic             rd_owner_s2_q;
-  logic      [31:0] rd_data_q;
-  logic             win_valid_q;
-  logic      [ 3:0] win_dword_q;
+  // The address is registered and decoded in the next cycle, which keeps the register read
+  // off the AR input.
+  rd_state_e                   rd_state_q;
+  logic      [AXIL_ADDR_W-1:2] ar_addr_q;
+  logic                        ar_fire;
+  logic                        rd_win;
+  logic                        rd_slot_data;
+  logic      [            3:0] rd_dword_q;
+  logic      [            1:0] rresp_q;
+  logic                        rd_owner_s1_q;
+  logic                        rd_owner_s2_q;
+  logic      [           31:0] rd_data_q;
+  logic                        win_valid_q;
+  logic      [            3:0] win_dword_q;
 
   assign ar_fire = fw_mbx_arvalid && mbx_fw_arready;
   assign mbx_fw_arready = (rd_state_q == RD_IDLE);
-  assign rd_reg = mbx_reg_index(fw_mbx_ar.addr[AXIL_ADDR_W-1:2]);
+  assign rd_accept = (rd_state_q == RD_DECODE);
+  assign rd_reg = mbx_reg_index(ar_addr_q);
   assign rd_win = rd_reg[REG_W:4] == WIN_DATA[REG_W:4];
   assign rd_slot_data = rd_reg[REG_W:4] == SLOT_DATA[REG_W:4];
 
@@ -81,18 +86,19 @@ module okn_mbx_read
     end else begin
       case (rd_state_q)
         RD_IDLE: begin
-          if (ar_fire) begin
-            if (rd_win) begin
-              rd_state_q <= RD_WIN_WAIT;
-            end else if (rd_reg == Q_INFLIGHT) begin
-              rd_state_q <= RD_STAT;
-            end else if (rd_reg == SLOT_ALLOC) begin
-              rd_state_q <= RD_ALLOC;
-            end else if (rd_slot_data && slot_window_ok) begin
-              rd_state_q <= RD_SLOT_REQ;
-            end else begin
-              rd_state_q <= RD_RESP;
-            end
+          if (ar_fire) rd_state_q <= RD_DECODE;
+        end
+        RD_DECODE: begin
+          if (rd_win) begin
+            rd_state_q <= RD_WIN_WAIT;
+          end else if (rd_reg == Q_INFLIGHT) begin
+            rd_state_q <= RD_STAT;
+          end else if (rd_reg == SLOT_ALLOC) begin
+            rd_state_q <= RD_ALLOC;
+          end else if (rd_slot_data && slot_window_ok) begin
+            rd_state_q <= RD_SLOT_REQ;
+          end else begin
+            rd_state_q <= RD_RESP;
           end
         end
         RD_STAT:  rd_state_q <= RD_RESP;
@@ -117,12 +123,20 @@ module okn_mbx_read
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_addr_q <= '0;
+    end else if (ar_fire) begin
+      ar_addr_q <= fw_mbx_ar.addr[AXIL_ADDR_W-1:2];
+    end
+  end
+
   // READ DATA
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_data_q <= '0;
     end else begin
-      if (ar_fire) begin
+      if (rd_accept) begin
         rd_data_q <= reg_read_data;
       end else if (rd_state_q == RD_STAT) begin
         rd_data_q <= 32'(arb_mbx_stat_inflight);
@@ -144,7 +158,7 @@ module okn_mbx_read
     if (!rst_n) begin
       rresp_q    <= AXI_RESP_OKAY;
       rd_dword_q <= '0;
-    end else if (ar_fire) begin
+    end else if (rd_accept) begin
       rresp_q    <= (rd_slot_data && !slot_window_ok) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
       rd_dword_q <= rd_reg[3:0];
     end else if ((rd_state_q == RD_SLOT_REQ) && !win_rd_fire && ctrl_all_clear) begin
@@ -152,7 +166,6 @@ module okn_mbx_read
     end
   end
 
-  assign rd_accept = ar_fire;
   assign rd_alloc = (rd_state_q == RD_ALLOC);
   assign rd_slot_wait = (rd_state_q == RD_SLOT_REQ);
   assign mbx_fw_rvalid = (rd_state_q == RD_RESP);
@@ -164,7 +177,7 @@ module okn_mbx_read
     if (!rst_n) begin
       win_valid_q <= 1'b0;
     end else begin
-      win_valid_q <= ar_fire && rd_win;
+      win_valid_q <= rd_accept && rd_win;
     end
   end
 
@@ -172,7 +185,7 @@ module okn_mbx_read
     if (!rst_n) begin
       win_dword_q <= '0;
     end else begin
-      if (ar_fire && rd_win) win_dword_q <= rd_reg[3:0];
+      if (rd_accept && rd_win) win_dword_q <= rd_reg[3:0];
     end
   end
 
@@ -198,7 +211,7 @@ module okn_mbx_read
     if (!rst_n) begin
       table_tag_q <= '0;
     end else begin
-      table_tag_q <= (ar_fire && rd_win) ? win_tag_next : task_sqe_tag_next;
+      table_tag_q <= (rd_accept && rd_win) ? win_tag_next : task_sqe_tag_next;
     end
   end
 
