@@ -31,7 +31,7 @@ module okn_stage_buf_chk
     input slot_t                      mbx_buf_fw_free,
     input logic       [NUM_SLOTS-1:0] owner_fw_q,
     input logic       [     SLOT_W:0] fw_count_q,
-    input logic       [     SLOT_W:0] mbx_buf_fw_limit,
+    input logic       [     SLOT_W:0] fw_limit_q,
     input logic                       win_fire,
     input logic                       ftl_fire,
     input logic                       mbx_buf_win_req_valid,
@@ -135,15 +135,16 @@ module okn_stage_buf_chk
   )));
 
   a_fw_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) fw_alloc_fire |-> fw_count_q < mbx_buf_fw_limit);
+  assert property (@(posedge clk) disable iff (!rst_n) fw_alloc_fire |-> fw_count_q < fw_limit_q);
 
   // SLOT WINDOW
   a_media_one :
   assert property (@(posedge clk) disable iff (!rst_n) !(win_fire && ftl_fire));
 
+  // The mailbox withdraws a waiting window request at the clear.
   a_win_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mbx_buf_win_req_valid && !buf_mbx_win_req_ready |=>
+      mbx_buf_win_req_valid && !buf_mbx_win_req_ready && !ctrl_all_clear |=>
       mbx_buf_win_req_valid && $stable(
       mbx_buf_win_req
   ));
@@ -191,7 +192,7 @@ bind okn_stage_buf okn_stage_buf_chk #(
     .mbx_buf_fw_free        (mbx_buf_fw_free),
     .owner_fw_q             (u_pool.owner_fw_q),
     .fw_count_q             (u_pool.fw_count_q),
-    .mbx_buf_fw_limit       (mbx_buf_fw_limit),
+    .fw_limit_q             (u_pool.fw_limit_q),
     .win_fire               (win_fire),
     .ftl_fire               (ftl_fire),
     .mbx_buf_win_req_valid  (mbx_buf_win_req_valid),

@@ -55,17 +55,62 @@ module okn_stage_pool
   logic                        cand_any_q;
   logic                        cand_two_q;  // at least two slots free
 
+  // REGISTERED RETURNS AND LIMITS
+  // Returns and limits are used a cycle after they arrive, so the candidate pick below starts
+  // from flops. The FTL release keeps its ready high.
+  logic                        release_valid_q;
+  slot_t                       release_slot_q;
+  logic                        dm_free_valid_q;
+  slot_t                       dm_free_slot_q;
+  logic                        fw_free_valid_q;
+  slot_t                       fw_free_slot_q;
+  slot_count_t                 wr_limit_q;  // floored at MIN_WR_LIMIT
+  slot_count_t                 ftl_limit_q;
+  slot_count_t                 fw_limit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid_q <= 1'b0;
+      dm_free_valid_q <= 1'b0;
+      fw_free_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      release_valid_q <= 1'b0;
+      dm_free_valid_q <= 1'b0;
+      fw_free_valid_q <= 1'b0;
+    end else begin
+      release_valid_q <= ftl_nvme_release_valid;
+      dm_free_valid_q <= dm_buf_free_valid;
+      fw_free_valid_q <= mbx_buf_fw_free_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ftl_nvme_release_valid) release_slot_q <= ftl_nvme_release;
+    if (dm_buf_free_valid) dm_free_slot_q <= dm_buf_free;
+    if (mbx_buf_fw_free_valid) fw_free_slot_q <= mbx_buf_fw_free;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_limit_q  <= MIN_WR_LIMIT;
+      ftl_limit_q <= '0;
+      fw_limit_q  <= '0;
+    end else begin
+      wr_limit_q  <= (mbx_buf_wr_limit < MIN_WR_LIMIT) ? MIN_WR_LIMIT : mbx_buf_wr_limit;
+      ftl_limit_q <= mbx_buf_ftl_limit;
+      fw_limit_q  <= mbx_buf_fw_limit;
+    end
+  end
+
   // ALLOCATION TO THE DATA MOVER
-  slot_count_t                 wr_limit;
-  logic                        alloc_fire;
-  logic                        alloc_room_new;
-  logic                        alloc_room_cont;
+  logic alloc_fire;
+  logic alloc_room_new;
+  logic alloc_room_cont;
 
   // A new chunk must leave one write slot behind, so a read that crosses into its next chunk can
   // always get that chunk's slot and no set of half-filled slots can wait on each other.
-  assign wr_limit = (mbx_buf_wr_limit < MIN_WR_LIMIT) ? MIN_WR_LIMIT : mbx_buf_wr_limit;
   assign alloc_room_cont = cand_any_q && (wr_count_q < cont_limit_q);
-  assign alloc_room_new = cand_two_q && ((wr_count_q + 1'b1) < wr_limit);
+  assign alloc_room_new = cand_two_q && ((wr_count_q + 1'b1) < wr_limit_q);
   assign buf_dm_alloc_ready = dm_buf_alloc_cont ? alloc_room_cont : alloc_room_new;
   assign buf_dm_alloc_slot = cand_low_q;
   assign alloc_fire = dm_buf_alloc_valid && buf_dm_alloc_ready;
@@ -75,7 +120,7 @@ module okn_stage_pool
   // more than its share, so raising FW_SLOT_LIMIT never takes a slot a crossing read needs.
   logic fw_alloc_fire;
 
-  assign buf_mbx_fw_alloc_ready = cand_any_q && (fw_count_q < mbx_buf_fw_limit) &&
+  assign buf_mbx_fw_alloc_ready = cand_any_q && (fw_count_q < fw_limit_q) &&
       ftl_in_share_q && (!alloc_fire || cand_two_q);
   assign buf_mbx_fw_alloc_slot = cand_high_q;
   assign fw_alloc_fire = mbx_buf_fw_alloc_valid && buf_mbx_fw_alloc_ready;
@@ -103,11 +148,7 @@ module okn_stage_pool
     end
   end
 
-  // RETURNS
-  logic release_fire;
-
   assign nvme_ftl_release_ready = 1'b1;
-  assign release_fire = ftl_nvme_release_valid;
 
   // FREE VECTOR AND OWNERS
   // A firmware slot goes back only through firmware's own free, and a return of one from the FTL
@@ -120,8 +161,8 @@ module okn_stage_pool
   logic release_counted;
   logic free_counted;
 
-  assign release_counted = release_fire && !owner_fw_q[ftl_nvme_release];
-  assign free_counted = dm_buf_free_valid && !owner_fw_q[dm_buf_free];
+  assign release_counted = release_valid_q && !owner_fw_q[release_slot_q];
+  assign free_counted = dm_free_valid_q && !owner_fw_q[dm_free_slot_q];
 
   always_comb begin
     take_mask   = '0;
@@ -131,16 +172,16 @@ module okn_stage_pool
     if (alloc_fire) take_mask[cand_low_q] = 1'b1;
     if (grant_load || fw_alloc_fire) take_mask[cand_high_q] = 1'b1;
     if (release_counted) begin
-      return_mask[ftl_nvme_release] = 1'b1;
-      if (owner_ftl_q[ftl_nvme_release]) ftl_returns = ftl_returns + 1'b1;
+      return_mask[release_slot_q] = 1'b1;
+      if (owner_ftl_q[release_slot_q]) ftl_returns = ftl_returns + 1'b1;
       else wr_returns = wr_returns + 1'b1;
     end
     if (free_counted) begin
-      return_mask[dm_buf_free] = 1'b1;
-      if (owner_ftl_q[dm_buf_free]) ftl_returns = ftl_returns + 1'b1;
+      return_mask[dm_free_slot_q] = 1'b1;
+      if (owner_ftl_q[dm_free_slot_q]) ftl_returns = ftl_returns + 1'b1;
       else wr_returns = wr_returns + 1'b1;
     end
-    if (mbx_buf_fw_free_valid) return_mask[mbx_buf_fw_free] = 1'b1;
+    if (fw_free_valid_q) return_mask[fw_free_slot_q] = 1'b1;
     free_next = (free_q & ~take_mask) | return_mask;
   end
 
@@ -161,13 +202,13 @@ module okn_stage_pool
       fw_count_q  <= '0;
     end else begin
       if (alloc_fire || grant_load || fw_alloc_fire || release_counted || free_counted ||
-          mbx_buf_fw_free_valid) begin
+          fw_free_valid_q) begin
         free_q <= free_next;
       end
       if (alloc_fire) owner_ftl_q[cand_low_q] <= 1'b0;
       if (grant_load) owner_ftl_q[cand_high_q] <= 1'b1;
       if (fw_alloc_fire) owner_ftl_q[cand_high_q] <= 1'b0;
-      if (mbx_buf_fw_free_valid) owner_fw_q[mbx_buf_fw_free] <= 1'b0;
+      if (fw_free_valid_q) owner_fw_q[fw_free_slot_q] <= 1'b0;
       if (fw_alloc_fire) owner_fw_q[cand_high_q] <= 1'b1;
       if (alloc_fire || (wr_returns != '0)) begin
         wr_count_q <= wr_count_q + slot_count_t'(alloc_fire) - slot_count_t'(wr_returns);
@@ -175,7 +216,7 @@ module okn_stage_pool
       if (grant_load || (ftl_returns != '0)) begin
         ftl_count_q <= ftl_count_q + slot_count_t'(grant_load) - slot_count_t'(ftl_returns);
       end
-      if (fw_alloc_fire != mbx_buf_fw_free_valid) begin
+      if (fw_alloc_fire != fw_free_valid_q) begin
         fw_count_q <= fw_alloc_fire ? fw_count_q + 1'b1 : fw_count_q - 1'b1;
       end
     end
@@ -188,8 +229,8 @@ module okn_stage_pool
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cont_limit_q <= MIN_WR_LIMIT;
-    end else if (ctrl_all_clear || (wr_count_q < wr_limit)) begin
-      cont_limit_q <= wr_limit;
+    end else if (ctrl_all_clear || (wr_count_q < wr_limit_q)) begin
+      cont_limit_q <= wr_limit_q;
     end
   end
 
@@ -202,11 +243,11 @@ module okn_stage_pool
   logic        [COUNT_W:0] ftl_reserved;
   slot_count_t             ftl_cap_next;
 
-  assign wr_excess = (cont_limit_q > wr_limit) ? cont_limit_q - wr_limit : '0;
-  assign fw_reserved = (fw_count_q > mbx_buf_fw_limit) ? fw_count_q : mbx_buf_fw_limit;
+  assign wr_excess = (cont_limit_q > wr_limit_q) ? cont_limit_q - wr_limit_q : '0;
+  assign fw_reserved = (fw_count_q > fw_limit_q) ? fw_count_q : fw_limit_q;
   assign ftl_reserved = {1'b0, fw_reserved} + {1'b0, wr_excess};
-  assign ftl_cap_next = (ftl_reserved > {1'b0, mbx_buf_ftl_limit}) ? '0 :
-      mbx_buf_ftl_limit - slot_count_t'(ftl_reserved);
+  assign ftl_cap_next = (ftl_reserved > {1'b0, ftl_limit_q}) ? '0 :
+      ftl_limit_q - slot_count_t'(ftl_reserved);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -214,25 +255,43 @@ module okn_stage_pool
       ftl_in_share_q <= 1'b0;
     end else begin
       ftl_cap_q <= ftl_cap_next;
-      ftl_in_share_q <= ({2'b0, ftl_count_q} + {2'b0, mbx_buf_fw_limit} + {2'b0, wr_excess}) <=
-          {2'b0, mbx_buf_ftl_limit};
+      ftl_in_share_q <= ({2'b0, ftl_count_q} + {2'b0, fw_limit_q} + {2'b0, wr_excess}) <=
+          {2'b0, ftl_limit_q};
     end
   end
 
   // CANDIDATES
-  // The candidates are found from next cycle's free vector and registered, so the find-first
-  // stays off the grant and allocation paths.
-  slot_t low_next;
-  slot_t high_next;
+  // The next candidates are found from flops for each of the four ways this cycle's takes can
+  // fall, and the takes only pick one of them. Only the two current candidates can be taken.
+  logic [NUM_SLOTS-1:0] kept;
+  logic [NUM_SLOTS-1:0] low_mask;
+  logic [NUM_SLOTS-1:0] high_mask;
+  logic [NUM_SLOTS-1:0] variant[4];
+  slot_t variant_low[4];
+  slot_t variant_high[4];
+  logic [3:0] variant_any;
+  logic [1:0] take_pick;
+
+  assign kept = free_q | return_mask;
+  assign low_mask = NUM_SLOTS'(1) << cand_low_q;
+  assign high_mask = NUM_SLOTS'(1) << cand_high_q;
+  assign variant[0] = kept;
+  assign variant[1] = kept & ~low_mask;
+  assign variant[2] = kept & ~high_mask;
+  assign variant[3] = kept & ~low_mask & ~high_mask;
+  assign take_pick = {grant_load || fw_alloc_fire, alloc_fire};
 
   always_comb begin
-    low_next  = '0;
-    high_next = '0;
-    for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
-      if (free_next[slot]) low_next = slot_t'(slot);
-    end
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      if (free_next[slot]) high_next = slot_t'(slot);
+    for (int v = 0; v < 4; v++) begin
+      variant_low[v]  = '0;
+      variant_high[v] = '0;
+      for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
+        if (variant[v][slot]) variant_low[v] = slot_t'(slot);
+      end
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (variant[v][slot]) variant_high[v] = slot_t'(slot);
+      end
+      variant_any[v] = |variant[v];
     end
   end
 
@@ -248,10 +307,10 @@ module okn_stage_pool
       cand_any_q  <= 1'b1;
       cand_two_q  <= NUM_SLOTS > 1;
     end else begin
-      cand_low_q  <= low_next;
-      cand_high_q <= high_next;
-      cand_any_q  <= |free_next;
-      cand_two_q  <= (|free_next) && (low_next != high_next);
+      cand_low_q  <= variant_low[take_pick];
+      cand_high_q <= variant_high[take_pick];
+      cand_any_q  <= variant_any[take_pick];
+      cand_two_q  <= variant_any[take_pick] && (variant_low[take_pick] != variant_high[take_pick]);
     end
   end
 

@@ -506,6 +506,18 @@ module tb_stage_buf;
   int unsigned model_fw_count = 0;
   int unsigned ignored_returns = 0;
 
+  // The pool registers returns and limits, so the model applies them a cycle after it sees them.
+  int unsigned wr_limit_seen = 2;
+  int unsigned ftl_limit_seen = 0;
+  int unsigned fw_limit_seen = 0;
+  bit returning[NUM_SLOTS];
+  bit pend_release_valid = 1'b0;
+  int unsigned pend_release_slot;
+  bit pend_free_valid = 1'b0;
+  int unsigned pend_free_slot;
+  bit pend_fw_free_valid = 1'b0;
+  int unsigned pend_fw_free_slot;
+
   function automatic int unsigned free_slots();
     int unsigned n = 0;
     for (int s = 0; s < NUM_SLOTS; s++) if (held[s] == HELD_NONE) n++;
@@ -513,7 +525,7 @@ module tb_stage_buf;
   endfunction
 
   function automatic int unsigned wr_limit_eff();
-    return (mbx_buf_wr_limit < 2) ? 2 : int'(mbx_buf_wr_limit);
+    return wr_limit_seen;
   endfunction
 
   // Slots that crossing reads may still take above a lowered write limit
@@ -525,11 +537,21 @@ module tb_stage_buf;
   always @(posedge clk) begin
     automatic int unsigned count_before = model_wr_count;
     automatic int unsigned limit_before = wr_limit_eff();
-    if (!rst_n) model_cont_limit = 2;
-    else begin
+    if (!rst_n) begin
+      model_cont_limit = 2;
+    end else begin
       pool_check();
       if (count_before < limit_before) model_cont_limit = limit_before;
     end
+    if (!rst_n || ctrl_all_clear) begin
+      pend_release_valid = 1'b0;
+      pend_free_valid = 1'b0;
+      pend_fw_free_valid = 1'b0;
+      for (int s = 0; s < NUM_SLOTS; s++) returning[s] = 1'b0;
+    end
+    wr_limit_seen = (!rst_n) ? 2 : (mbx_buf_wr_limit < 2) ? 2 : int'(mbx_buf_wr_limit);
+    ftl_limit_seen = (!rst_n) ? 0 : int'(mbx_buf_ftl_limit);
+    fw_limit_seen = (!rst_n) ? 0 : int'(mbx_buf_fw_limit);
   end
 
   task automatic pool_check();
@@ -552,7 +574,7 @@ module tb_stage_buf;
         int unsigned ftl_now;
         ftl_now = (nvme_ftl_grant_valid ? 1 : 0);
         for (int s = 0; s < NUM_SLOTS; s++) if (held[s] == HELD_FTL) ftl_now++;
-        share_saved = ftl_now + int'(mbx_buf_fw_limit) + wr_excess() <= int'(mbx_buf_ftl_limit);
+        share_saved = ftl_now + fw_limit_seen + wr_excess() <= ftl_limit_seen;
       end
       if (dm_buf_alloc_cont) begin
         expect_ready = (free_now >= 1) && (model_wr_count < model_cont_limit);
@@ -572,7 +594,7 @@ module tb_stage_buf;
       if (mbx_buf_fw_alloc_valid) begin
         bit fw_expect;
         if (wr_excess() > 0) fw_asks_excess++;
-        fw_expect = (model_fw_count < int'(mbx_buf_fw_limit)) && (free_now >= 1) && share_now &&
+        fw_expect = (model_fw_count < fw_limit_seen) && (free_now >= 1) && share_now &&
             (!(dm_buf_alloc_valid && buf_dm_alloc_ready) || free_now >= 2);
         if (buf_mbx_fw_alloc_ready !== fw_expect) begin
           fail($sformatf("firmware alloc ready %0b, model %0b (free %0d, held %0d)",
@@ -589,11 +611,6 @@ module tb_stage_buf;
           fw_refusals++;
         end
       end
-      if (mbx_buf_fw_free_valid) begin
-        if (held[mbx_buf_fw_free] != HELD_FW) fail("firmware free of a slot it does not hold");
-        held[mbx_buf_fw_free] = HELD_NONE;
-        model_fw_count--;
-      end
       if (dm_buf_alloc_valid && buf_dm_alloc_ready) begin
         if (held[buf_dm_alloc_slot] != HELD_NONE) fail("allocated a held slot");
         held[buf_dm_alloc_slot] = HELD_WRITE;
@@ -609,24 +626,39 @@ module tb_stage_buf;
         grants++;
       end
       // Returns of a firmware slot by the data path are ignored, and the slot stays with firmware.
-      if (ftl_nvme_release_valid) begin
-        if (held[ftl_nvme_release] == HELD_FW) begin
+      if (pend_fw_free_valid) begin
+        if (held[pend_fw_free_slot] != HELD_FW) fail("firmware free of a slot it does not hold");
+        held[pend_fw_free_slot] = HELD_NONE;
+        model_fw_count--;
+      end
+      if (pend_release_valid) begin
+        if (held[pend_release_slot] == HELD_FW) begin
           ignored_returns++;
         end else begin
-          if (held[ftl_nvme_release] != HELD_WRITE) fail("release of a slot not held for a write");
-          held[ftl_nvme_release] = HELD_NONE;
+          if (held[pend_release_slot] != HELD_WRITE) fail("release of a slot not held for a write");
+          held[pend_release_slot] = HELD_NONE;
           model_wr_count--;
         end
       end
-      if (dm_buf_free_valid) begin
-        if (held[dm_buf_free] == HELD_FW) begin
+      if (pend_free_valid) begin
+        if (held[pend_free_slot] == HELD_FW) begin
           ignored_returns++;
         end else begin
-          if (held[dm_buf_free] != HELD_FTL) fail("free of a slot not granted");
-          held[dm_buf_free] = HELD_NONE;
+          if (held[pend_free_slot] != HELD_FTL) fail("free of a slot not granted");
+          held[pend_free_slot] = HELD_NONE;
           model_ftl_count--;
         end
       end
+      for (int s = 0; s < NUM_SLOTS; s++) returning[s] = 1'b0;
+      pend_release_valid = ftl_nvme_release_valid;
+      pend_release_slot = ftl_nvme_release;
+      pend_free_valid = dm_buf_free_valid;
+      pend_free_slot = dm_buf_free;
+      pend_fw_free_valid = mbx_buf_fw_free_valid;
+      pend_fw_free_slot = mbx_buf_fw_free;
+      if (ftl_nvme_release_valid) returning[ftl_nvme_release] = 1'b1;
+      if (dm_buf_free_valid) returning[dm_buf_free] = 1'b1;
+      if (mbx_buf_fw_free_valid) returning[mbx_buf_fw_free] = 1'b1;
     end
   endtask
 
@@ -642,8 +674,8 @@ module tb_stage_buf;
         ftl_within_cap = 1'b0;
         fw_pool_settle = 1'b0;
       end
-      if (pending + (nvme_ftl_grant_valid ? 1 : 0) + int'(mbx_buf_fw_limit) + wr_excess()
-          <= int'(mbx_buf_ftl_limit)) begin
+      if (pending + (nvme_ftl_grant_valid ? 1 : 0) + fw_limit_seen + wr_excess()
+          <= ftl_limit_seen) begin
         ftl_within_cap = 1'b1;
       end else if (ftl_within_cap) begin
         fail("FTL grants beyond the limit less the firmware reservation");
@@ -669,20 +701,20 @@ module tb_stage_buf;
       mbx_buf_fw_alloc_valid <= $urandom_range(0, 3) == 0;
       mbx_buf_fw_free_valid <= 1'b0;
       release_pick = $urandom_range(0, NUM_SLOTS - 1);
-      if ((held[release_pick] == HELD_WRITE && $urandom_range(0, 3) == 0)
-          || (held[release_pick] == HELD_FW && $urandom_range(0, 15) == 0)) begin
+      if (!returning[release_pick] && ((held[release_pick] == HELD_WRITE && $urandom_range(0, 3) == 0)
+          || (held[release_pick] == HELD_FW && $urandom_range(0, 15) == 0))) begin
         ftl_nvme_release_valid <= 1'b1;
         ftl_nvme_release <= slot_t'(release_pick);
       end
       free_pick = $urandom_range(0, NUM_SLOTS - 1);
-      if ((held[free_pick] == HELD_FTL && $urandom_range(0, 3) == 0)
-          || (held[free_pick] == HELD_FW && free_pick != release_pick && $urandom_range(0, 15) == 0)) begin
+      if (!returning[free_pick] && ((held[free_pick] == HELD_FTL && $urandom_range(0, 3) == 0)
+          || (held[free_pick] == HELD_FW && free_pick != release_pick && $urandom_range(0, 15) == 0))) begin
         dm_buf_free_valid <= 1'b1;
         dm_buf_free <= slot_t'(free_pick);
       end
       pick = $urandom_range(0, NUM_SLOTS - 1);
-      if (held[pick] == HELD_FW && $urandom_range(0, 5) == 0 && pick != release_pick
-          && pick != free_pick) begin
+      if (held[pick] == HELD_FW && !returning[pick] && $urandom_range(0, 5) == 0
+          && pick != release_pick && pick != free_pick) begin
         mbx_buf_fw_free_valid <= 1'b1;
         mbx_buf_fw_free <= slot_t'(pick);
       end
@@ -752,12 +784,12 @@ module tb_stage_buf;
 
       // the FTL returns its grants and releases posted chunks, firmware frees its slots
       free_pick = $urandom_range(0, NUM_SLOTS - 1);
-      if (held[free_pick] == HELD_FTL && $urandom_range(0, 3) == 0) begin
+      if (held[free_pick] == HELD_FTL && !returning[free_pick] && $urandom_range(0, 3) == 0) begin
         dm_buf_free_valid <= 1'b1;
         dm_buf_free <= slot_t'(free_pick);
       end
       free_pick = $urandom_range(0, NUM_SLOTS - 1);
-      if (held[free_pick] == HELD_FW && $urandom_range(0, 15) == 0) begin
+      if (held[free_pick] == HELD_FW && !returning[free_pick] && $urandom_range(0, 15) == 0) begin
         mbx_buf_fw_free_valid <= 1'b1;
         mbx_buf_fw_free <= slot_t'(free_pick);
       end
@@ -855,6 +887,8 @@ module tb_stage_buf;
     @(negedge clk);
     held_at_lowering = model_wr_count;
     mbx_buf_wr_limit = (SLOT_W + 1)'(2);
+    // the pool takes the new limit a cycle later
+    @(negedge clk);
     fw_pool_settle = 1'b1;
     lowered_at = cycle;
     if (held_at_lowering <= 2) fail("fewer write slots held than the lowered limit");
@@ -982,7 +1016,9 @@ module tb_stage_buf;
     pool_on = 1'b1;
     wait_cycles(POOL_CYCLES / 4);
     mbx_buf_fw_limit = (SLOT_W + 1)'(4);
-    // the FTL may still hold more grants than its new share until they come back
+    // the FTL may still hold more grants than its new share until they come back, from the
+    // cycle the pool takes the new limit
+    @(negedge clk);
     fw_pool_settle = 1'b1;
     pool_on = 1'b1;
     wait_cycles(POOL_CYCLES);
