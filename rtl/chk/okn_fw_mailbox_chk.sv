@@ -232,12 +232,16 @@ module okn_fw_mailbox_chk
       mbx_all_task
   )));
 
+  // The prep valid stays high in the clear cycle, where okn_prp ignores it, and drops after.
   a_prp_task_stable :
   assert property (disable iff (!checks_on_q)
-    mbx_prp_task_valid && !prp_mbx_task_ready |=>
+    mbx_prp_task_valid && !prp_mbx_task_ready && !ctrl_all_clear |=>
     ctrl_all_clear || (mbx_prp_task_valid && $stable(
       mbx_prp_task
   )));
+
+  a_prp_task_gone_after_clear :
+  assert property (disable iff (!checks_on_q) ctrl_all_clear |=> !mbx_prp_task_valid);
 
   a_task_fields :
   assert property (disable iff (!checks_on_q) mbx_all_task_valid |->

@@ -530,7 +530,8 @@ module okn_fw_task
     end
   end
 
-  assign mbx_prp_task_valid = prep_valid_q && !ctrl_all_clear;
+  // okn_prp ignores a task offered in the clear cycle, so the clear is kept off this output.
+  assign mbx_prp_task_valid = prep_valid_q;
   assign mbx_prp_task       = task_q[prep_idx_q];
   assign mbx_all_task_valid = run_valid_q && !ctrl_all_clear;
   assign mbx_all_task       = task_q[run_idx_q];
