@@ -904,6 +904,16 @@ per-slot firmware owner bit is set at the allocation. Frees and releases
 of a slot with that bit set are ignored, and only ``mbx_buf_fw_free``
 returns it. ``ctrl_all_clear`` returns every slot.
 
+Returns (``ftl_nvme_release``, ``dm_buf_free``, ``mbx_buf_fw_free``) and the
+three limits are registered at the pool's inputs and used a cycle after
+they arrive, so a returned slot can be handed out again two cycles after its
+return, and the clear empties the return registers. The next candidates are
+found from flops for each of the four ways the two current candidates can be
+taken in a cycle (neither, low, high, both), and the allocation and grant
+decisions of that cycle only select one of the four. Without this the write
+slot limit and the release ran through the allocation into the find-first
+in one cycle, which missed the port budget by 297 ps.
+
 The FTL's cap (FTL limit minus the larger of FW_SLOT_LIMIT and the firmware
 slots held) is registered, so a change reaches the grant register a cycle
 late. A firmware allocation also needs the FTL count at or below the FTL

@@ -1119,3 +1119,57 @@ window. The points below were reported.
        window done.
      - none forces the case. unit_prp_ahead_after_finish passes on seeds
        1 to 20 with the change
+
+Mailbox at the controller clear, and port registers of the mailbox and slot pool
+---------------------------------------------------------------------------------
+
+Two changes were reviewed before they landed. The first ends every mailbox
+request that waits on another unit at the controller clear (completion
+posts, queue commands, slot window accesses and SLOT_ALLOC). The second
+registers the mailbox read address a cycle before its decode, gives each
+event source a register of its own, and registers the slot pool's returns
+and limits. The reviewer worked posts through the drain and the clear, a
+handshake in the clear cycle, window writes and reads waiting at the clear,
+the window order of a read against a waiting write, a limit write followed
+by SLOT_ALLOC, a return in the clear cycle, parked done events after the
+reset event and the invalid doorbell hold. The points below were reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - MR-01
+     - With CC.EN set again during the drain, a CPL_POST whose AW is
+       accepted one cycle after the CTRL_ACK[0] write's B executes in the
+       cycle after the clear. It is taken by ``okn_cpl`` and written to the
+       new admin CQ, and firmware cannot tell which side of the clear its
+       post fell on.
+     - low
+     - A flag set by ``ctrl_all_quiesce`` and cleared when the admin SQ is
+       loaded at the next enable answers every post of that window OKAY
+       at once and never offers it.
+     - unit_fw_mailbox (posts after the clear, before and after the admin
+       SQ load)
+   * - MR-02
+     - With the read decode a cycle after AR, "a SLOT_ALLOC read in the
+       clear cycle" no longer names the AR cycle.
+     - low
+     - The specification gives the AR cycle (two cycles before the clear).
+     - none forces the case
+   * - MT-01
+     - A registered return left valid across the clear would free its slot
+       a second time in the cycle after the clear.
+     - low
+     - The clear empties the three return registers.
+     - unit_stage_buf (clears with returns in flight)
+   * - MT-02
+     - The mailbox notes still gave the WIN_DATA port in the cycle after
+       AR and the tag flop loading at AR.
+     - low
+     - Both are stated from the decode cycle.
+     - review of the text
