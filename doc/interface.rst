@@ -318,9 +318,10 @@ Slots
   the write slots held are below the crossing limit. The crossing limit
   takes the write slot limit one cycle later whenever fewer write slots
   than that limit are held, and otherwise keeps its value, so the Writes
-  under way drain after the limit is lowered. The block uses a limit from
-  the cycle after ``mbx_buf_*_limit`` changes, and a slot released on
-  ``ftl_nvme_release`` from the cycle after the release. While the crossing limit is
+  under way drain after the limit is lowered. A SLOT_LIMITS or FW_SLOT_LIMIT
+  write takes effect one cycle after its B can first be valid, and a slot
+  released on ``ftl_nvme_release`` can be granted again from the second
+  cycle after the release. While the crossing limit is
   above the write slot limit, the FTL grant limit is taken as lower by the
   difference, for grants and for SLOT_ALLOC, and grants the FTL already
   holds stay with it.
