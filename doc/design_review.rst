@@ -1166,7 +1166,8 @@ reset event and the invalid doorbell hold. The points below were reported.
        a second time in the cycle after the clear.
      - low
      - The clear empties the three return registers.
-     - unit_stage_buf (clears with returns in flight)
+     - none forces a return in the clear cycle. top_mix_stress and
+       top_reset_mid_traffic reset under traffic
    * - MT-02
      - The mailbox notes still gave the WIN_DATA port in the cycle after
        AR and the tag flop loading at AR.
