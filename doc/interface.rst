@@ -324,7 +324,10 @@ Slots
   the write slots held are below the crossing limit. The crossing limit
   takes the write slot limit one cycle later whenever fewer write slots
   than that limit are held, and otherwise keeps its value, so the Writes
-  under way drain after the limit is lowered. While the crossing limit is
+  under way drain after the limit is lowered. A SLOT_LIMITS or FW_SLOT_LIMIT
+  write takes effect one cycle after its B can first be valid, and a slot
+  released on ``ftl_nvme_release`` can be granted again from the second
+  cycle after the release. While the crossing limit is
   above the write slot limit, the FTL grant limit is taken as lower by the
   difference, for grants and for SLOT_ALLOC, and grants the FTL already
   holds stay with it.
@@ -709,8 +712,12 @@ Firmware completions
   if the completion was taken and SLVERR if it was refused, in which case
   firmware posts it again later. A post is refused when the admin CQ is
   full, and when a data task of the same tag is in flight. A completion
-  posted during a controller reset is never written, whether the post is
-  answered OKAY or SLVERR, and firmware does not post it again. Completions for
+  posted during a controller reset is never written, and firmware does not
+  post it again. From the cycle the reset starts until the admin SQ is
+  loaded at the next enable, a post is answered OKAY at once and is not
+  passed on. A post passed on before the reset started and still waiting at
+  the clear is answered OKAY at the clear. The refusal for a task in flight
+  is made when the write is taken, as at any other time. Completions for
   I/O queues are never refused, because admission reserved their CQ entry.
   A firmware completion carries no data. For a command with data it is
   posted after the done events of the command's tasks (`Firmware data`_).
@@ -794,9 +801,9 @@ Slot window
   of the buffer. A write is answered after the buffer has accepted it, and
   a read after its data has returned, so a read issued after a write's B
   response sees the written value. While a write waits, a read whose AR is
-  accepted after the cycle in which that write's W was accepted returns the
-  new value, and one accepted in that cycle or earlier returns the old
-  value. An access
+  accepted in or after the cycle in which the later of that write's AW and
+  W was accepted returns the new value, and one accepted earlier returns the
+  old value. An access
   answers SLVERR, reads as zero and makes no media access when firmware
   does not hold the selected slot or a task on it is in flight. Slot
   contents are not cleared between uses.
@@ -1070,7 +1077,11 @@ reset event, so firmware pops EVT_POP until its valid bit is clear before it
 writes CTRL_ACK[0], or the clear empties the FIFO under it.
 
 The slot window keeps working during the reset. An access to a slot that
-firmware holds is made until the clear, and refused after it. A task taken
+firmware holds is made until the clear, and refused after it. An access
+that the buffer has not accepted by the end of the clear cycle is refused
+too (SLVERR, and a read returns zero), and is never made. A SLOT_ALLOC read
+whose AR is accepted two cycles before the clear returns zero, because the
+slot it would take is returned by the clear. A task taken
 during the reset does not hold its slot against window accesses or
 SLOT_FREE.
 

@@ -118,11 +118,15 @@ module okn_fw_mailbox_chk
       mbx_ctrl_qcfg
   ));
 
+  // The clear withdraws a post, because okn_cpl forgets it there.
   a_cpl_held :
   assert property (disable iff (!checks_on_q)
-    mbx_cpl_fw_valid && !cpl_mbx_fw_ready |=> mbx_cpl_fw_valid && $stable(
+    mbx_cpl_fw_valid && !cpl_mbx_fw_ready && !ctrl_all_clear |=> mbx_cpl_fw_valid && $stable(
       mbx_cpl_fw
   ));
+
+  a_cpl_gone_after_clear :
+  assert property (disable iff (!checks_on_q) mbx_cpl_fw_valid && ctrl_all_clear |=> !mbx_cpl_fw_valid);
 
   // INCOMING CHANNELS HOLD
   a_fwd_held :
@@ -150,10 +154,18 @@ module okn_fw_mailbox_chk
       cpl_mbx_event
   ));
 
-  a_one_event_taken :
-  assert property (disable iff (!checks_on_q) $onehot0(
-      {mbx_arb_event_ready, mbx_ctrl_event_ready, mbx_cpl_event_ready}
-  ));
+  // Each source has a register of its own, so its ready falls only after one of its events.
+  a_arb_event_ready_falls :
+  assert property (disable iff (!checks_on_q)
+    mbx_arb_event_ready && !(arb_mbx_event_valid && !ctrl_all_clear) |=> mbx_arb_event_ready);
+
+  a_ctrl_event_ready_falls :
+  assert property (disable iff (!checks_on_q)
+    mbx_ctrl_event_ready && !(ctrl_mbx_event_valid && !ctrl_all_clear) |=> mbx_ctrl_event_ready);
+
+  a_cpl_event_ready_falls :
+  assert property (disable iff (!checks_on_q)
+    mbx_cpl_event_ready && !(cpl_mbx_event_valid && !ctrl_all_clear) |=> mbx_cpl_event_ready);
 
   // PULSES
   a_reg_cfg_pulse :
@@ -181,7 +193,9 @@ module okn_fw_mailbox_chk
     end else begin
       win_sent_q <= mbx_parse_win_valid;
       win_owed_q <= win_sent_q;
-      if (mbx_cpl_fw_valid && cpl_mbx_fw_ready && !cpl_mbx_fw_result_valid) begin
+      if (ctrl_all_clear) begin
+        result_owed_q <= 1'b0;
+      end else if (mbx_cpl_fw_valid && cpl_mbx_fw_ready && !cpl_mbx_fw_result_valid) begin
         result_owed_q <= 1'b1;
       end else if (cpl_mbx_fw_result_valid) begin
         result_owed_q <= 1'b0;
@@ -193,11 +207,16 @@ module okn_fw_mailbox_chk
   assert property (disable iff (!checks_on_q) parse_mbx_win_valid |-> win_owed_q);
 
   // SLOT WINDOW AND TASKS
+  // The clear withdraws a window request, as firmware holds no slot after it.
   a_slot_req_stable :
-  assert property (disable iff (!checks_on_q) mbx_buf_win_req_valid && !buf_mbx_win_req_ready |=>
+  assert property (disable iff (!checks_on_q)
+    mbx_buf_win_req_valid && !buf_mbx_win_req_ready && !ctrl_all_clear |=>
     mbx_buf_win_req_valid && $stable(
       mbx_buf_win_req
   ));
+
+  a_slot_req_gone_after_clear :
+  assert property (disable iff (!checks_on_q) ctrl_all_clear |=> !mbx_buf_win_req_valid);
 
   a_slot_write_one_dword :
   assert property (disable iff (!checks_on_q) mbx_buf_win_req_valid && mbx_buf_win_req.write |->
@@ -213,12 +232,16 @@ module okn_fw_mailbox_chk
       mbx_all_task
   )));
 
+  // The prep valid stays high in the clear cycle, where okn_prp ignores it, and drops after.
   a_prp_task_stable :
   assert property (disable iff (!checks_on_q)
-    mbx_prp_task_valid && !prp_mbx_task_ready |=>
+    mbx_prp_task_valid && !prp_mbx_task_ready && !ctrl_all_clear |=>
     ctrl_all_clear || (mbx_prp_task_valid && $stable(
       mbx_prp_task
   )));
+
+  a_prp_task_gone_after_clear :
+  assert property (disable iff (!checks_on_q) ctrl_all_clear |=> !mbx_prp_task_valid);
 
   a_task_fields :
   assert property (disable iff (!checks_on_q) mbx_all_task_valid |->

@@ -530,7 +530,8 @@ module okn_fw_task
     end
   end
 
-  assign mbx_prp_task_valid = prep_valid_q && !ctrl_all_clear;
+  // okn_prp ignores a task offered in the clear cycle, so the clear is kept off this output.
+  assign mbx_prp_task_valid = prep_valid_q;
   assign mbx_prp_task       = task_q[prep_idx_q];
   assign mbx_all_task_valid = run_valid_q && !ctrl_all_clear;
   assign mbx_all_task       = task_q[run_idx_q];
@@ -623,9 +624,13 @@ module okn_fw_task
             (entry_q[e].result == RESULT_DONE)) begin
           entry_q[e].result <= RESULT_XFER;
         end
+        // A failed B in the cycle of the done counts as having come first.
         if (done_hit[e]) begin
           entry_q[e].done <= 1'b1;
-          if (entry_q[e].result == RESULT_DONE) entry_q[e].result <= done_result;
+          if (entry_q[e].result == RESULT_DONE) begin
+            entry_q[e].result <= (write_sub[e] && wr_mbx_data_rsp.resp[1] &&
+                                  !wr_mbx_data_rsp.discard) ? RESULT_XFER : done_result;
+          end
         end
         if (window_hit[e]) entry_q[e].state <= TASK_READY;
       end

@@ -5,7 +5,9 @@ module okn_mbx_write
 (
     input logic clk,
     input logic rst_n,
+    input logic ctrl_all_quiesce,
     input logic ctrl_all_clear,
+    input logic admin_sq_load,     // the admin SQ is created at an enable
 
     // MAILBOX WRITE CHANNEL
     input  logic           fw_mbx_awvalid,
@@ -76,6 +78,23 @@ module okn_mbx_write
   logic                        wr_slot_data;
   logic                        wr_refused;
 
+  // COMPLETION POSTS DURING A RESET
+  // From the start of a controller reset until the admin SQ is loaded at the next enable, a
+  // completion can only belong to a command of the old controller. It is answered at once and
+  // never offered, because the new admin CQ may already exist when it would reach okn_cpl.
+  logic                        cpl_drop_q;
+  logic                        cpl_drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_drop_q <= 1'b0;
+    end else if (ctrl_all_quiesce || admin_sq_load) begin
+      cpl_drop_q <= ctrl_all_quiesce;
+    end
+  end
+
+  assign cpl_drop = cpl_drop_q || ctrl_all_quiesce || ctrl_all_clear;
+
   // Writes that are answered SLVERR at once, with no effect
   assign wr_slot_data = wr_reg[REG_W:4] == SLOT_DATA[REG_W:4];
   assign wr_refused = ((wr_reg == CPL_POST) && cpl_tag_in_task) ||
@@ -126,9 +145,12 @@ module okn_mbx_write
       wr_state_q <= WR_IDLE;
     end else begin
       case (wr_state_q)
+        // A queue command taken in the clear cycle is dropped and answered at once.
         WR_IDLE: begin
           if (wr_exec) begin
-            if ((wr_reg == CPL_POST) && !cpl_tag_in_task) begin
+            if ((cpl_drop && (wr_reg == CPL_POST)) || (ctrl_all_clear && (wr_reg == Q_CMD))) begin
+              wr_state_q <= WR_RESP;
+            end else if ((wr_reg == CPL_POST) && !cpl_tag_in_task) begin
               wr_state_q <= WR_CPL_POST;
             end else if (wr_reg == Q_CMD) begin
               wr_state_q <= WR_QCFG;
@@ -145,17 +167,26 @@ module okn_mbx_write
           if (post_answer_valid) wr_state_q <= WR_RESP;
         end
         WR_WIN: begin
-          if (win_wr_fire) wr_state_q <= WR_RESP;
+          if (win_wr_fire || ctrl_all_clear) wr_state_q <= WR_RESP;
         end
+        // okn_cpl drops a post it takes in the clear cycle, so the clear ends the post either way.
         WR_CPL_POST: begin
-          if (cpl_fire) wr_state_q <= cpl_mbx_fw_result_valid ? WR_RESP : WR_CPL_WAIT;
+          if (ctrl_all_clear) begin
+            wr_state_q <= WR_RESP;
+          end else if (cpl_fire) begin
+            wr_state_q <= cpl_mbx_fw_result_valid ? WR_RESP : WR_CPL_WAIT;
+          end
         end
         // A controller reset drops a completion still owed, so the post is answered OKAY.
         WR_CPL_WAIT: begin
           if (cpl_mbx_fw_result_valid || ctrl_all_clear) wr_state_q <= WR_RESP;
         end
         WR_QCFG: begin
-          if (qcfg_fire) wr_state_q <= WR_SETTLE;
+          if (ctrl_all_clear) begin
+            wr_state_q <= WR_RESP;
+          end else if (qcfg_fire) begin
+            wr_state_q <= WR_SETTLE;
+          end
         end
         WR_SETTLE: begin
           if (settle_done) wr_state_q <= WR_RESP;
@@ -178,8 +209,11 @@ module okn_mbx_write
   end
 
   // WRITE RESPONSE
-  assign cpl_result_ok = cpl_mbx_fw_result_valid && !cpl_mbx_fw_refused
-      && ((wr_state_q == WR_CPL_WAIT) || cpl_fire);
+  logic cpl_result_taken;
+
+  assign cpl_result_taken = cpl_mbx_fw_result_valid
+      && ((wr_state_q == WR_CPL_WAIT) || (cpl_fire && !ctrl_all_clear));
+  assign cpl_result_ok = cpl_result_taken && !cpl_mbx_fw_refused;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -187,7 +221,9 @@ module okn_mbx_write
     end else begin
       if (wr_exec) begin
         bresp_q <= wr_refused ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-      end else if (cpl_mbx_fw_result_valid && ((wr_state_q == WR_CPL_WAIT) || cpl_fire)) begin
+      end else if ((wr_state_q == WR_WIN) && !win_wr_fire && ctrl_all_clear) begin
+        bresp_q <= AXI_RESP_SLVERR;
+      end else if (cpl_result_taken) begin
         bresp_q <= cpl_mbx_fw_refused ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
       end else if ((wr_state_q == WR_TASK) && post_answer_valid) begin
         bresp_q <= post_refused ? AXI_RESP_SLVERR : AXI_RESP_OKAY;

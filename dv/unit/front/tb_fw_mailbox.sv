@@ -430,6 +430,7 @@ module tb_fw_mailbox;
   int unsigned dp_bad_b_plan;
   logic [7:0] dp_done_sc_plan;
   bit dp_hold;
+  bit dp_b_with_done;  // every B waits, and the first comes in the cycle of the done
 
   always @(negedge clk) begin
     all_mbx_task_ready = ($urandom_range(0, 99) < task_ready_percent);
@@ -479,7 +480,7 @@ module tb_fw_mailbox;
       b_left = job.writes;
       b_index = 0;
       // B responses of early writes may come back before the done
-      while (b_left != 0 && $urandom_range(0, 1) == 0) begin
+      while (b_left != 0 && !dp_b_with_done && $urandom_range(0, 1) == 0) begin
         wr_mbx_data_rsp_valid = 1'b1;
         wr_mbx_data_rsp.tag = job.task_value.tag;
         wr_mbx_data_rsp.resp = (b_index == job.bad_b) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
@@ -494,7 +495,7 @@ module tb_fw_mailbox;
       dm_mbx_task_done.status = STATUS_SUCCESS;
       dm_mbx_task_done.status.sc = job.done_sc;
       // a B response in the cycle of the done
-      if (b_left != 0 && $urandom_range(0, 1) == 0) begin
+      if (b_left != 0 && (dp_b_with_done || $urandom_range(0, 1) == 0)) begin
         wr_mbx_data_rsp_valid = 1'b1;
         wr_mbx_data_rsp.tag = job.task_value.tag;
         wr_mbx_data_rsp.resp = (b_index == job.bad_b) ? AXI_RESP_DECERR : AXI_RESP_OKAY;
@@ -518,12 +519,14 @@ module tb_fw_mailbox;
   end
 
   // completion unit: random ready, result after 0 to 3 cycles, refusals on request
+  // Like okn_cpl, the stub forgets a post it takes in the clear cycle and a result still owed.
   fw_cpl_t cpl_taken[$];
   int unsigned cpl_ready_percent;
   logic cpl_refuse_next;
   int unsigned cpl_result_wait;
   logic cpl_result_pending;
   logic cpl_result_refused;
+  int unsigned cpl_dropped_at_clear;
 
   always @(negedge clk) begin
     cpl_mbx_fw_result_valid = 1'b0;
@@ -542,7 +545,9 @@ module tb_fw_mailbox;
     // a result in the cycle of the handshake itself
     if (cpl_mbx_fw_ready && $urandom_range(0, 3) == 0) begin
       #1;
-      if (mbx_cpl_fw_valid) begin
+      if (mbx_cpl_fw_valid && ctrl_all_clear) begin
+        cpl_dropped_at_clear++;
+      end else if (mbx_cpl_fw_valid) begin
         cpl_mbx_fw_result_valid = 1'b1;
         cpl_mbx_fw_refused = cpl_refuse_next;
         cpl_taken.push_back(mbx_cpl_fw);
@@ -550,7 +555,10 @@ module tb_fw_mailbox;
       end
     end else begin
       #1;
-      if (mbx_cpl_fw_valid && cpl_mbx_fw_ready) begin
+      if (ctrl_all_clear) begin
+        cpl_result_pending = 1'b0;
+        if (mbx_cpl_fw_valid && cpl_mbx_fw_ready) cpl_dropped_at_clear++;
+      end else if (mbx_cpl_fw_valid && cpl_mbx_fw_ready) begin
         cpl_taken.push_back(mbx_cpl_fw);
         cpl_result_pending = 1'b1;
         cpl_result_refused = cpl_refuse_next;
@@ -1145,7 +1153,9 @@ module tb_fw_mailbox;
     end
   endtask
 
-  // Events from three sources: per-source order is kept and nothing is lost or added.
+  // Events from three sources: per-source order is kept and nothing is lost or added. Sources
+  // that wait on a full FIFO leave in round robin order, so only spaced arrivals are checked for
+  // their global order.
   task automatic pop_events(output fw_event_t popped[$]);
     logic [31:0] data;
     int unsigned empty_reads;
@@ -1217,10 +1227,6 @@ module tb_fw_mailbox;
       end else begin
         next_index[source]++;
       end
-      // the FIFO keeps the order in which sources were served
-      if (all_popped[i] != events_stored[stored_before+i]) begin
-        fail($sformatf("event %0d popped out of FIFO order", i));
-      end
     end
   endtask
 
@@ -1270,24 +1276,14 @@ module tb_fw_mailbox;
     #2;
     events_to_send[1].push_back(make_event(1, 503));
     repeat (8) @(negedge clk);
-    if (events_stored.size() != stored_before + 3) begin
-      fail("age order events not all taken");
-    end else if ((events_stored[stored_before] != make_event(
-            0, 501
-        )) || (events_stored[stored_before+1] != make_event(
-            2, 502
-        )) || (events_stored[stored_before+2] != make_event(
-            1, 503
-        ))) begin
-      fail($sformatf(
-           "age order broken: %p %p %p",
-           events_stored[stored_before],
-           events_stored[stored_before+1],
-           events_stored[stored_before+2]
-           ));
-    end
+    if (events_stored.size() != stored_before + 3) fail("age order events not all taken");
     pop_events(popped);
-    if (popped.size() != 4) fail($sformatf("age order: %0d events popped", popped.size()));
+    if (popped.size() != 4) begin
+      fail($sformatf("age order: %0d events popped", popped.size()));
+    end else if ((popped[1] != make_event(0, 501)) || (popped[2] != make_event(2, 502))
+                 || (popped[3] != make_event(1, 503))) begin
+      fail($sformatf("age order broken: %p %p %p", popped[1], popped[2], popped[3]));
+    end
     event_valid_percent = 50;
   endtask
 
@@ -1751,6 +1747,14 @@ module tb_fw_mailbox;
     post_task(t, AXI_RESP_OKAY, "last write error");
     expect_dispatch(t, "last write error");
     expect_done_event(t, 1, "last write error");
+    dp_b_with_done = 1'b1;
+    dp_bad_b_plan = 0;
+    t.tag = 10'h033;
+    set_sqe(t.tag, t.prp1, t.prp2);
+    post_task(t, AXI_RESP_OKAY, "write error with the done");
+    expect_dispatch(t, "write error with the done");
+    expect_done_event(t, 1, "write error with the done");
+    dp_b_with_done = 1'b0;
     dp_bad_b_plan = 99;
     dp_done_sc_plan = SC_DATA_XFER_ERROR;
     t = good_task(10'h033, slots[2], 1'b0);
@@ -2046,6 +2050,188 @@ module tb_fw_mailbox;
     end
   endtask
 
+  // COMPLETION POSTS AND WINDOW ACCESSES ACROSS THE CLEAR
+  // Waits for a write's B for at most a bound, so a post left waiting for ever fails the test.
+  logic [1:0] bounded_resp;
+  bit bounded_answered;
+
+  task automatic write_bounded(input logic [15:0] addr, input logic [31:0] data);
+    bounded_answered = 1'b0;
+    fork
+      begin
+        logic [1:0] resp;
+        m_write(addr, data, 4'hF, resp);
+        bounded_resp = resp;
+        bounded_answered = 1'b1;
+      end
+      repeat (400) @(negedge clk);
+    join_any
+    disable fork;
+  endtask
+
+  task automatic stop_if_hung(input bit answered, input string what);
+    if (!answered) begin
+      fail($sformatf("%s: no write response", what));
+      $display("TEST FAIL fw_mailbox: %0d errors", errors);
+      $finish;
+    end
+  endtask
+
+  // The controller loads the admin SQ at an enable, which ends the reset for completion posts.
+  task automatic admin_sq_load();
+    @(negedge clk);
+    ctrl_all_qcfg_valid = 1'b1;
+    ctrl_all_qcfg = '0;
+    ctrl_all_qcfg.op = QOP_CREATE;
+    @(negedge clk);
+    ctrl_all_qcfg_valid = 1'b0;
+  endtask
+
+  task automatic post_dropped(input logic [31:0] data, input string what);
+    int unsigned taken_before;
+    taken_before = cpl_taken.size();
+    write_bounded(A_CPL_POST, data);
+    stop_if_hung(bounded_answered, what);
+    if (bounded_resp != AXI_RESP_OKAY) fail($sformatf("%s: answered %0d", what, bounded_resp));
+    repeat (10) @(negedge clk);
+    if (cpl_taken.size() != taken_before) fail($sformatf("%s: offered to the completion unit", what));
+  endtask
+
+  // A post offered before the reset and still waiting at the clear is answered OKAY and is not
+  // offered after it, and one taken in the clear cycle is dropped there and still answered.
+  // Posts from the start of the reset until the admin SQ is loaded again are never offered.
+  task automatic cpl_post_across_clear();
+    int unsigned taken_before;
+    int unsigned dropped_before;
+    cpl_refuse_next = 1'b0;
+    admin_sq_load();
+
+    // not ready through the drain and the clear, ready at once after it
+    cpl_ready_percent = 0;
+    taken_before = cpl_taken.size();
+    fork
+      write_bounded(A_CPL_POST, 32'h0005_0123);
+      begin
+        while (!mbx_cpl_fw_valid) @(negedge clk);
+        ctrl_all_quiesce = 1'b1;
+        repeat (20) @(negedge clk);
+        ctrl_all_clear = 1'b1;
+        @(negedge clk);
+        ctrl_all_clear = 1'b0;
+        ctrl_all_quiesce = 1'b0;
+        cpl_ready_percent = 100;
+      end
+    join
+    stop_if_hung(bounded_answered, "post waiting at the clear");
+    repeat (20) @(negedge clk);
+    if (cpl_taken.size() != taken_before) fail("a post waiting at the clear was offered after it");
+    if (bounded_resp != AXI_RESP_OKAY) begin
+      fail($sformatf("post waiting at the clear answered %0d", bounded_resp));
+    end
+
+    // written after the clear and before the admin SQ is loaded
+    post_dropped(32'h0007_0125, "post after the clear");
+    admin_sq_load();
+
+    // ready in the clear cycle only
+    cpl_ready_percent = 0;
+    dropped_before = cpl_dropped_at_clear;
+    taken_before = cpl_taken.size();
+    fork
+      write_bounded(A_CPL_POST, 32'h0006_0124);
+      begin
+        while (!mbx_cpl_fw_valid) @(negedge clk);
+        ctrl_all_quiesce = 1'b1;
+        repeat (5) @(negedge clk);
+        @(posedge clk);
+        #1 cpl_ready_percent = 100;
+        @(negedge clk);
+        ctrl_all_clear = 1'b1;
+        @(posedge clk);
+        #1 cpl_ready_percent = 0;
+        @(negedge clk);
+        ctrl_all_clear = 1'b0;
+        ctrl_all_quiesce = 1'b0;
+      end
+    join
+    stop_if_hung(bounded_answered, "post taken in the clear cycle");
+    if (cpl_dropped_at_clear != dropped_before + 1) fail("no post was taken in the clear cycle");
+    if (cpl_taken.size() != taken_before) fail("a post taken in the clear cycle was kept");
+    if (bounded_resp != AXI_RESP_OKAY) begin
+      fail($sformatf("post taken in the clear cycle answered %0d", bounded_resp));
+    end
+
+    // written during the drain, with the completion unit ready
+    cpl_ready_percent = 100;
+    @(negedge clk);
+    ctrl_all_quiesce = 1'b1;
+    post_dropped(32'h0008_0126, "post during the drain");
+    ctrl_all_clear = 1'b1;
+    @(negedge clk);
+    ctrl_all_clear = 1'b0;
+    ctrl_all_quiesce = 1'b0;
+    post_dropped(32'h0009_0127, "second post after the clear");
+    admin_sq_load();
+    cpl_ready_percent = 50;
+    post_completions(5, 30);
+  endtask
+
+  // A window access the buffer has not accepted by the clear is refused and never made.
+  task automatic window_across_clear();
+    int slot;
+    int written_slot;
+    logic [31:0] data;
+    int unsigned accesses_before;
+    do alloc_slot(written_slot, "window clear alloc"); while (written_slot < 0);
+    write_ok(A_SLOT_ROW, {18'd0, 6'd9, 3'd0, 5'(written_slot)}, "window clear row");
+    buf_model[written_slot][9][3] = 32'h0BAD_0000;
+    win_ready_percent = 0;
+    accesses_before = win_buf_accesses;
+    @(negedge clk);
+    ctrl_all_quiesce = 1'b1;
+    fork
+      write_bounded(A_SLOT_DATA + 16'd12, 32'h1234_0003);
+      begin
+        while (!mbx_buf_win_req_valid) @(negedge clk);
+        repeat (10) @(negedge clk);
+        ctrl_all_clear = 1'b1;
+        @(negedge clk);
+        ctrl_all_clear = 1'b0;
+        model_slot_held = '0;
+        for (int s = 0; s < 32; s++) pool_free[s] = 1'b1;
+        win_ready_percent = 60;
+      end
+    join
+    stop_if_hung(bounded_answered, "window write waiting at the clear");
+    if (bounded_resp != AXI_RESP_SLVERR) begin
+      fail($sformatf("window write waiting at the clear answered %0d", bounded_resp));
+    end
+
+    // the same for a read, with the slot held again
+    win_ready_percent = 0;
+    do alloc_slot(slot, "window clear alloc"); while (slot < 0);
+    write_ok(A_SLOT_ROW, {18'd0, 6'd9, 3'd0, 5'(slot)}, "window clear row");
+    fork
+      read_resp(A_SLOT_DATA + 16'd16, AXI_RESP_SLVERR, data, "window read waiting at the clear");
+      begin
+        while (!mbx_buf_win_req_valid) @(negedge clk);
+        repeat (10) @(negedge clk);
+        ctrl_all_clear = 1'b1;
+        @(negedge clk);
+        ctrl_all_clear = 1'b0;
+        ctrl_all_quiesce = 1'b0;
+        model_slot_held = '0;
+        for (int s = 0; s < 32; s++) pool_free[s] = 1'b1;
+        win_ready_percent = 60;
+      end
+    join
+    if (data != '0) fail($sformatf("window read waiting at the clear returned %h", data));
+    repeat (20) @(negedge clk);
+    if (win_buf_accesses != accesses_before) fail("a window access waiting at the clear was made");
+    if (buf_model[written_slot][9][3] !== 32'h0BAD_0000) fail("window write landed after the clear");
+    read_expect(A_SLOT_HELD, 32'd0, "held after the window clears");
+  endtask
+
   // MAIN
   initial begin
     errors = 0;
@@ -2070,6 +2256,7 @@ module tb_fw_mailbox;
     win_buf_accesses = 0;
     model_slot_held = '0;
     dp_hold = 1'b0;
+    dp_b_with_done = 1'b0;
     dp_writes_plan = 3;
     dp_bad_b_plan = 99;
     dp_done_sc_plan = 8'h00;
@@ -2086,6 +2273,7 @@ module tb_fw_mailbox;
     cpl_ready_percent = 50;
     cpl_refuse_next = 1'b0;
     cpl_result_pending = 1'b0;
+    cpl_dropped_at_clear = 0;
     ctrl_mbx_qcfg_ready = 1'b0;
     ctrl_mbx_qcfg_refused = 1'b0;
     qcfg_refuse_next = 1'b0;
@@ -2134,6 +2322,8 @@ module tb_fw_mailbox;
     task_beside_window_reads();
     task_controller_reset();
     task_clear_in_each_state();
+    cpl_post_across_clear();
+    window_across_clear();
     random_settings(50);
 
     // reset alone restores every reset value
