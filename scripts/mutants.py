@@ -122,16 +122,34 @@ def draw(args):
     print(f"{len(rows)} rows in the table")
 
 
-def known_failures():
-    """Tests listed in dv/known_issues.txt fail on the product too, so they kill nothing."""
-    names = set()
+def known_entries():
+    """Failures of the product listed in dv/known_issues.txt, as (test, seed, text)."""
+    entries = []
     path = os.path.join(ROOT, "dv/known_issues.txt")
     if os.path.exists(path):
         with open(path) as handle:
             for raw in handle:
-                if raw.strip() and not raw.startswith("#"):
-                    names.add(raw.split()[0])
-    return names
+                fields = raw.rstrip("\n").split("\t")
+                if raw.startswith("#") or len(fields) < 3 or not fields[2]:
+                    continue
+                entries.append(tuple(fields[:3]))
+    return entries
+
+
+def suite_seed(suite):
+    with open(os.path.join(ROOT, f"dv/unit/{suite}/run.mk")) as handle:
+        found = re.search(r"^SEED \?= *(\S+)", handle.read(), re.MULTILINE)
+    return found.group(1) if found else "-"
+
+
+def listed(line, seed, entries):
+    """A TEST FAIL or TEST ERROR line that an entry of its test and seed covers, as in the runner."""
+    found = re.match(r"TEST (FAIL|ERROR) ([^:\s]+)(?: seed (\d+))?:", line)
+    if not found:
+        return False
+    test, seed = found.group(2), found.group(3) or seed
+    return any(test == name and seed == known_seed and text in line
+               for name, known_seed, text in entries)
 
 
 def run_one(row, build):
@@ -157,8 +175,10 @@ def run_one(row, build):
         handle.writelines(lines)
     # The test column names a unit suite, or one make target of it as suite/target.
     suite, _, target = row["test"].partition("/")
-    # The suite is stopped at its first unexpected failure, since one failing test kills the mutant.
-    known = known_failures()
+    # The suite is stopped at its first failure line that is not a listed one, since that kills
+    # the mutant. A listed failure kills it too when any of its error lines differs from the list.
+    entries = known_entries()
+    seed = suite_seed(suite)
     output = []
     killed_early = False
     process = subprocess.Popen(["make", "--no-print-directory", "-f", f"dv/unit/{suite}/run.mk",
@@ -175,8 +195,8 @@ def run_one(row, build):
     timer.start()
     for text in process.stdout:
         output.append(text)
-        failed = re.match(r"TEST FAIL ([^:\s]+)", text)
-        if (failed and failed.group(1) not in known) or "Assertion failed" in text:
+        verdict = re.match(r"TEST (FAIL|ERROR) ", text)
+        if (verdict and not listed(text, seed, entries)) or (not verdict and "Assertion failed" in text):
             killed_early = True
             os.killpg(process.pid, signal.SIGKILL)
             break
@@ -187,10 +207,11 @@ def run_one(row, build):
         handle.write(output)
     if timed_out.is_set() and not killed_early:
         return row["id"], "SURVIVED", "wall-clock time-out (not a kill)"
-    failed_tests = re.findall(r"^TEST FAIL ([^:\s]+)", output, re.MULTILINE)
-    if any(name not in known for name in failed_tests):
-        return row["id"], "KILLED", "a test failed"
-    if "Assertion failed" in output or "%Fatal" in output:
+    lines = output.splitlines()
+    if any(re.match(r"TEST (FAIL|ERROR) ", line) and not listed(line, seed, entries) for line in lines):
+        return row["id"], "KILLED", "a test failed other than as listed"
+    if any("Assertion failed" in line and not re.match(r"TEST (FAIL|ERROR) ", line) for line in lines) \
+            or "%Fatal" in output:
         return row["id"], "KILLED", "an assertion fired"
     if "TEST PASS" not in output:
         return row["id"], "NOBUILD", "did not build or ran no test"

@@ -98,15 +98,18 @@ done
 wait
 
 # VERDICTS
-# Each failure is kept with the seed of its suite, for lines that do not name their own seed.
+# Each failure and each of its error lines is kept with the seed of its suite, for lines that do
+# not name their own seed.
 failures="$build/test/failures.txt"
+errors="$build/test/errors.txt"
 : >"$failures"
+: >"$errors"
 for mk in "${suites[@]}"; do
   name=$(basename "$(dirname "$mk")")
   slog="$build/test/$name.log"
   rc=$(cat "$build/test/$name.rc" 2>/dev/null || echo 1)
   suite_seed=$(make_var "$mk" SEED 2>/dev/null)
-  grep -E '^(TEST (PASS|FAIL)|MEASURE) ' "$slog" | tee -a "$log"
+  grep -E '^(TEST (PASS|FAIL|ERROR)|MEASURE) ' "$slog" | tee -a "$log"
   if [ "$rc" -ne 0 ] && ! grep -q '^TEST FAIL' "$slog"; then
     echo "TEST FAIL suite_$name: exited $rc without a test verdict" | tee -a "$log"
     tail -n 15 "$slog"
@@ -114,26 +117,41 @@ for mk in "${suites[@]}"; do
     echo "TEST FAIL suite_$name: no test ran" | tee -a "$log"
   fi
   grep -E '^TEST FAIL ' "$slog" | sed "s/^/${suite_seed:--}\t/" >>"$failures"
+  grep -E '^TEST ERROR ' "$slog" | sed "s/^/${suite_seed:--}\t/" >>"$errors"
 done
 grep -E '^TEST FAIL suite_' "$log" | sed 's/^/-\t/' >>"$failures"
 
 # KNOWN ISSUES
-# An entry is a test, a seed and a text, split by tabs. It covers a failure of that test on that
-# seed whose TEST FAIL line contains the text, and nothing else.
-known_entry() {
-  local test_name="$1" seed="$2" line="$3" missed=""
-  local entry_test entry_seed entry_text reason why
-  [ -f "$known_file" ] || return 1
+# An entry is a test, a seed and a text, split by tabs. A failure of that test on that seed is
+# known when its TEST FAIL line and every TEST ERROR line of the same run contain the text of one
+# of the test's entries for the seed. Any other line fails the run.
+test_of() { sed -E 's/^TEST (FAIL|ERROR) ([^: ]+).*/\2/' <<<"$1"; }
+seed_of() {
+  local seed
+  seed=$(sed -nE 's/^TEST (FAIL|ERROR) [^: ]+ seed ([0-9]+):.*/\2/p' <<<"$1")
+  echo "${seed:-$2}"
+}
+
+covered() {
+  local test_name="$1" seed="$2" line="$3" entry_test entry_seed entry_text reason
   while IFS=$'\t' read -r entry_test entry_seed entry_text reason; do
-    [ "$entry_test" = "$test_name" ] || continue
-    if [ "$entry_seed" = "$seed" ] && [ -n "$entry_text" ] && [[ "$line" == *"$entry_text"* ]]; then
-      return 0
-    fi
-    if [ "$entry_seed" != "$seed" ]; then why="listed for seed $entry_seed"
-    else why="the failure line does not contain its text"; fi
-    missed+="  missed entry: $entry_test seed $entry_seed \"$entry_text\", $why"$'\n'
-  done < <(grep -v '^#' "$known_file")
-  [ -n "$missed" ] && printf 'NOT KNOWN %s seed %s, the entries of the test do not match it:\n%s' \
+    [ "$entry_test" = "$test_name" ] && [ "$entry_seed" = "$seed" ] && [ -n "$entry_text" ] &&
+      [[ "$line" == *"$entry_text"* ]] && return 0
+  done < <(grep -v '^#' "$known_file" 2>/dev/null)
+  return 1
+}
+
+known_failure() {
+  local test_name="$1" seed="$2" fail_line="$3" suite_seed line missed=""
+  grep -q "^$test_name"$'\t' "$known_file" 2>/dev/null || return 1
+  covered "$test_name" "$seed" "$fail_line" || missed+="  $fail_line"$'\n'
+  while IFS=$'\t' read -r suite_seed line; do
+    [ "$(test_of "$line")" = "$test_name" ] && [ "$(seed_of "$line" "$suite_seed")" = "$seed" ] ||
+      continue
+    covered "$test_name" "$seed" "$line" || missed+="  $line"$'\n'
+  done <"$errors"
+  [ -z "$missed" ] && return 0
+  printf 'NOT KNOWN %s seed %s, lines that no entry of the test and seed covers:\n%s' \
     "$test_name" "$seed" "$missed"
   return 1
 }
@@ -142,10 +160,9 @@ passed=$(grep -c '^TEST PASS' "$log")
 failed=0
 known=0
 while IFS=$'\t' read -r suite_seed line; do
-  test_name=$(echo "$line" | sed -E 's/^TEST FAIL ([^: ]+).*/\1/')
-  seed=$(echo "$line" | sed -nE 's/^TEST FAIL [^: ]+ seed ([0-9]+):.*/\1/p')
-  seed="${seed:-$suite_seed}"
-  if known_entry "$test_name" "$seed" "$line"; then
+  test_name=$(test_of "$line")
+  seed=$(seed_of "$line" "$suite_seed")
+  if known_failure "$test_name" "$seed" "$line"; then
     known=$((known + 1))
     echo "KNOWN ISSUE $test_name seed $seed"
   else

@@ -99,6 +99,7 @@ module okn_ref_model
 
   // COUNTS
   int errors;
+  string mismatch_log[$];  // the first MAX_SHOWN mismatches
   int submitted;
   int rung;
   int completed;
@@ -146,7 +147,10 @@ module okn_ref_model
 
   function automatic void mismatch(string message);
     errors++;
-    if (errors <= MAX_SHOWN) $display("REF MISMATCH [%0t] %s", $time, message);
+    if (errors <= MAX_SHOWN) begin
+      mismatch_log.push_back(message);
+      $display("REF MISMATCH [%0t] %s", $time, message);
+    end
     if (errors == MAX_SHOWN) $display("REF MISMATCH further mismatches are counted only");
   endfunction
 

@@ -284,14 +284,33 @@ module okn_tb_top;
   okn_ref_model u_ref ();
 
   // ERRORS
+  localparam int MAX_ERRORS_SHOWN = 200;
   string test_name;
   int error_count;
   string first_error;
+  string error_log[$];
 
   function automatic void tb_error(string message);
     if (error_count == 0) first_error = message;
     error_count++;
-    if (error_count <= 20) $display("ERROR [%0d] %s", cycle, message);
+    if (error_count <= MAX_ERRORS_SHOWN) begin
+      error_log.push_back(message);
+      $display("ERROR [%0d] %s", cycle, message);
+    end
+  endfunction
+
+  // The verdict repeats every error, so that a listed failure is known only when each one is.
+  function automatic void report_verdict();
+    if (error_count == 0) begin
+      $display("TEST PASS top_%s", test_name);
+      return;
+    end
+    $display("TEST FAIL top_%s: %s (%0d errors)", test_name, first_error, error_count);
+    foreach (error_log[i]) $display("TEST ERROR top_%s: %s", test_name, error_log[i]);
+    if (error_count > MAX_ERRORS_SHOWN)
+      $display(
+          "TEST ERROR top_%s: %0d more errors not shown", test_name, error_count - MAX_ERRORS_SHOWN
+      );
   endfunction
 
   // DATA PATTERN of namespace, LBA and dword within the block
@@ -317,7 +336,8 @@ module okn_tb_top;
 
   always @(posedge clk) begin
     if (cycle == watchdog_limit && watchdog_limit != 0) begin
-      $display("TEST FAIL top_%s: watchdog after %0d cycles", test_name, cycle);
+      tb_error($sformatf("watchdog after %0d cycles", cycle));
+      report_verdict();
       $finish;
     end
   end
@@ -366,10 +386,10 @@ module okn_tb_top;
     $display("STATS CQEs %0d, MSI-X messages %0d, data bytes to host %0d from host %0d",
              u_mem.cqe_count, u_mem.msix_count, u_mem.data_write_bytes, u_mem.data_read_bytes);
     u_ref.ref_final_check();
-    if (u_ref.ref_error_count() != 0)
+    foreach (u_ref.mismatch_log[i]) tb_error({"reference model: ", u_ref.mismatch_log[i]});
+    if (u_ref.ref_error_count() > u_ref.mismatch_log.size())
       tb_error($sformatf("reference model reports %0d mismatches", u_ref.ref_error_count()));
-    if (error_count == 0) $display("TEST PASS top_%s", test_name);
-    else $display("TEST FAIL top_%s: %s (%0d errors)", test_name, first_error, error_count);
+    report_verdict();
     $finish;
   endtask
 

@@ -85,21 +85,26 @@ $(TOP_BIN): $(TB_SRCS) $(TB_INCS) $(wildcard rtl/*.f rtl/*.sv rtl/common/*.sv rt
 
 force:
 
-# Verdict of one run from its log in $$log and exit code in $$rc, with $$name the test as reported
+# Verdict of one run from its log in $$log and exit code in $$rc, with $$name the test as reported.
+# Each assertion that failed and each testbench error follows the verdict as a TEST ERROR line.
 define verdict
 	grep -E '^MEASURE ' $$log; \
 	asserts=$$(grep -c 'Assertion failed' $$log); \
 	if [ "$$asserts" -ne 0 ]; then \
-		first=$$(grep -m1 'Assertion failed' $$log | sed -E 's/.*\.([a-z_0-9]+): .assert. failed.*/\1/'); \
+		first=$$(grep -m1 'Assertion failed' $$log | sed -E 's/.*Assertion failed in [^ ]*\.([A-Za-z_0-9]+):.*/\1/'); \
 		own=$$(grep -m1 -oE '^TEST (PASS|FAIL)' $$log | cut -c6-); \
 		echo "TEST FAIL $$name: $$asserts assertion failures, first $$first; testbench checks $${own:-none}"; \
+		grep 'Assertion failed' $$log | sed -E 's/.*Assertion failed in [^ ]*\.([A-Za-z_0-9]+):.*/\1/' | sort | \
+			uniq -c | while read -r count assertion; do \
+			echo "TEST ERROR $$name: assertion $$assertion failed $$count times"; done; \
 	elif grep -qE '^TEST (PASS|FAIL) ' $$log; then \
 		grep -m1 -E '^TEST (PASS|FAIL) ' $$log | sed -E "s/^TEST (PASS|FAIL) [^: ]+/TEST \1 $$name/"; \
 	elif [ "$$rc" -eq 124 ]; then \
 		echo "TEST FAIL $$name: stopped at the wall-clock limit of $(TEST_TIMEOUT) s, see $$log"; \
 	else \
 		echo "TEST FAIL $$name: no verdict, see $$log"; \
-	fi
+	fi; \
+	grep -E '^TEST ERROR ' $$log | sed -E "s/^TEST ERROR [^: ]+/TEST ERROR $$name/"
 endef
 
 top_%: $(TOP_BIN) force

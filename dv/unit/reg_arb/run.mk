@@ -53,7 +53,7 @@ test_%: $(REG_ARB_BIN) force
 		first=$$(grep -m1 'Assertion failed' $$log); \
 		echo "TEST FAIL reg_arb_$*: $$asserts assertion failures, first: $$first"; \
 	elif grep -qE '^TEST (PASS|FAIL) ' $$log; then \
-		grep -E '^TEST (PASS|FAIL) ' $$log; \
+		grep -E '^TEST (PASS|FAIL|ERROR) ' $$log; \
 	else \
 		echo "TEST FAIL reg_arb_$*: no verdict, see $$log"; \
 	fi
@@ -68,7 +68,7 @@ long_%: $(REG_ARB_BIN) force
 		first=$$(grep -m1 'Assertion failed' $$log); \
 		echo "TEST FAIL reg_arb_$*: $$asserts assertion failures, first: $$first"; \
 	elif grep -qE '^TEST (PASS|FAIL) ' $$log; then \
-		grep -E '^TEST (PASS|FAIL) ' $$log; \
+		grep -E '^TEST (PASS|FAIL|ERROR) ' $$log; \
 	else \
 		echo "TEST FAIL reg_arb_$*: no verdict, see $$log"; \
 	fi

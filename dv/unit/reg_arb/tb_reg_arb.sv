@@ -10,6 +10,7 @@ module tb_reg_arb;
   localparam longint SCRUB_WAIT = 600_000;  // every group swept at least once
   localparam longint IDLE_DOORBELL_LATENCY = 4;  // idle doorbell to admission, queue arbiter
   localparam longint CI_RATE_COMMANDS = 20_000;
+  localparam int unsigned MAX_ERRORS_SHOWN = 200;
 
   // CLOCK, RESET AND WATCHDOG
   logic clk;
@@ -19,6 +20,7 @@ module tb_reg_arb;
   string test_name;
   int unsigned errors;
   string first_error;
+  string error_log[$];  // every error up to MAX_ERRORS_SHOWN, repeated in the verdict
   longint rate_commands;  // measured per group, +COMMANDS=n
 
   initial begin
@@ -49,6 +51,7 @@ module tb_reg_arb;
     errors++;
     if (errors == 1) first_error = message;
     if (errors <= 10) $display("[%0d] ERROR %s: %s", cycle, test_name, message);
+    if (errors <= MAX_ERRORS_SHOWN) error_log.push_back(message);
   endfunction
 
   // UNITS UNDER TEST
@@ -789,6 +792,11 @@ module tb_reg_arb;
       fail($sformatf("monitor: %s (%0d errors)", u_mon.first_error, u_mon.errors));
     if (errors == 0) $display("TEST PASS reg_arb_%s", test_name);
     else $display("TEST FAIL reg_arb_%s: %s", test_name, first_error);
+    foreach (error_log[i]) $display("TEST ERROR reg_arb_%s: %s", test_name, error_log[i]);
+    if (errors > MAX_ERRORS_SHOWN)
+      $display(
+          "TEST ERROR reg_arb_%s: %0d more errors not shown", test_name, errors - MAX_ERRORS_SHOWN
+      );
     $finish;
   end
 
