@@ -47,10 +47,14 @@ TOP_TESTS_DEFECTS := write_error_no_post byte_rate_fraction coalesce_time_zero w
 	unmask_disarm invalid_doorbell_events urgent_ninth
 TOP_TESTS += $(TOP_TESTS_DEFECTS)
 
+# Firmware completion posts around a controller reset
+TOP_TESTS_RESET_CPL := reset_fw_cpl_post
+TOP_TESTS += $(TOP_TESTS_RESET_CPL)
+
 TB_INCS := dv/tb/okn_tb_tests.sv dv/tb/okn_tb_tests_model.sv dv/tb/okn_tb_tests_review.sv \
 	dv/tb/okn_tb_tests_reuse.sv dv/tb/okn_tb_tests_fw.sv dv/tb/okn_tb_tests_closure.sv \
 	dv/tb/okn_tb_tests_mix.sv dv/tb/okn_tb_tests_qtags.sv \
-	dv/tb/okn_tb_tests_defects.sv
+	dv/tb/okn_tb_tests_defects.sv dv/tb/okn_tb_tests_reset_cpl.sv
 
 TB_SRCS := dv/tb/okn_ref_model.sv dv/tb/okn_tb_host_mem.sv dv/tb/okn_tb_host_drv.sv \
 	dv/tb/okn_tb_ftl.sv dv/tb/okn_tb_fw.sv dv/tb/okn_tb_top.sv
