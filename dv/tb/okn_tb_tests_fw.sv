@@ -545,6 +545,7 @@ localparam int FT01_TASK_GAP_MIN = 200;
 localparam int FT01_TASK_GAP_MAX = 600;
 
 bit fw_stream_running;
+int fw_stream_first_kind;  // kind of the first Read of the stream
 
 task automatic fw_read_stream(input int sqid, input longint unsigned slba);
   longint unsigned start;
@@ -552,7 +553,8 @@ task automatic fw_read_stream(input int sqid, input longint unsigned slba);
   start = cycle;
   for (int i = 0; i < FT01_READS; i++) begin
     while (cycle < start + longint'(i * FT01_READ_GAP)) @(posedge clk);
-    if (i % FT01_KINDS == 0) fw_timed_io(sqid, OPC_READ, 4096, 0, 0, slba + 64'(64 * i), 0);
+    if ((i + fw_stream_first_kind) % FT01_KINDS == 0)
+      fw_timed_io(sqid, OPC_READ, 4096, 0, 0, slba + 64'(64 * i), 0);
     else fw_timed_io(sqid, OPC_READ, 16384, 'h100, 0, slba + 64'(64 * i), 1);
   end
   fw_stream_running = 1'b0;
@@ -575,16 +577,40 @@ task automatic test_fw_ft01_read_stream();
   longint unsigned start;
   longint unsigned tasks_first;
   longint unsigned tasks_last;
+  longint unsigned alone_any;
+  longint unsigned extra_any;
   int done_before;
+  int list_pad;
+  int gap_min;
+  int gap_max;
+  int b_latency;
+  int ftl_latency;
+  int refill;
+
+  // Conditions can be changed from the command line to look for the worst case.
+  list_pad = FT01_LOG_LIST_PAD;
+  gap_min = FT01_TASK_GAP_MIN;
+  gap_max = FT01_TASK_GAP_MAX;
+  b_latency = FT01_B_LATENCY;
+  ftl_latency = 0;
+  fw_stream_first_kind = 0;
+  void'($value$plusargs("FT01_LIST_PAD=%d", list_pad));
+  void'($value$plusargs("FT01_GAP_MIN=%d", gap_min));
+  void'($value$plusargs("FT01_GAP_MAX=%d", gap_max));
+  void'($value$plusargs("FT01_B_LATENCY=%d", b_latency));
+  void'($value$plusargs("FT01_FTL_LATENCY=%d", ftl_latency));
+  void'($value$plusargs("FT01_FIRST_KIND=%d", fw_stream_first_kind));
+  refill = 0;
+  void'($value$plusargs("FT01_REFILL=%d", refill));
 
   u_mem.fixed_mode = 1'b1;
   u_mem.fixed_latency = FT01_HOST_LATENCY;
-  u_mem.b_lat_min = FT01_B_LATENCY;
-  u_mem.b_lat_max = FT01_B_LATENCY;
+  u_mem.b_lat_min = b_latency;
+  u_mem.b_lat_max = b_latency;
   u_ftl.lat_min = 0;
-  u_ftl.lat_max = 0;
+  u_ftl.lat_max = ftl_latency;
   u_ftl.cpl_lat_min = 0;
-  u_ftl.cpl_lat_max = 0;
+  u_ftl.cpl_lat_max = ftl_latency;
   u_ftl.release_lat = 0;
   fw_bring_up(FT01_LOG_SLOTS, 1);
   u_drv.create_io_queue(2, 64, 2, 1);
@@ -602,14 +628,14 @@ task automatic test_fw_ft01_read_stream();
 
   // 128 KB Get Log Page from PRP1 offset 0x100, one task at a time on two slots filled once.
   // The stream starts with the first task, because filling the slots takes longer than it.
-  u_fw.keep_slot = 1'b1;
-  u_fw.slot_pair = 1'b1;
-  u_fw.task_gap_min = FT01_TASK_GAP_MIN;
-  u_fw.task_gap_max = FT01_TASK_GAP_MAX;
+  u_fw.keep_slot = refill == 0;
+  u_fw.slot_pair = refill == 0;
+  u_fw.task_gap_min = gap_min;
+  u_fw.task_gap_max = gap_max;
   first_log = u_fw.task_log.size();
   done_before = u_fw.data_cmds_done;
-  fw_data_cmd(FW_OPC_GET_LOG_PAGE, FT01_LOG_BYTES, 'h100, FT01_LOG_LIST_PAD, .ring(1'b1),
-              .cid(cid), .key(key));
+  fw_data_cmd(FW_OPC_GET_LOG_PAGE, FT01_LOG_BYTES, 'h100, list_pad, .ring(1'b1), .cid(cid),
+              .key(key));
   fw_own_list(key);
   fw_list_reads.delete();
   fw_port_watch = 1'b1;
@@ -644,8 +670,12 @@ task automatic test_fw_ft01_read_stream();
   over = 0;
   beside = 0;
   worst_extra = 0;
+  alone_any = alone_worst[0] > alone_worst[1] ? alone_worst[0] : alone_worst[1];
+  extra_any = 0;
   for (int i = first_timed; i < fw_timed.size(); i++) begin
     latency = int'(fw_timed[i].finish - fw_timed[i].start);
+    if (longint'(latency) > alone_any && longint'(latency) - alone_any > extra_any)
+      extra_any = longint'(latency) - alone_any;
     if (fw_timed[i].finish >= tasks_first && fw_timed[i].start <= tasks_last) beside++;
     if (longint'(latency) > busy_worst[fw_timed[i].kind])
       busy_worst[fw_timed[i].kind] = longint'(latency);
@@ -667,6 +697,9 @@ task automatic test_fw_ft01_read_stream();
   $display(
       "fw_ft01_read_stream: worst alone %0d (4 KB) and %0d (16 KB), beside the tasks %0d and %0d cycles",
       alone_worst[0], alone_worst[1], busy_worst[0], busy_worst[1]);
+  $display(
+      "fw_ft01_read_stream: worst %0d cycles over the worst alone of its size, %0d over that of any size",
+      worst_extra, extra_any);
   $display(
       "fw_ft01_read_stream: %0d Reads, %0d of them beside the tasks, %0d list reads of the Get Log Page",
       fw_timed.size() - first_timed, beside, fw_list_reads.size());
