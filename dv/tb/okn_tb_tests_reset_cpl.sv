@@ -3,6 +3,9 @@ localparam logic [15:0] RCPL_MBX_CPL_POST = 16'h034;
 localparam logic [7:0] RCPL_HELD_OPCODE = 8'h0A;  // Get Features, held by firmware
 localparam int RCPL_SPREAD_OFFSETS = 16;
 localparam int RCPL_POST_TIMEOUT = 40000;
+localparam int RCPL_FTL_ACK = 20;  // the FTL model's own abort acknowledge delay
+localparam int RCPL_FTL_ACK_LATE = 400;  // FTL abort acknowledge delay that ends a late reset
+localparam int RCPL_LATE_OFFSETS = 16;  // posts in the last cycles before a late clear
 
 // PORT MONITORS
 bit rcpl_watch;
@@ -103,7 +106,8 @@ endfunction
 int rcpl_serial;
 
 task automatic rcpl_epoch(input int offset, input bit with_post, input bit drain,
-                          ref int stale_cids[$], output int reset_cycles, output bit ok);
+                          input int ftl_ack_latency, ref int stale_cids[$], output int reset_cycles,
+                          output bit ok);
   int cid;
   int admin_cid;
   int tag;
@@ -114,6 +118,7 @@ task automatic rcpl_epoch(input int offset, input bit with_post, input bit drain
   longint unsigned schedule;
   string found;
   string outcome;
+  string shape;
 
   ok = 1'b1;
   u_drv.submit(.sqid(0), .opcode(RCPL_HELD_OPCODE), .nsid(0), .cid(cid));
@@ -149,6 +154,7 @@ task automatic rcpl_epoch(input int offset, input bit with_post, input bit drain
   end
 
   // CC.EN clear and the post around it
+  u_ftl.abort_lat = ftl_ack_latency;
   schedule = cycle + 64;
   rcpl_cc_clear = '1;
   rcpl_abort_rise = 0;
@@ -172,6 +178,7 @@ task automatic rcpl_epoch(input int offset, input bit with_post, input bit drain
     return;
   end
   reset_cycles = int'(rcpl_abort_fall - rcpl_cc_clear);
+  u_ftl.abort_lat = RCPL_FTL_ACK;
 
   // nothing posted after the reset began lands in the old admin CQ
   this_cid.push_back(cid);
@@ -222,18 +229,21 @@ task automatic rcpl_epoch(input int offset, input bit with_post, input bit drain
              count,
              found
              ));
+  shape = "";
+  if (drain) shape = " with a drain";
+  else if (ftl_ack_latency != RCPL_FTL_ACK) shape = " with a late FTL acknowledge";
   if (with_post && rcpl_post_skipped)
     $display(
         "reset_fw_cpl_post: offset %0d%0s, no post, the reset had ended at %0d",
         offset,
-        drain ? " with a drain" : "",
+        shape,
         reset_cycles
     );
   else if (with_post)
     $display(
         "reset_fw_cpl_post: offset %0d%0s, post taken at %0d, reset event at %0d, clear at %0d, answered %0s at %0d, %0s, %0d stale CQEs after",
         offset,
-        drain ? " with a drain" : "",
+        shape,
         longint'(rcpl_post_taken) - longint'(rcpl_cc_clear),
         rcpl_abort_rise - rcpl_cc_clear,
         reset_cycles,
@@ -244,14 +254,19 @@ task automatic rcpl_epoch(input int offset, input bit with_post, input bit drain
     );
 endtask
 
-// Offsets are taken from the CC write with EN clear. A reset that drains Writes is sampled at spread
-// offsets first. A reset with no Write in flight ends a few dozen cycles after firmware's
-// acknowledge, and then every offset from before the CC write to past the clear is posted in turn.
+// Offsets are taken from the CC write with EN clear. A reset that the FTL acknowledges late ends
+// a fixed time after that acknowledge, with firmware's own acknowledge long done and the mailbox
+// free, so its last cycles before the clear are posted in turn first. A reset that drains Writes is
+// sampled at spread offsets. A reset with no Write in flight ends a few dozen cycles after
+// firmware's acknowledge, and then every offset from before the CC write to past the clear is
+// posted in turn.
 task automatic test_reset_fw_cpl_post();
   int stale_cids[$];
   int offsets[$];
   bit drains[$];
+  int ack_latencies[$];
   int reset_cycles;
+  int late_reset;
   int short_reset;
   int long_reset;
   bit ok;
@@ -261,13 +276,20 @@ task automatic test_reset_fw_cpl_post();
   u_drv.create_io_queue(1, 64);
   rcpl_watch = 1'b1;
 
-  rcpl_epoch(0, 1'b0, 1'b0, stale_cids, short_reset, ok);
+  rcpl_epoch(0, 1'b0, 1'b0, RCPL_FTL_ACK_LATE, stale_cids, late_reset, ok);
   if (!ok) return;
-  rcpl_epoch(0, 1'b0, 1'b1, stale_cids, long_reset, ok);
+  rcpl_epoch(0, 1'b0, 1'b0, RCPL_FTL_ACK, stale_cids, short_reset, ok);
   if (!ok) return;
-  $display("reset_fw_cpl_post: resets of %0d and %0d cycles from the CC write to the clear",
-           short_reset, long_reset);
+  rcpl_epoch(0, 1'b0, 1'b1, RCPL_FTL_ACK, stale_cids, long_reset, ok);
+  if (!ok) return;
+  $display("reset_fw_cpl_post: resets of %0d, %0d and %0d cycles from the CC write to the clear",
+           late_reset, short_reset, long_reset);
 
+  for (int k = RCPL_LATE_OFFSETS; k >= -2; k--) begin
+    offsets.push_back(late_reset - k);
+    drains.push_back(1'b0);
+    ack_latencies.push_back(RCPL_FTL_ACK_LATE);
+  end
   for (int k = 0; k < RCPL_SPREAD_OFFSETS; k++) begin
     offsets.push_back(k * (long_reset + 16) / RCPL_SPREAD_OFFSETS);
     drains.push_back(1'b1);
@@ -276,11 +298,12 @@ task automatic test_reset_fw_cpl_post();
   offsets.push_back(-12);
   for (int offset = -4; offset <= short_reset + 12; offset++) offsets.push_back(offset);
   while (drains.size() < offsets.size()) drains.push_back(1'b0);
+  while (ack_latencies.size() < offsets.size()) ack_latencies.push_back(RCPL_FTL_ACK);
 
   // The sweep stops at the first epoch with an error, because a stale completion can leave the
   // command tags inconsistent for every later epoch.
   foreach (offsets[i]) begin
-    rcpl_epoch(offsets[i], 1'b1, drains[i], stale_cids, reset_cycles, ok);
+    rcpl_epoch(offsets[i], 1'b1, drains[i], ack_latencies[i], stale_cids, reset_cycles, ok);
     if (!ok || error_count != 0) return;
   end
   rcpl_watch = 1'b0;
