@@ -361,10 +361,17 @@ every window not fetched ahead a candidate at once, the window a running
 command is reading included.
 
 A request takes four cycles when its entry is cached, and a list page hop
-adds two. Four choices in the pipeline keep it at 575 MHz:
+adds two. These choices in the pipeline keep it at 575 MHz:
 
-- The cursor is read at the address on the request port, and stage A keeps
-  the result in a register while the request waits. The read address
+- ``prp_dm_req_ready`` is high while a one-request hold register is empty.
+  A request that stage A cannot take in its cycle is accepted into the
+  hold register, and stage A takes it from there, ahead of the port, in
+  the cycle it would have taken it from the port. Responses therefore
+  leave in the same cycles as with a ready taken from stage A, and the
+  ready never waits on the cache lookup.
+- The cursor is read at the address of the request that stage A can take
+  next (the probe, the held request, or the port), and stage A keeps the
+  result in a register while the request waits. The read address
   therefore never waits on the cache lookup.
 - Dispatch is registered for one cycle before it writes the cursor, offers
   windows or invalidates the windows of a reused tag. A list page hop is
@@ -375,6 +382,18 @@ adds two. Four choices in the pipeline keep it at 575 MHz:
 - The victim is chosen from flops, and the windows that the lookup hit in
   the cycle before are kept out of the choice. An allocation that would
   take the window the lookup hits in the current cycle waits one cycle.
+- The list read AR leaves from a register. It is loaded when empty or
+  taken with the lowest window waiting for its read, a window allocated in
+  that cycle included, so a read is shown in the cycle after its
+  allocation as before. A read shown and not taken stays shown.
+- Parse and task dispatches are registered separately and selected in the
+  dispatch cycle. Only PRP1 offset plus the length within a page is added
+  ahead of the register, and the whole pages of the length gain 0, 1 or 2
+  from that sum in the dispatch cycle. The parse fields are sampled every
+  cycle, so ``parse_all_xfer_valid`` drives no register enables.
+- An R beat's row in the entry RAM is its ``last`` flag, because every list
+  read is a two-beat burst, and the window flags decode the R tag each on
+  their own.
 
 Task windows
 ~~~~~~~~~~~~
@@ -482,11 +501,12 @@ Cursor moves
 
 Stage A turns
   An entry that wants to probe sets a turn flop. While it is set the
-  cursor RAM is read at the entry's tag instead of the request port, and
-  ``prp_dm_req_ready`` is low. The probe enters stage A in the first cycle
-  with the flop set and stage A free, and the flop then clears for at
-  least one cycle. The RAM address is thus chosen from flops, and a data
-  mover request waits at most one free stage A cycle for each probe.
+  cursor RAM is read at the entry's tag, and a data mover request that
+  arrives is accepted into the hold register and waits there. The probe
+  enters stage A in the first cycle with the flop set and stage A free,
+  and the flop then clears for at least one cycle. The RAM address is thus
+  chosen from flops, and a data mover request waits at most one free
+  stage A cycle for each probe.
 
 Held windows
   A window held for an entry is never a victim. The hold is set when a

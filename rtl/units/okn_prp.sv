@@ -37,7 +37,6 @@ module okn_prp
   localparam int unsigned RSP_DEPTH = 4;
   localparam int unsigned PREFETCH_DEPTH = 4;
   localparam int unsigned AHEAD_DEPTH = 32;
-  localparam int unsigned SPAN_W = XFER_W + 1;
   localparam int unsigned NUM_WINDOWS = 16;
   localparam int unsigned WIN_W = $clog2(NUM_WINDOWS);
   localparam int unsigned NUM_TASK_ENTRIES = 2;
@@ -59,20 +58,28 @@ module okn_prp
     logic               ahead;   // offered at dispatch
   } prefetch_t;
 
+  typedef struct packed {
+    logic [63:0]         prp1;
+    logic [63:0]         prp2;
+    logic [PAGE_SHIFT:0] low_sum;  // PRP1 offset plus the length within a page
+    page_idx_t           high;     // whole pages of the length
+  } dispatch_t;
+
   logic live_q;
 
   // DISPATCH
   logic dispatch_load;
-  cmd_tag_t dispatch_tag;
-  xfer_len_t dispatch_length;
-  logic [63:0] dispatch_prp1;
-  logic [63:0] dispatch_prp2;
-  logic [SPAN_W-1:0] xfer_span;
-  cursor_t dispatch_cursor;
+  cmd_tag_t parse_tag_q;
+  dispatch_t parse_fields_q;
+  logic parse_offer_q;
+  cmd_tag_t task_tag_q;
+  dispatch_t task_fields_q;
+  dispatch_t dispatch_fields;
   logic dispatch_valid_q;
-  logic dispatch_offer_q;
-  cmd_tag_t dispatch_tag_q;
-  cursor_t dispatch_cursor_q;
+  logic dispatch_task_q;  // the dispatch is a task reload
+  logic dispatch_moves_data;
+  cmd_tag_t dispatch_tag;
+  cursor_t dispatch_cursor;
   logic dispatch_list;
 
   // CURSOR RAM
@@ -105,6 +112,13 @@ module okn_prp
   logic lookup_hold;
   logic fill_valid;
   logic [WIN_W-1:0] fill_window;
+
+  // REQUEST HOLD
+  logic hold_valid_q;
+  prp_req_t hold_req_q;
+  logic port_fire;
+  logic a_take_hold;
+  logic a_take_port;
 
   // STAGE A
   logic a_free;
@@ -222,64 +236,97 @@ module okn_prp
   end
 
   // DISPATCH
-  // A firmware task that reloads its command's PRP state is dispatched like a parse dispatch.
-  // Parse owns the register in its own cycle, and the task port is not ready then.
-  assign dispatch_load = parse_all_xfer_valid || task_reload;
-  assign dispatch_tag = parse_all_xfer_valid ? parse_all_xfer.tag : mbx_prp_task.tag;
-  assign dispatch_length = parse_all_xfer_valid ? parse_all_xfer.xfer.length :
-                                                  mbx_prp_task.xfer_len;
-  assign dispatch_prp1 = parse_all_xfer_valid ? parse_all_xfer.xfer.prp1 : mbx_prp_task.prp1;
-  assign dispatch_prp2 = parse_all_xfer_valid ? parse_all_xfer.xfer.prp2 : mbx_prp_task.prp2;
-
   // The page count is ceil((PRP1 offset + length) / 4096), taken once here so no request
-  // ever divides.
-  assign xfer_span = SPAN_W'(dispatch_prp1[PAGE_SHIFT-1:0]) + SPAN_W'(dispatch_length) +
-                     SPAN_W'(PAGE_BYTES - 1);
+  // ever divides. The port fields arrive late, so only the sum within a page is formed
+  // before the register, and the whole pages gain 0, 1 or 2 from it in the dispatch cycle.
+  function automatic dispatch_t split_fields(logic [63:0] prp1, logic [63:0] prp2,
+                                             xfer_len_t length);
+    dispatch_t fields;
+    fields.prp1    = prp1;
+    fields.prp2    = prp2;
+    fields.low_sum = {1'b0, prp1[PAGE_SHIFT-1:0]} + {1'b0, length[PAGE_SHIFT-1:0]};
+    fields.high    = page_idx_t'(length[XFER_W-1:PAGE_SHIFT]);
+    return fields;
+  endfunction
 
-  always_comb begin
-    dispatch_cursor.prp1      = dispatch_prp1;
-    dispatch_cursor.ptr       = dispatch_prp2;
-    dispatch_cursor.npages    = page_idx_t'(xfer_span >> PAGE_SHIFT);
-    dispatch_cursor.first_idx = page_idx_t'(1);
-    dispatch_cursor.status    = PRP_OK;
-  end
+  function automatic page_idx_t page_count(logic [PAGE_SHIFT:0] low_sum, page_idx_t high);
+    page_idx_t count;
+    if (low_sum == '0) begin
+      count = high;
+    end else if (low_sum > (PAGE_SHIFT + 1)'(PAGE_BYTES)) begin
+      count = high + page_idx_t'(2);
+    end else begin
+      count = high + page_idx_t'(1);
+    end
+    return count;
+  endfunction
+
+  // A firmware task that reloads its command's PRP state is dispatched like a parse dispatch.
+  // Parse owns the dispatch in its own cycle, and the task port is not ready then.
+  assign dispatch_load = parse_all_xfer_valid || task_reload;
 
   // Dispatch is registered before it writes the cursor or offers windows, so nothing from the
   // port reaches the RAM macros or the cache.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dispatch_valid_q <= 1'b0;
+      dispatch_task_q  <= 1'b0;
     end else if (ctrl_all_clear) begin
       dispatch_valid_q <= 1'b0;
+      dispatch_task_q  <= 1'b0;
     end else begin
       dispatch_valid_q <= dispatch_load;
+      dispatch_task_q  <= task_reload;
     end
+  end
+
+  // The parse fields are sampled every cycle and read only in the dispatch cycle after, so
+  // the parse valid drives no register enables and the task ready stays short.
+  always_ff @(posedge clk) begin
+    parse_tag_q <= parse_all_xfer.tag;
+    parse_fields_q <= split_fields(
+        parse_all_xfer.xfer.prp1, parse_all_xfer.xfer.prp2, parse_all_xfer.xfer.length
+    );
+    parse_offer_q <= parse_all_xfer.xfer.dir != DIR_NONE;
   end
 
   always_ff @(posedge clk) begin
-    if (dispatch_load) begin
-      dispatch_tag_q    <= dispatch_tag;
-      dispatch_cursor_q <= dispatch_cursor;
-      dispatch_offer_q  <= parse_all_xfer_valid && (parse_all_xfer.xfer.dir != DIR_NONE);
+    if (task_reload) begin
+      task_tag_q    <= mbx_prp_task.tag;
+      task_fields_q <= split_fields(mbx_prp_task.prp1, mbx_prp_task.prp2, mbx_prp_task.xfer_len);
     end
   end
 
+  assign dispatch_tag = dispatch_task_q ? task_tag_q : parse_tag_q;
+  assign dispatch_fields = dispatch_task_q ? task_fields_q : parse_fields_q;
+
+  always_comb begin
+    dispatch_cursor.prp1      = dispatch_fields.prp1;
+    dispatch_cursor.ptr       = dispatch_fields.prp2;
+    dispatch_cursor.npages    = page_count(dispatch_fields.low_sum, dispatch_fields.high);
+    dispatch_cursor.first_idx = page_idx_t'(1);
+    dispatch_cursor.status    = PRP_OK;
+  end
+
   // A firmware task offers no windows, because its probes fetch the windows it needs.
-  assign dispatch_list  = dispatch_valid_q && dispatch_offer_q &&
-      (dispatch_cursor_q.npages > page_idx_t'(2));
+  assign dispatch_moves_data = !dispatch_task_q && parse_offer_q;
+  assign dispatch_list = dispatch_valid_q && dispatch_moves_data &&
+      (dispatch_cursor.npages > page_idx_t'(2));
 
   // CURSOR RAM
   // A list page hop is written from b_cursor_q in the cycle after it, so the write port and
   // the forwarding into stage A start from flops. Dispatch owns the port when both write, and
   // the hop then waits, holding stage B.
   assign cursor_wr_en = dispatch_valid_q || hop_write_q;
-  assign cursor_wr_addr = dispatch_valid_q ? TAG_AW'(dispatch_tag_q) : TAG_AW'(b_req_q.tag);
-  assign cursor_wr_data = dispatch_valid_q ? dispatch_cursor_q : b_cursor_q;
+  assign cursor_wr_addr = dispatch_valid_q ? TAG_AW'(dispatch_tag) : TAG_AW'(b_req_q.tag);
+  assign cursor_wr_data = dispatch_valid_q ? dispatch_cursor : b_cursor_q;
 
-  // The read follows the request port, never the stage A handshake, because the macro address
-  // would otherwise wait on the cache lookup. Stage A keeps its cursor in a_cursor_q.
+  // The read follows the request port or the hold register, never the stage A handshake,
+  // because the macro address would otherwise wait on the cache lookup. Stage A keeps its
+  // cursor in a_cursor_q.
   // A probe's turn flop moves the address to the probe's tag a cycle before stage A takes it.
-  assign cursor_rd_addr = probe_turn ? TAG_AW'(probe_tag) : TAG_AW'(dm_prp_req.tag);
+  assign cursor_rd_addr = probe_turn   ? TAG_AW'(probe_tag) :
+                          hold_valid_q ? TAG_AW'(hold_req_q.tag) : TAG_AW'(dm_prp_req.tag);
 
   okn_ram_1r1w #(
       .WIDTH($bits(cursor_t)),
@@ -320,8 +367,8 @@ module okn_prp
     if (hop_write_q && (b_req_q.tag == a_req_q.tag)) begin
       cursor_for_a = b_cursor_q;
     end
-    if (dispatch_valid_q && (dispatch_tag_q == a_req_q.tag)) begin
-      cursor_for_a = dispatch_cursor_q;
+    if (dispatch_valid_q && (dispatch_tag == a_req_q.tag)) begin
+      cursor_for_a = dispatch_cursor;
     end
   end
 
@@ -335,13 +382,37 @@ module okn_prp
     end
   end
 
+  // REQUEST HOLD
+  // The request ready comes from the hold register alone, so it never waits on the cache
+  // lookup. A request that stage A cannot take in its cycle is held, and stage A takes the
+  // held request before the port, in the cycle it would have taken it from the port.
+  assign prp_dm_req_ready = live_q && !hold_valid_q;
+  assign port_fire = dm_prp_req_valid && prp_dm_req_ready;
+  assign a_take_hold = a_free && !probe_turn && hold_valid_q;
+  assign a_take_port = a_free && !probe_turn && port_fire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      hold_valid_q <= 1'b0;
+    end else if (port_fire || a_take_hold) begin
+      hold_valid_q <= port_fire && !a_take_port;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (port_fire) begin
+      hold_req_q <= dm_prp_req;
+    end
+  end
+
   // STAGE A
-  // A probe takes stage A while its turn flop is set, and the data mover waits for that cycle.
+  // A probe takes stage A while its turn flop is set, and requests wait for that cycle.
   assign a_free = live_q && (!a_valid_q || a_advance);
-  assign prp_dm_req_ready = a_free && !probe_turn;
   assign probe_taken = a_free && probe_turn;
   assign a_advance = a_valid_q && (!b_valid_q || b_done || probe_end);
-  assign a_accept = (dm_prp_req_valid && prp_dm_req_ready) || probe_taken;
+  assign a_accept = a_take_hold || a_take_port || probe_taken;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -366,6 +437,8 @@ module okn_prp
       if (probe_taken) begin
         a_req_q.tag   <= probe_tag;
         a_req_q.index <= probe_index;
+      end else if (hold_valid_q) begin
+        a_req_q <= hold_req_q;
       end else begin
         a_req_q <= dm_prp_req;
       end
@@ -550,15 +623,15 @@ module okn_prp
   // wait in their own queue and go to the cache while it holds few windows ahead, so the
   // windows of the commands in progress are never pushed out by those of queued commands.
   always_comb begin
-    dispatch_offer.tag = dispatch_tag_q;
-    dispatch_offer.addr = dispatch_cursor_q.ptr[AXI_ADDR_W-1:6];
+    dispatch_offer.tag = dispatch_tag;
+    dispatch_offer.addr = dispatch_cursor.ptr[AXI_ADDR_W-1:6];
     dispatch_offer.follow = 1'b0;
     dispatch_offer.ahead = 1'b1;
     dispatch_second = dispatch_offer;
-    dispatch_entries = dispatch_cursor_q.npages - page_idx_t'(1);
+    dispatch_entries = dispatch_cursor.npages - page_idx_t'(1);
     dispatch_second_needed = dispatch_list &&
-        (dispatch_entries > (page_idx_t'(8) - page_idx_t'(dispatch_cursor_q.ptr[5:3])));
-    if (dispatch_cursor_q.ptr[11:6] == '1) begin
+        (dispatch_entries > (page_idx_t'(8) - page_idx_t'(dispatch_cursor.ptr[5:3])));
+    if (dispatch_cursor.ptr[11:6] == '1) begin
       dispatch_second.follow = 1'b1;
     end else begin
       dispatch_second.addr = dispatch_offer.addr + WADDR_W'(1);
@@ -571,7 +644,7 @@ module okn_prp
   always_comb begin
     for (int t = 0; t < NUM_CMD_TAGS; t++) begin
       started_set[t]   = a_fresh_q && (TAG_AW'(a_req_q.tag) == TAG_AW'(t));
-      started_clear[t] = dispatch_valid_q && (TAG_AW'(dispatch_tag_q) == TAG_AW'(t));
+      started_clear[t] = dispatch_valid_q && (TAG_AW'(dispatch_tag) == TAG_AW'(t));
     end
   end
 
@@ -759,7 +832,7 @@ module okn_prp
       .prefetch_ahead  (prefetch_pop_data.ahead),
       .ahead_room      (ahead_room),
       .inval_valid     (dispatch_valid_q),
-      .inval_tag       (dispatch_tag_q),
+      .inval_tag       (dispatch_tag),
       .prp_rd_req_valid(prp_rd_req_valid),
       .rd_prp_req_ready(rd_prp_req_ready),
       .prp_rd_req      (prp_rd_req),

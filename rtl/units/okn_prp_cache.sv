@@ -65,12 +65,11 @@ module okn_prp_cache
   // WINDOW STATE
   logic     [NUM_WINDOWS-1:0] valid_q;  // allocated to a tag and address
   logic     [NUM_WINDOWS-1:0] pending_q;  // read issued or waiting to issue
-  logic     [NUM_WINDOWS-1:0] issue_q;  // waiting for the AR
+  logic     [NUM_WINDOWS-1:0] issue_q;  // waiting for the AR, or shown
   logic     [NUM_WINDOWS-1:0] filled_q;
   logic     [NUM_WINDOWS-1:0] error_q;
   logic     [NUM_WINDOWS-1:0] stale_q;  // invalidated while its read is out
   logic     [NUM_WINDOWS-1:0] used_q;
-  logic     [NUM_WINDOWS-1:0] second_beat_q;
   logic     [NUM_WINDOWS-1:0] ahead_q;  // fetched ahead, not looked up yet
   logic     [NUM_WINDOWS-1:0] done_q;  // last entry read
   logic     [NUM_WINDOWS-1:0] held_q;  // held for a task, never a victim
@@ -125,10 +124,14 @@ module okn_prp_cache
   logic     [    WADDR_W-1:0] alloc_addr;
   logic                       alloc_ahead;
 
+  logic     [NUM_WINDOWS-1:0] ar_waiting;  // issue_q less the AR register
   logic                       ar_found;
-  logic                       ar_shown_q;
-  logic     [      WIN_W-1:0] ar_shown_window_q;
   logic     [      WIN_W-1:0] ar_window;
+  logic                       ar_take_alloc;
+  logic                       ar_load;
+  logic                       ar_valid_q;
+  logic     [      WIN_W-1:0] ar_window_q;
+  logic     [    WADDR_W-1:0] ar_addr_q;
   logic                       ar_fire;
 
   logic                       rsp_fire;
@@ -293,42 +296,51 @@ module okn_prp_cache
                       (demand_wanted || prefetch_wanted || follow_wanted);
 
   // AR ISSUE
-  // A read shown but not yet taken stays the one shown, and the drain withdraws it.
+  // The AR leaves from its own register. The register is loaded with the lowest window that
+  // waits once it is empty or taken, which gives the read order of a lowest-first pick over
+  // issue_q a cycle later. A window allocated in the loading cycle is compared by index
+  // alone, so the lookup result only steers the last mux.
   always_comb begin
+    ar_waiting = issue_q;
+    if (ar_valid_q) begin
+      ar_waiting[ar_window_q] = 1'b0;
+    end
     ar_found  = 1'b0;
     ar_window = '0;
     for (int w = NUM_WINDOWS - 1; w >= 0; w--) begin
-      if (issue_q[w]) begin
+      if (ar_waiting[w]) begin
         ar_found  = 1'b1;
         ar_window = WIN_W'(w);
       end
     end
-    if (ar_shown_q) begin
-      ar_window = ar_shown_window_q;
-    end
   end
 
-  assign prp_rd_req_valid = ar_found && !ctrl_all_quiesce;
-  assign prp_rd_req.addr = {addr_q[ar_window], 6'd0};
-  assign prp_rd_req.len = AXI_LEN_W'(1);
-  assign prp_rd_req.tag = rd_tag_t'(ar_window);
-  assign ar_fire = prp_rd_req_valid && rd_prp_req_ready;
+  assign ar_take_alloc = alloc && (!ar_found || (victim_window < ar_window));
+  assign ar_load = !ar_valid_q || (rd_prp_req_ready && !ctrl_all_quiesce);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_shown_q <= 1'b0;
+      ar_valid_q <= 1'b0;
     end else if (ctrl_all_clear) begin
-      ar_shown_q <= 1'b0;
-    end else begin
-      ar_shown_q <= prp_rd_req_valid && !rd_prp_req_ready;
+      ar_valid_q <= 1'b0;
+    end else if (ar_load) begin
+      ar_valid_q <= ar_found || alloc;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (prp_rd_req_valid) begin
-      ar_shown_window_q <= ar_window;
+    if (ar_load) begin
+      ar_window_q <= ar_take_alloc ? victim_window : ar_window;
+      ar_addr_q   <= ar_take_alloc ? alloc_addr : addr_q[ar_window];
     end
   end
+
+  // the drain withdraws a read shown but not taken
+  assign prp_rd_req_valid = ar_valid_q && !ctrl_all_quiesce;
+  assign prp_rd_req.addr = {ar_addr_q, 6'd0};
+  assign prp_rd_req.len = AXI_LEN_W'(1);
+  assign prp_rd_req.tag = rd_tag_t'(ar_window_q);
+  assign ar_fire = prp_rd_req_valid && rd_prp_req_ready;
 
   // R BEATS
   assign prp_rd_rsp_ready = live_q;
@@ -348,7 +360,6 @@ module okn_prp_cache
       error_q        <= '0;
       stale_q        <= '0;
       used_q         <= '0;
-      second_beat_q  <= '0;
       follow_q       <= '0;
       follow_ahead_q <= '0;
       ahead_q        <= '0;
@@ -363,7 +374,6 @@ module okn_prp_cache
       error_q        <= '0;
       stale_q        <= '0;
       used_q         <= '0;
-      second_beat_q  <= '0;
       follow_q       <= '0;
       follow_ahead_q <= '0;
       ahead_q        <= '0;
@@ -435,39 +445,40 @@ module okn_prp_cache
       end
 
       if (alloc) begin
-        valid_q[victim_window]       <= 1'b1;
-        pending_q[victim_window]     <= 1'b1;
-        issue_q[victim_window]       <= 1'b1;
-        filled_q[victim_window]      <= 1'b0;
-        error_q[victim_window]       <= 1'b0;
-        stale_q[victim_window]       <= 1'b0;
-        used_q[victim_window]        <= 1'b1;
-        second_beat_q[victim_window] <= 1'b0;
-        follow_q[victim_window]      <= 1'b0;
-        ahead_q[victim_window]       <= alloc_ahead;
-        done_q[victim_window]        <= 1'b0;
-        held_q[victim_window]        <= demand_alloc && lookup_hold;
-        victim_start_q               <= victim_window + 1'b1;
+        valid_q[victim_window]   <= 1'b1;
+        pending_q[victim_window] <= 1'b1;
+        issue_q[victim_window]   <= 1'b1;
+        filled_q[victim_window]  <= 1'b0;
+        error_q[victim_window]   <= 1'b0;
+        stale_q[victim_window]   <= 1'b0;
+        used_q[victim_window]    <= 1'b1;
+        follow_q[victim_window]  <= 1'b0;
+        ahead_q[victim_window]   <= alloc_ahead;
+        done_q[victim_window]    <= 1'b0;
+        held_q[victim_window]    <= demand_alloc && lookup_hold;
+        victim_start_q           <= victim_window + 1'b1;
       end
 
       if (ar_fire) begin
-        issue_q[ar_window] <= 1'b0;
+        issue_q[ar_window_q] <= 1'b0;
       end
 
-      if (rsp_fire) begin
-        second_beat_q[rsp_window] <= !rd_prp_rsp.last;
-        if (rsp_failed) begin
-          error_q[rsp_window] <= 1'b1;
-        end
-        if (rd_prp_rsp.last) begin
-          pending_q[rsp_window] <= 1'b0;
-          if (rd_prp_rsp.discard || stale_q[rsp_window] ||
-              (inval_valid && inval_match[rsp_window])) begin
-            valid_q[rsp_window]  <= 1'b0;
-            follow_q[rsp_window] <= 1'b0;
-            held_q[rsp_window]   <= 1'b0;
-          end else begin
-            filled_q[rsp_window] <= 1'b1;
+      // The R beat arrives late, so each window decodes the tag itself instead of indexing
+      // its flags with it.
+      for (int w = 0; w < NUM_WINDOWS; w++) begin
+        if (rsp_fire && (rsp_window == WIN_W'(w))) begin
+          if (rsp_failed) begin
+            error_q[w] <= 1'b1;
+          end
+          if (rd_prp_rsp.last) begin
+            pending_q[w] <= 1'b0;
+            if (rd_prp_rsp.discard || stale_q[w] || (inval_valid && inval_match[w])) begin
+              valid_q[w]  <= 1'b0;
+              follow_q[w] <= 1'b0;
+              held_q[w]   <= 1'b0;
+            end else begin
+              filled_q[w] <= 1'b1;
+            end
           end
         end
       end
@@ -499,14 +510,15 @@ module okn_prp_cache
     if (lookup_valid && lookup_hold && (lookup_hit || demand_alloc)) begin
       holder_q[lookup_slot] <= lookup_holder;
     end
-    if (rsp_fire && second_beat_q[rsp_window]) begin
+    if (rsp_fire && rd_prp_rsp.last) begin
       chain_q[rsp_window] <= rd_prp_rsp.data[AXI_DATA_W-1-:QWORD_W];
     end
   end
 
   // ENTRY STORAGE
   assign ram_wr_en   = rsp_fire && !rd_prp_rsp.discard;
-  assign ram_wr_addr = {rsp_window, second_beat_q[rsp_window]};
+  // Every list read is a two-beat burst, so the last flag names the beat.
+  assign ram_wr_addr = {rsp_window, rd_prp_rsp.last};
   assign ram_rd_addr = {lookup_window, read_qword[2]};
 
   okn_ram_1r1w #(

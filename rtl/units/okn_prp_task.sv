@@ -55,7 +55,9 @@ module okn_prp_task
   logic      [ NUM_ENTRIES-1:0] valid_q;
   cmd_tag_t                     tag_q                                              [NUM_ENTRIES];
   page_idx_t                    first_q                                            [NUM_ENTRIES];
-  page_idx_t                    last_q                                             [NUM_ENTRIES];
+  page_idx_t                    next_q                                             [NUM_ENTRIES];
+  logic      [ NUM_ENTRIES-1:0] two_pages_q;  // the task ends on page first + 1
+  page_idx_t                    last_page                                          [NUM_ENTRIES];
   logic      [ NUM_ENTRIES-1:0] on_last_q;  // the probe asks for the last page
   logic      [ NUM_ENTRIES-1:0] answered_q;
   logic      [ NUM_ENTRIES-1:0] in_flight_q;  // a probe is in stage A or B
@@ -120,6 +122,14 @@ module okn_prp_task
                      OFFSET_SUM_W'(mbx_prp_task.bytes);
   assign task_two_pages = task_span > OFFSET_SUM_W'(PAGE_BYTES);
 
+  // The task fields arrive late, so first + 1 is stored beside the two-page flag and the last
+  // page is selected after the flops.
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      last_page[e] = two_pages_q[e] ? next_q[e] : first_q[e];
+    end
+  end
+
   // PROBE TURN
   // The turn flop selects the cursor RAM address, so the entry is chosen a cycle ahead.
   always_comb begin
@@ -155,7 +165,7 @@ module okn_prp_task
   assign probe_turn  = turn_q;
   assign probe_entry = turn_entry_q;
   assign probe_tag   = tag_q[turn_entry_q];
-  assign probe_index = on_last_q[turn_entry_q] ? last_q[turn_entry_q] : first_q[turn_entry_q];
+  assign probe_index = on_last_q[turn_entry_q] ? last_page[turn_entry_q] : first_q[turn_entry_q];
   assign probe_move  = !on_last_q[turn_entry_q] || (first_q[turn_entry_q] == '0);
 
   // RELEASES
@@ -163,14 +173,14 @@ module okn_prp_task
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       entry_release[e] = valid_q[e] && answered_q[e] &&
           ((lookup_done_valid && (lookup_done_tag == tag_q[e]) &&
-            (lookup_done_index == last_q[e])) ||
+            (lookup_done_index == last_page[e])) ||
            (dm_prp_task_done_valid && (dm_prp_task_done_tag == tag_q[e])));
     end
   end
 
   // ENTRY UPDATES
   assign answer_now = probe_end && probe_present &&
-      (on_last_q[probe_end_entry] || (last_q[probe_end_entry] == first_q[probe_end_entry]));
+      (on_last_q[probe_end_entry] || !two_pages_q[probe_end_entry]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,9 +233,10 @@ module okn_prp_task
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      tag_q[free_entry]   <= mbx_prp_task.tag;
+      tag_q[free_entry] <= mbx_prp_task.tag;
       first_q[free_entry] <= page_idx_t'(mbx_prp_task.chunk);
-      last_q[free_entry]  <= page_idx_t'(mbx_prp_task.chunk) + page_idx_t'(task_two_pages);
+      two_pages_q[free_entry] <= task_two_pages;
+      next_q[free_entry] <= page_idx_t'(mbx_prp_task.chunk) + page_idx_t'(1);
     end
     if (probe_end && !probe_present && probe_parked) begin
       park_window_q[probe_end_entry] <= probe_window;
