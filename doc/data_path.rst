@@ -387,10 +387,9 @@ adds two. These choices in the pipeline keep it at 575 MHz:
   that cycle included, so a read is shown in the cycle after its
   allocation as before. A read shown and not taken stays shown.
 - Parse and task dispatches are registered separately and selected in the
-  dispatch cycle. Only PRP1 offset plus the length within a page is added
-  ahead of the register, and the whole pages of the length gain 0, 1 or 2
-  from that sum in the dispatch cycle. The parse fields are sampled every
-  cycle, so ``parse_all_xfer_valid`` drives no register enables.
+  dispatch cycle, and the page count is formed from the registered fields
+  in that cycle. The parse fields are sampled every cycle, so
+  ``parse_all_xfer_valid`` drives no register enables.
 - An R beat's row in the entry RAM is its ``last`` flag, because every list
   read is a two-beat burst, and the window flags decode the R tag each on
   their own.

@@ -59,10 +59,9 @@ module okn_prp
   } prefetch_t;
 
   typedef struct packed {
-    logic [63:0]         prp1;
-    logic [63:0]         prp2;
-    logic [PAGE_SHIFT:0] low_sum;  // PRP1 offset plus the length within a page
-    page_idx_t           high;     // whole pages of the length
+    logic [63:0] prp1;
+    logic [63:0] prp2;
+    xfer_len_t   length;
   } dispatch_t;
 
   logic live_q;
@@ -236,21 +235,18 @@ module okn_prp
   end
 
   // DISPATCH
-  // The page count is ceil((PRP1 offset + length) / 4096), taken once here so no request
-  // ever divides. The port fields arrive late, so only the sum within a page is formed
-  // before the register, and the whole pages gain 0, 1 or 2 from it in the dispatch cycle.
-  function automatic dispatch_t split_fields(logic [63:0] prp1, logic [63:0] prp2,
-                                             xfer_len_t length);
-    dispatch_t fields;
-    fields.prp1    = prp1;
-    fields.prp2    = prp2;
-    fields.low_sum = {1'b0, prp1[PAGE_SHIFT-1:0]} + {1'b0, length[PAGE_SHIFT-1:0]};
-    fields.high    = page_idx_t'(length[XFER_W-1:PAGE_SHIFT]);
-    return fields;
-  endfunction
-
-  function automatic page_idx_t page_count(logic [PAGE_SHIFT:0] low_sum, page_idx_t high);
-    page_idx_t count;
+  // The page count is ceil((PRP1 offset + length) / 4096), taken once per dispatch so no
+  // request ever divides. It is formed in the dispatch cycle from registered fields, because
+  // the port fields arrive too late for any carry chain. The whole pages of the length gain
+  // 0, 1 or 2 from the sum within a page.
+  function automatic page_idx_t page_count(logic [PAGE_SHIFT-1:0] offset, xfer_len_t length);
+    logic      [PAGE_SHIFT-1:0] rest;
+    logic      [  PAGE_SHIFT:0] low_sum;
+    page_idx_t                  high;
+    page_idx_t                  count;
+    rest = length[PAGE_SHIFT-1:0];
+    low_sum = {1'b0, offset} + {1'b0, rest};
+    high = page_idx_t'(length[XFER_W-1:PAGE_SHIFT]);
     if (low_sum == '0) begin
       count = high;
     end else if (low_sum > (PAGE_SHIFT + 1)'(PAGE_BYTES)) begin
@@ -284,16 +280,18 @@ module okn_prp
   // the parse valid drives no register enables and the task ready stays short.
   always_ff @(posedge clk) begin
     parse_tag_q <= parse_all_xfer.tag;
-    parse_fields_q <= split_fields(
-        parse_all_xfer.xfer.prp1, parse_all_xfer.xfer.prp2, parse_all_xfer.xfer.length
-    );
+    parse_fields_q.prp1 <= parse_all_xfer.xfer.prp1;
+    parse_fields_q.prp2 <= parse_all_xfer.xfer.prp2;
+    parse_fields_q.length <= parse_all_xfer.xfer.length;
     parse_offer_q <= parse_all_xfer.xfer.dir != DIR_NONE;
   end
 
   always_ff @(posedge clk) begin
     if (task_reload) begin
       task_tag_q    <= mbx_prp_task.tag;
-      task_fields_q <= split_fields(mbx_prp_task.prp1, mbx_prp_task.prp2, mbx_prp_task.xfer_len);
+      task_fields_q.prp1 <= mbx_prp_task.prp1;
+      task_fields_q.prp2 <= mbx_prp_task.prp2;
+      task_fields_q.length <= mbx_prp_task.xfer_len;
     end
   end
 
@@ -301,11 +299,12 @@ module okn_prp
   assign dispatch_fields = dispatch_task_q ? task_fields_q : parse_fields_q;
 
   always_comb begin
-    dispatch_cursor.prp1      = dispatch_fields.prp1;
-    dispatch_cursor.ptr       = dispatch_fields.prp2;
-    dispatch_cursor.npages    = page_count(dispatch_fields.low_sum, dispatch_fields.high);
+    dispatch_cursor.prp1 = dispatch_fields.prp1;
+    dispatch_cursor.ptr = dispatch_fields.prp2;
+    dispatch_cursor.npages =
+        page_count(dispatch_fields.prp1[PAGE_SHIFT-1:0], dispatch_fields.length);
     dispatch_cursor.first_idx = page_idx_t'(1);
-    dispatch_cursor.status    = PRP_OK;
+    dispatch_cursor.status = PRP_OK;
   end
 
   // A firmware task offers no windows, because its probes fetch the windows it needs.
@@ -669,7 +668,9 @@ module okn_prp
   logic ahead_offer;
   logic ahead_open;
   logic ahead_direct;
+  logic hint_wanted;
   logic hint_push;
+  logic push_wanted;
 
   assign ahead_offer = dispatch_list || second_pending_q;
   assign ahead_push_data = dispatch_list ? dispatch_offer : second_offer_q;
@@ -693,20 +694,23 @@ module okn_prp
       .count     (ahead_count)
   );
 
-  assign hint_push = c_hint_q && !ctrl_all_quiesce &&
+  assign hint_wanted = c_hint_q &&
       ((c_near_needed_q && !near_seen) || (c_far_needed_q && !far_seen));
+  assign hint_push = hint_wanted && !ctrl_all_quiesce;
+
+  // The push and its data are worked out without the drain input, which then only gates the
+  // push, because it arrives late and the queue write fans out to every entry.
+  assign push_wanted = hint_wanted || (ahead_room && (prefetch_count == '0) &&
+      ((ahead_offer && (ahead_count == '0)) || (ahead_pop_valid && !ahead_stale)));
+  assign prefetch_push = push_wanted && !ctrl_all_quiesce;
 
   always_comb begin
-    prefetch_push = 1'b0;
-    prefetch_push_data = ahead_pop_data;
-    if (hint_push) begin
-      prefetch_push = 1'b1;
+    if (hint_wanted) begin
       prefetch_push_data = (c_near_needed_q && !near_seen) ? c_near_offer_q : c_far_offer_q;
-    end else if (ahead_direct) begin
-      prefetch_push = 1'b1;
+    end else if (ahead_offer && (ahead_count == '0)) begin
       prefetch_push_data = ahead_push_data;
-    end else if (ahead_pop_valid && ahead_open && !ahead_stale) begin
-      prefetch_push = 1'b1;
+    end else begin
+      prefetch_push_data = ahead_pop_data;
     end
   end
 
