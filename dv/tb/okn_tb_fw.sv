@@ -247,10 +247,19 @@ module okn_tb_fw
   endfunction
 
   // MAILBOX MASTER
+  // The lock is granted in the order it was asked for. A worker that drops it and asks again in
+  // the same time step would otherwise win every time, and hold off the service loop for a
+  // whole slot fill with events waiting.
   bit mbx_busy;
+  int mbx_tickets;  // lock requests made
+  int mbx_turn;  // the request served next
 
   task automatic mbx_lock();
-    while (mbx_busy) @(posedge clk);
+    int ticket;
+    ticket = mbx_tickets;
+    mbx_tickets++;
+    while (mbx_busy || ticket != mbx_turn) @(posedge clk);
+    mbx_turn++;
     mbx_busy = 1'b1;
   endtask
 
