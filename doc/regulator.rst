@@ -299,10 +299,18 @@ tree, finished after the stage 1 register, followed by a split add. Each
 40-bit compare is split at bit 20 with the upper half taken both ways.
 
 ``okn_regulator_verdict`` takes its inputs from the pipe at stages 6 and 8.
-The half adds, subtracts and compares on those inputs are built in three
-8-bit blocks, the upper two formed for both carries and selected by AND and
-OR. The allowance of each contract is a level vector, so the least of the
-three is an AND and one encode.
+The half compares on those inputs are built in three 8-bit blocks, the
+upper two formed for both carries and selected by AND and OR. The TATs and
+taus of stage 6 and the reservation of stage 8 go straight into registers,
+and the exact releases and TAT_b + tau_b are full-width adds in stage 7,
+which holds no other logic. The byte slack is formed as (time of use +
+tau_b) - reservation, the same value modulo 2^48, with the first add in
+stage 8 on registered values. The allowance of each contract is a level
+vector, so the least of the three is an AND and one encode.
+
+Alone at its layout sizes (``syn/run_flow.sh unit okn_regulator_verdict
+pnr``) the unit misses by 48.7 ps on 3 endpoints, all from
+``in_release_b`` through the split compare with ``time_ahead_6``.
 
 Each operation carries a cancel bit, which is set when an admission of the
 same group issues behind it. The state write at stage 6 also counts an

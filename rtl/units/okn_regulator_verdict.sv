@@ -173,7 +173,8 @@ module okn_regulator_verdict
 
   // STAGE 6 INTO 7
   // Releases of the command contracts against each other and against the counter, and the
-  // exact releases and times of use of the allowance path.
+  // lower halves of the times of use. The TATs and taus are only registered here, because the
+  // full-width adds of the allowance path fit in the next stage and not behind the ports.
   okn_time_t     release_p_in;
   okn_time_t     release_s_in;
   verdict_side_t vside_in;
@@ -193,29 +194,23 @@ module okn_regulator_verdict
     vside_in.t_b = in_t_b;
   end
 
-  logic                       valid_s7;
-  verdict_side_t              vside_s7;
-  okn_time_t                  release_p_s7;
-  okn_time_t                  release_s_s7;
-  logic          [HALF_W-1:0] limit_b_lo_s7;
-  logic                       limit_b_cy_s7;
-  split_cmp_t                 cmp_ps_s7;
-  split_cmp_t                 cmp_ahead_p_s7;
-  split_cmp_t                 cmp_ahead_s_s7;
-  logic          [HALF_W-1:0] rel_p_lo_s7;
-  logic          [HALF_W-1:0] rel_s_lo_s7;
-  logic                       rel_p_cy_s7;
-  logic                       rel_s_cy_s7;
-  logic                       gap_p_cy_s7;
-  logic                       gap_s_cy_s7;
-  logic                       gap_b_cy_s7;
-  tat_t                       tat_p_s7;
-  tat_t                       tat_s_s7;
-  tat_t                       tat_b_s7;
-  tat_t                       allow_time_s7;
-  logic          [HALF_W-1:0] tau_p_hi_s7;
-  logic          [HALF_W-1:0] tau_s_hi_s7;
-  rate_t                      tau_b_s7;
+  logic          valid_s7;
+  verdict_side_t vside_s7;
+  okn_time_t     release_p_s7;
+  okn_time_t     release_s_s7;
+  split_cmp_t    cmp_ps_s7;
+  split_cmp_t    cmp_ahead_p_s7;
+  split_cmp_t    cmp_ahead_s_s7;
+  logic          gap_p_cy_s7;
+  logic          gap_s_cy_s7;
+  logic          gap_b_cy_s7;
+  tat_t          tat_p_s7;
+  tat_t          tat_s_s7;
+  tat_t          tat_b_s7;
+  tat_t          allow_time_s7;
+  rate_t         tau_p_s7;
+  rate_t         tau_s_s7;
+  rate_t         tau_b_s7;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -230,12 +225,9 @@ module okn_regulator_verdict
       vside_s7 <= advance(vside_in);
       release_p_s7 <= release_p_in;
       release_s_s7 <= release_s_in;
-      {limit_b_cy_s7, limit_b_lo_s7} <= add_half(in_tat_b[HALF_W-1:0], in_tau_b[HALF_W-1:0], 1'b0);
       cmp_ps_s7 <= compare_split(release_p_in, release_s_in);
       cmp_ahead_p_s7 <= compare_split(time_ahead_8, release_p_in);
       cmp_ahead_s_s7 <= compare_split(time_ahead_8, release_s_in);
-      {rel_p_cy_s7, rel_p_lo_s7} <= sub_half(in_tat_p[HALF_W-1:0], in_tau_p[HALF_W-1:0]);
-      {rel_s_cy_s7, rel_s_lo_s7} <= sub_half(in_tat_s[HALF_W-1:0], in_tau_s[HALF_W-1:0]);
       gap_p_cy_s7 <= less_half(in_tat_p[HALF_W-1:0], in_allow_time[HALF_W-1:0]);
       gap_s_cy_s7 <= less_half(in_tat_s[HALF_W-1:0], in_allow_time[HALF_W-1:0]);
       gap_b_cy_s7 <= less_half(in_tat_b[HALF_W-1:0], in_allow_time[HALF_W-1:0]);
@@ -243,8 +235,8 @@ module okn_regulator_verdict
       tat_s_s7 <= in_tat_s;
       tat_b_s7 <= in_tat_b;
       allow_time_s7 <= in_allow_time;
-      tau_p_hi_s7 <= HALF_W'(in_tau_p >> HALF_W);
-      tau_s_hi_s7 <= HALF_W'(in_tau_s >> HALF_W);
+      tau_p_s7 <= in_tau_p;
+      tau_s_s7 <= in_tau_s;
       tau_b_s7 <= in_tau_b;
     end
   end
@@ -252,12 +244,6 @@ module okn_regulator_verdict
   // STAGE 7 INTO 8
   // The command releases wait a stage for the byte release, and the allowance path finds the
   // exact releases and the times of use.
-  tat_t rel_p_s7;
-  tat_t rel_s_s7;
-
-  assign rel_p_s7 = {high_diff(tat_p_s7[TAT_W-1:HALF_W], tau_p_hi_s7, rel_p_cy_s7), rel_p_lo_s7};
-  assign rel_s_s7 = {high_diff(tat_s_s7[TAT_W-1:HALF_W], tau_s_hi_s7, rel_s_cy_s7), rel_s_lo_s7};
-
   logic          valid_s8;
   verdict_side_t vside_s8;
   okn_time_t     release_p_s8;
@@ -286,16 +272,13 @@ module okn_regulator_verdict
       vside_s8 <= advance(vside_s7);
       release_p_s8 <= release_p_s7;
       release_s_s8 <= release_s_s7;
-      limit_b_s8 <= {
-        tat_b_s7[TAT_W-1:HALF_W] + HALF_W'(tau_b_s7 >> HALF_W) + HALF_W'(limit_b_cy_s7),
-        limit_b_lo_s7
-      };
+      limit_b_s8 <= tat_b_s7 + TAT_W'(tau_b_s7);
       tau_b_s8 <= tau_b_s7;
       p_before_s_s8 <= earlier_split(cmp_ps_s7);
       passed_p_s8 <= !earlier_split(cmp_ahead_p_s7);
       passed_s_s8 <= !earlier_split(cmp_ahead_s_s7);
-      rel_p_s8 <= rel_p_s7;
-      rel_s_s8 <= rel_s_s7;
+      rel_p_s8 <= tat_p_s7 - TAT_W'(tau_p_s7);
+      rel_s_s8 <= tat_s_s7 - TAT_W'(tau_s_s7);
       // the sign of TAT - time of use picks the earlier of the two
       eval_p_s8 <= earlier(
           tat_p_s7[TAT_W-1:HALF_W], allow_time_s7[TAT_W-1:HALF_W], gap_p_cy_s7
@@ -313,27 +296,24 @@ module okn_regulator_verdict
   // The byte release arrives and is compared with the other two and with the counter. The
   // blocked test compares the reservation with TAT_b + tau_b at full precision, because the
   // rounded-up release lies after a fractional TAT_b with nothing reserved.
-  logic                       valid_s9;
-  verdict_side_t              vside_s9;
-  okn_time_t                  release_p_s9;
-  okn_time_t                  release_s_s9;
-  okn_time_t                  release_b_s9;
-  logic                       p_before_s_s9;
-  logic                       passed_p_s9;
-  logic                       passed_s_s9;
-  split_cmp_t                 cmp_pb_s9;
-  split_cmp_t                 cmp_sb_s9;
-  split_cmp_t                 cmp_limit_b_s9;
-  split_cmp_t                 cmp_ahead_b_s9;
-  tat_t                       rel_p_s9;
-  tat_t                       rel_s_s9;
-  logic          [HALF_W-1:0] rel_b_lo_s9;
-  logic                       rel_b_cy_s9;
-  logic          [HALF_W-1:0] reserve_hi_s9;
-  logic          [HALF_W-1:0] tau_b_hi_s9;
-  tat_t                       eval_p_s9;
-  tat_t                       eval_s_s9;
-  tat_t                       eval_b_s9;
+  logic          valid_s9;
+  verdict_side_t vside_s9;
+  okn_time_t     release_p_s9;
+  okn_time_t     release_s_s9;
+  okn_time_t     release_b_s9;
+  logic          p_before_s_s9;
+  logic          passed_p_s9;
+  logic          passed_s_s9;
+  split_cmp_t    cmp_pb_s9;
+  split_cmp_t    cmp_sb_s9;
+  split_cmp_t    cmp_limit_b_s9;
+  split_cmp_t    cmp_ahead_b_s9;
+  tat_t          rel_p_s9;
+  tat_t          rel_s_s9;
+  tat_t          reserve_s9;
+  tat_t          eval_p_s9;
+  tat_t          eval_s_s9;
+  tat_t          eval_tau_b_s9;  // time of use + tau_b
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -358,12 +338,12 @@ module okn_regulator_verdict
       cmp_ahead_b_s9 <= compare_split(time_ahead_6, in_release_b);
       rel_p_s9 <= rel_p_s8;
       rel_s_s9 <= rel_s_s8;
-      {rel_b_cy_s9, rel_b_lo_s9} <= sub_half(in_reserve_tat[HALF_W-1:0], tau_b_s8[HALF_W-1:0]);
-      reserve_hi_s9 <= in_reserve_tat[TAT_W-1:HALF_W];
-      tau_b_hi_s9 <= HALF_W'(tau_b_s8 >> HALF_W);
+      // The byte slack is taken as (time of use + tau_b) - reservation, the same value modulo
+      // 2^48, so the reservation port goes straight to a register.
+      reserve_s9 <= in_reserve_tat;
       eval_p_s9 <= eval_p_s8;
       eval_s_s9 <= eval_s_s8;
-      eval_b_s9 <= eval_b_s8;
+      eval_tau_b_s9 <= eval_b_s8 + TAT_W'(tau_b_s8);
     end
   end
 
@@ -407,10 +387,10 @@ module okn_regulator_verdict
   logic                       slack_b_cy_s10;
   logic          [HALF_W-1:0] eval_p_hi_s10;
   logic          [HALF_W-1:0] eval_s_hi_s10;
-  logic          [HALF_W-1:0] eval_b_hi_s10;
+  logic          [HALF_W-1:0] eval_tau_b_hi_s10;
   logic          [HALF_W-1:0] rel_p_hi_s10;
   logic          [HALF_W-1:0] rel_s_hi_s10;
-  logic          [HALF_W-1:0] rel_b_hi_s10;
+  logic          [HALF_W-1:0] reserve_hi_s10;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -425,15 +405,16 @@ module okn_regulator_verdict
       vside_s10 <= advance(vside_s9);
       eval_p_hi_s10 <= eval_p_s9[TAT_W-1:HALF_W];
       eval_s_hi_s10 <= eval_s_s9[TAT_W-1:HALF_W];
-      eval_b_hi_s10 <= eval_b_s9[TAT_W-1:HALF_W];
+      eval_tau_b_hi_s10 <= eval_tau_b_s9[TAT_W-1:HALF_W];
       rel_p_hi_s10 <= rel_p_s9[TAT_W-1:HALF_W];
       rel_s_hi_s10 <= rel_s_s9[TAT_W-1:HALF_W];
-      rel_b_hi_s10 <= high_diff(reserve_hi_s9, tau_b_hi_s9, rel_b_cy_s9);
+      reserve_hi_s10 <= reserve_s9[TAT_W-1:HALF_W];
       {slack_p_cy_s10, slack_p_lo_s10} <= {1'b0, eval_p_s9[HALF_W-1:0]} -
                                           {1'b0, rel_p_s9[HALF_W-1:0]};
       {slack_s_cy_s10, slack_s_lo_s10} <= {1'b0, eval_s_s9[HALF_W-1:0]} -
                                           {1'b0, rel_s_s9[HALF_W-1:0]};
-      {slack_b_cy_s10, slack_b_lo_s10} <= {1'b0, eval_b_s9[HALF_W-1:0]} - {1'b0, rel_b_lo_s9};
+      {slack_b_cy_s10, slack_b_lo_s10} <= {1'b0, eval_tau_b_s9[HALF_W-1:0]} -
+                                          {1'b0, reserve_s9[HALF_W-1:0]};
     end
   end
 
@@ -453,10 +434,10 @@ module okn_regulator_verdict
 
   always_ff @(posedge clk) begin
     if (valid_s10) begin
-      vside_s11   <= advance(vside_s10);
+      vside_s11 <= advance(vside_s10);
       slack_p_s11 <= {high_diff(eval_p_hi_s10, rel_p_hi_s10, slack_p_cy_s10), slack_p_lo_s10};
       slack_s_s11 <= {high_diff(eval_s_hi_s10, rel_s_hi_s10, slack_s_cy_s10), slack_s_lo_s10};
-      slack_b_s11 <= {high_diff(eval_b_hi_s10, rel_b_hi_s10, slack_b_cy_s10), slack_b_lo_s10};
+      slack_b_s11 <= {high_diff(eval_tau_b_hi_s10, reserve_hi_s10, slack_b_cy_s10), slack_b_lo_s10};
     end
   end
 
