@@ -696,8 +696,13 @@ We made these changes, none of them visible at the ports:
   part of an admission is selected from values formed from the own tags,
   and the fetched count enters the unfetched count through one subtraction.
 
-The unit now misses by 60.3 ps on 22 endpoints, all from ``reg_arb_allow``
-through the eligibility to the first stage of the pick.
+That left 60.3 ps on 22 endpoints, all from ``reg_arb_allow`` through the
+eligibility to the first stage of the pick. The queue state now keeps a
+one-hot copy of each SQ's group, written by the same CREATE, and the group
+verdict enters the eligibility last through an AND-OR with it instead of a
+mux on the group number. The unit now misses by 26.2 ps on 4 endpoints:
+three from ``ctrl_all_qcfg`` through the qid decode to ``cq_level_q`` and
+one from ``reg_arb_allow`` to the pick (-13.1 ps).
 
 Assertions
 ----------

@@ -77,56 +77,59 @@ module okn_queue_arb
     group_t group;
   } decision_t;
 
-  // QUEUE STATE
-  logic       [NUM_QUEUES-1:0] sq_enable;
-  logic       [NUM_QUEUES-1:0] sq_stop;
-  logic       [NUM_QUEUES-1:0] sq_reserved;
-  sq_prio_e   [NUM_QUEUES-1:0] sq_prio;
-  group_t     [NUM_QUEUES-1:0] sq_group;
-  qid_t       [NUM_QUEUES-1:0] sq_cqid;
-  admit_cnt_t [NUM_QUEUES-1:0] sq_avail;
-  logic       [NUM_QUEUES-1:0] sq_pending;
-  admit_cnt_t [NUM_QUEUES-1:0] sq_unfetched;
-  admit_cnt_t [NUM_QUEUES-1:0] sq_own_used;
-  logic       [NUM_QUEUES-1:0] sq_owed;
-  admit_cnt_t [NUM_QUEUES-1:0] cq_room;
-  logic       [NUM_QUEUES-1:0] cq_room_ok;
+  typedef logic [NUM_GROUPS-1:0] group_onehot_t;
 
-  logic                        pool_ok_q;  // registered pool at zero or above
-  logic                        state_pool_release;
-  logic                        state_pool_hold;
-  logic                        state_pool_unhold;
-  admit_cnt_t                  state_pool_unhold_count;
+  // QUEUE STATE
+  logic          [NUM_QUEUES-1:0] sq_enable;
+  logic          [NUM_QUEUES-1:0] sq_stop;
+  logic          [NUM_QUEUES-1:0] sq_reserved;
+  sq_prio_e      [NUM_QUEUES-1:0] sq_prio;
+  group_t        [NUM_QUEUES-1:0] sq_group;
+  group_onehot_t [NUM_QUEUES-1:0] sq_group_onehot;
+  qid_t          [NUM_QUEUES-1:0] sq_cqid;
+  admit_cnt_t    [NUM_QUEUES-1:0] sq_avail;
+  logic          [NUM_QUEUES-1:0] sq_pending;
+  admit_cnt_t    [NUM_QUEUES-1:0] sq_unfetched;
+  admit_cnt_t    [NUM_QUEUES-1:0] sq_own_used;
+  logic          [NUM_QUEUES-1:0] sq_owed;
+  admit_cnt_t    [NUM_QUEUES-1:0] cq_room;
+  logic          [NUM_QUEUES-1:0] cq_room_ok;
+
+  logic                           pool_ok_q;  // registered pool at zero or above
+  logic                           state_pool_release;
+  logic                           state_pool_hold;
+  logic                           state_pool_unhold;
+  admit_cnt_t                     state_pool_unhold_count;
   // read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                        state_urgent_refused;
+  logic                           state_urgent_refused;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // DECISION HISTORY
   // The queue state takes an admission one cycle after it is decided, and the
   // regulator closes a group two cycles after, so the count stage looks back.
-  logic                        admit_valid_s3;
-  admit_t                      admit_s3;
-  logic                        reg_admit_valid_s3;
-  admit_cnt_t                  take_own_s3;
-  admit_cnt_t                  take_shared_s3;
-  decision_t                   decision_s3;
-  logic                        regulated_s4;  // group of the admission before last
-  group_t                      regulated_group_s4;
+  logic                           admit_valid_s3;
+  admit_t                         admit_s3;
+  logic                           reg_admit_valid_s3;
+  admit_cnt_t                     take_own_s3;
+  admit_cnt_t                     take_shared_s3;
+  decision_t                      decision_s3;
+  logic                           regulated_s4;  // group of the admission before last
+  group_t                         regulated_group_s4;
 
   // PICK IN THE COUNT STAGE
   // Declared here because the queue state reads its RAMs at the pick.
-  logic                        chosen_valid_s2;
-  logic       [    QIDX_W-1:0] chosen_index_s2;
-  qid_t                        chosen_cqid_s2;
+  logic                           chosen_valid_s2;
+  logic          [    QIDX_W-1:0] chosen_index_s2;
+  qid_t                           chosen_cqid_s2;
 
   // ADMISSION LEVELS IN FLIGHT
   // The queue state writes the levels of an admission one cycle after the
   // admission output, so the count stage also looks back at this stage.
-  logic                        level_valid_s4;
-  logic                        level_io_s4;
-  qid_t                        level_qid_s4;
-  qid_t                        level_cqid_s4;
+  logic                           level_valid_s4;
+  logic                           level_io_s4;
+  qid_t                           level_qid_s4;
+  qid_t                           level_cqid_s4;
 
   // DOORBELL REGISTER
   // The doorbell port arrives late in the cycle and its check reads the queue
@@ -134,10 +137,10 @@ module okn_queue_arb
   // in the next cycle. A decoded copy marks the SQ pending in that cycle, ahead
   // of the check, so the idle admission latency does not grow. A doorbell the
   // check refuses then only costs a pick that counts zero entries.
-  logic                        db_valid_s1;
-  doorbell_t                   db_s1;
-  qptr_t                       db_cq_tail_s1;  // tail seen in the cycle of the doorbell
-  logic       [NUM_QUEUES-1:0] db_sq_early_s1;
+  logic                           db_valid_s1;
+  doorbell_t                      db_s1;
+  qptr_t                          db_cq_tail_s1;  // tail seen in the cycle of the doorbell
+  logic          [NUM_QUEUES-1:0] db_sq_early_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -162,7 +165,8 @@ module okn_queue_arb
   end
 
   okn_queue_state #(
-      .NUM_QUEUES(NUM_QUEUES)
+      .NUM_QUEUES(NUM_QUEUES),
+      .NUM_GROUPS(NUM_GROUPS)
   ) u_state (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -201,6 +205,7 @@ module okn_queue_arb
       .state_sq_reserved      (sq_reserved),
       .state_sq_prio          (sq_prio),
       .state_sq_group         (sq_group),
+      .state_sq_group_onehot  (sq_group_onehot),
       .state_sq_cqid          (sq_cqid),
       .state_sq_avail         (sq_avail),
       .state_sq_pending       (sq_pending),
@@ -270,19 +275,24 @@ module okn_queue_arb
   logic                  admin_s1;
   logic                  wrr_s1;
 
+  // The verdict ports arrive late, so the group enters last, through an AND-OR
+  // with the registered one-hot group of each queue instead of a mux.
+  logic [NUM_QUEUES-1:0] queue_ready;
+  logic [NUM_QUEUES-1:0] group_open;
+
   always_comb begin
     for (int i = 0; i < NUM_QUEUES; i++) begin
       logic room_ok;
       logic tags_ok;
-      logic group_open;
 
       room_ok = (i == 0) || cq_room_ok[QIDX_W'(sq_cqid[i])];
       tags_ok = shared_levels[0] || (sq_reserved[i] && !sq_owed[i] && (sq_own_used[i] < OWN_TAGS));
-      group_open = (i == 0) || group_ok[GIDX_W'(sq_group[i])];
-      eligible[i] = sq_enable[i] && !sq_stop[i] && ctrl_all_run &&
+      queue_ready[i] = sq_enable[i] && !sq_stop[i] && ctrl_all_run &&
           (sq_pending[i] || db_sq_early_s1[i]) &&
           (sq_unfetched[i] < admit_cnt_t'(LEVELS)) && room_ok && tags_ok &&
-          !(chosen_valid_s2 && chosen_onehot_s2[i]) && group_open;
+          !(chosen_valid_s2 && chosen_onehot_s2[i]);
+      group_open[i] = (i == 0) || ((sq_group_onehot[i] & group_ok) != '0);
+      eligible[i] = queue_ready[i] && group_open[i];
     end
 
     for (int r = 0; r < RINGS; r++) begin

@@ -2,7 +2,9 @@
 module okn_queue_state
   import okn_pkg::*;
 #(
-    parameter int unsigned NUM_QUEUES = 129
+    parameter  int unsigned NUM_QUEUES = 129,
+    parameter  int unsigned NUM_GROUPS = 8,
+    localparam int unsigned GIDX_W     = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -52,19 +54,20 @@ module okn_queue_state
     output logic               arb_ctrl_stat_busy,     // SQ enabled and not stopped, or in flight
 
     // PER-QUEUE STATE FOR ELIGIBILITY
-    output logic       [NUM_QUEUES-1:0] state_sq_enable,
-    output logic       [NUM_QUEUES-1:0] state_sq_stop,
-    output logic       [NUM_QUEUES-1:0] state_sq_reserved,
-    output sq_prio_e   [NUM_QUEUES-1:0] state_sq_prio,
-    output group_t     [NUM_QUEUES-1:0] state_sq_group,
-    output qid_t       [NUM_QUEUES-1:0] state_sq_cqid,
+    output logic [NUM_QUEUES-1:0] state_sq_enable,
+    output logic [NUM_QUEUES-1:0] state_sq_stop,
+    output logic [NUM_QUEUES-1:0] state_sq_reserved,
+    output sq_prio_e [NUM_QUEUES-1:0] state_sq_prio,
+    output group_t [NUM_QUEUES-1:0] state_sq_group,
+    output logic [NUM_QUEUES-1:0][NUM_GROUPS-1:0] state_sq_group_onehot,
+    output qid_t [NUM_QUEUES-1:0] state_sq_cqid,
     output admit_cnt_t [NUM_QUEUES-1:0] state_sq_avail,
-    output logic       [NUM_QUEUES-1:0] state_sq_pending,    // entries rung and not admitted
+    output logic [NUM_QUEUES-1:0] state_sq_pending,  // entries rung and not admitted
     output admit_cnt_t [NUM_QUEUES-1:0] state_sq_unfetched,
     output admit_cnt_t [NUM_QUEUES-1:0] state_sq_own_used,
-    output logic       [NUM_QUEUES-1:0] state_sq_owed,       // reserved while the pool was short
+    output logic [NUM_QUEUES-1:0] state_sq_owed,  // reserved while the pool was short
     output admit_cnt_t [NUM_QUEUES-1:0] state_cq_room,
-    output logic       [NUM_QUEUES-1:0] state_cq_room_ok,
+    output logic [NUM_QUEUES-1:0] state_cq_room_ok,
 
     // TAG POOL CHANGES
     output logic       state_pool_release,       // a tag returns to the shared pool
@@ -83,46 +86,47 @@ module okn_queue_state
   typedef logic [INFLIGHT_W-1:0] inflight_t;
 
   // SUBMISSION QUEUE FLOPS
-  logic       [  NUM_QUEUES-1:0] sq_enable_q;
-  logic       [  NUM_QUEUES-1:0] sq_stop_q;
-  sq_prio_e   [  NUM_QUEUES-1:0] sq_prio_q;
-  group_t     [  NUM_QUEUES-1:0] sq_group_q;
-  qid_t       [  NUM_QUEUES-1:0] sq_cqid_q;
-  admit_cnt_t [  NUM_QUEUES-1:0] sq_level_q;  // rung and not admitted, at most 8
-  admit_cnt_t [  NUM_QUEUES-1:0] sq_unfetched_q;
-  admit_cnt_t [  NUM_QUEUES-1:0] sq_own_used_q;
-  inflight_t  [  NUM_QUEUES-1:0] sq_inflight_q;
-  logic       [  NUM_QUEUES-1:0] sq_owed_q;
-  logic       [  NUM_QUEUES-1:0] sq_reserved;
+  logic [NUM_QUEUES-1:0] sq_enable_q;
+  logic [NUM_QUEUES-1:0] sq_stop_q;
+  sq_prio_e [NUM_QUEUES-1:0] sq_prio_q;
+  group_t [NUM_QUEUES-1:0] sq_group_q;
+  logic [NUM_QUEUES-1:0][NUM_GROUPS-1:0] sq_group_onehot_q;  // group, decoded
+  qid_t [NUM_QUEUES-1:0] sq_cqid_q;
+  admit_cnt_t [NUM_QUEUES-1:0] sq_level_q;  // rung and not admitted, at most 8
+  admit_cnt_t [NUM_QUEUES-1:0] sq_unfetched_q;
+  admit_cnt_t [NUM_QUEUES-1:0] sq_own_used_q;
+  inflight_t [NUM_QUEUES-1:0] sq_inflight_q;
+  logic [NUM_QUEUES-1:0] sq_owed_q;
+  logic [NUM_QUEUES-1:0] sq_reserved;
 
   // COMPLETION QUEUE FLOPS
-  logic       [  NUM_QUEUES-1:0] cq_enable_q;
-  qptr_t      [  NUM_QUEUES-1:0] cq_head_q;
-  admit_cnt_t [  NUM_QUEUES-1:0] cq_level_q;  // room less owed entries, at most 8
+  logic [NUM_QUEUES-1:0] cq_enable_q;
+  qptr_t [NUM_QUEUES-1:0] cq_head_q;
+  admit_cnt_t [NUM_QUEUES-1:0] cq_level_q;  // room less owed entries, at most 8
 
-  logic       [URGENT_CNT_W-1:0] urgent_count_q;  // without the step of the last cycle
-  logic       [URGENT_CNT_W-1:0] urgent_now;
-  logic                          urgent_up_q;
-  logic                          urgent_down_q;
-  inflight_t                     inflight_total_q;
+  logic [URGENT_CNT_W-1:0] urgent_count_q;  // without the step of the last cycle
+  logic [URGENT_CNT_W-1:0] urgent_now;
+  logic urgent_up_q;
+  logic urgent_down_q;
+  inflight_t inflight_total_q;
 
   // CONFIGURATION DECODE
-  logic                          cfg_in_range;
-  qidx_t                         cfg_index;
-  logic                          cfg_sq_create;
-  logic                          cfg_sq_delete;
-  logic                          cfg_cq_create;
-  logic                          cfg_urgent_ok;
-  sq_prio_e                      cfg_prio;
-  logic                          cfg_reserved;
-  logic       [  NUM_QUEUES-1:0] cfg_qid_hit;
-  logic                          cfg_sq_create_any;
-  logic                          cfg_sq_retire_any;
-  logic                          cfg_sq_delete_any;
-  logic                          cfg_sq_stop_any;
-  logic                          cfg_sq_start_any;
-  logic                          cfg_cq_create_any;
-  logic                          cfg_cq_delete_any;
+  logic cfg_in_range;
+  qidx_t cfg_index;
+  logic cfg_sq_create;
+  logic cfg_sq_delete;
+  logic cfg_cq_create;
+  logic cfg_urgent_ok;
+  sq_prio_e cfg_prio;
+  logic cfg_reserved;
+  logic [NUM_QUEUES-1:0] cfg_qid_hit;
+  logic cfg_sq_create_any;
+  logic cfg_sq_retire_any;
+  logic cfg_sq_delete_any;
+  logic cfg_sq_stop_any;
+  logic cfg_sq_start_any;
+  logic cfg_cq_create_any;
+  logic cfg_cq_delete_any;
 
   assign cfg_in_range = (ctrl_all_qcfg.qid < QID_W'(NUM_QUEUES));
   assign cfg_index = cfg_in_range ? QIDX_W'(ctrl_all_qcfg.qid) : '0;
@@ -500,9 +504,10 @@ module okn_queue_state
       sq_enable_q <= '0;
       sq_stop_q   <= '0;
       for (int i = 0; i < NUM_QUEUES; i++) begin
-        sq_prio_q[i]  <= PRIO_HIGH;
+        sq_prio_q[i] <= PRIO_HIGH;
         sq_group_q[i] <= '0;
-        sq_cqid_q[i]  <= '0;
+        sq_group_onehot_q[i] <= NUM_GROUPS'(1);
+        sq_cqid_q[i] <= '0;
         sq_level_q[i] <= '0;
       end
     end else if (ctrl_all_clear) begin
@@ -531,10 +536,12 @@ module okn_queue_state
         end
         if (cfg_sq_create_any && cfg_qid_hit[i]) begin
           sq_enable_q[i] <= 1'b1;
-          sq_stop_q[i]   <= 1'b0;
-          sq_prio_q[i]   <= cfg_prio;
-          sq_group_q[i]  <= (i == 0) ? '0 : ctrl_all_qcfg.group;
-          sq_cqid_q[i]   <= (i == 0) ? '0 : ctrl_all_qcfg.cqid;
+          sq_stop_q[i] <= 1'b0;
+          sq_prio_q[i] <= cfg_prio;
+          sq_group_q[i] <= (i == 0) ? '0 : ctrl_all_qcfg.group;
+          sq_group_onehot_q[i] <= (i == 0) ? NUM_GROUPS'(1) :
+              NUM_GROUPS'(1) << GIDX_W'(ctrl_all_qcfg.group);
+          sq_cqid_q[i] <= (i == 0) ? '0 : ctrl_all_qcfg.cqid;
         end
       end
     end
@@ -783,6 +790,7 @@ module okn_queue_state
   assign state_sq_reserved = sq_reserved;
   assign state_sq_prio = sq_prio_q;
   assign state_sq_group = sq_group_q;
+  assign state_sq_group_onehot = sq_group_onehot_q;
   assign state_sq_cqid = sq_cqid_q;
   assign state_sq_avail = sq_level_q;
   assign state_sq_unfetched = sq_unfetched_q;
