@@ -491,6 +491,11 @@ RAM is the only part that moved.
 Unit timing before placement
 ----------------------------
 
+The table of this section was taken under the earlier port delays of 30 %
+of the period, on sources before the changes for the present port budget,
+and is kept for its cells and areas. The slacks under the present SDC are
+in Under the port budget below.
+
 Each unit was synthesized alone at release sizes and timed before
 placement as described above. Units marked "area" in the table were run
 with ``ABC_AREA=1`` (``ABC_AREA=1 syn/run_flow.sh unit NAME``), because the
@@ -501,8 +506,7 @@ includes the macros.
 
 The first runs left ``okn_queue_arb`` (-476 ps), ``okn_prp`` (-504 ps),
 ``okn_data_mover`` (-812 ps) and ``okn_cpl`` (-441 ps) short of 1739 ps.
-Their second attempts were measured on the RTL as it stands now, and the
-table gives those slacks. The rows of ``okn_regulator``, ``okn_data_mover``,
+Their second attempts are the slacks of the table. The rows of ``okn_regulator``, ``okn_data_mover``,
 ``okn_prp``, ``okn_cpl`` and ``okn_intr`` were run again with the area
 script after the 1,024-bit rule, and all their columns are from those runs.
 The cell and area columns of ``okn_queue_arb`` are from its first run,
@@ -664,161 +668,182 @@ FIFO now sits in two macros.
 Under the port budget
 ~~~~~~~~~~~~~~~~~~~~~
 
-We synthesized seven units at release sizes under the present SDC
-(``syn/run_flow.sh unit NAME``, with ``ABC_AREA=1`` for the last three) and
-timed them before placement. The sources are those of 5496e4c, and of
-c8f686f for ``okn_intr``. The SDC of 5496e4c timed feedthroughs with a
-maximum delay, which before clock tree synthesis gives the same slack as
-the virtual clock of the present SDC. Four of the seven miss 1739 ps on
-paths that the earlier port delays allowed.
+Every unit was synthesized alone under the present SDC at its layout sizes
+(``syn/run_flow.sh unit NAME pnr``, the rows and cuts of
+``syn/asap7/pnr_params.txt``; release sizes where the unit has no row) and
+timed before placement at the slow corner. The "before" columns are of
+1f992dc, the "after" columns of the present RTL. A piece with cut instances
+treats a chain of buffers from one of its ports to a cut pin as a wire of
+the parent (the ``CUT PINS`` exception of the SDC), and every path with a
+gate on it keeps the port budget on the piece's side of the cut.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Worst slack (ps)
-     - Failing endpoints
-     - Feedthrough outputs
-     - Worst feedthrough slack (ps)
-     - Worst path against ``clk``
+     - Before (ps)
+     - Failing before
+     - After (ps)
+     - Failing after
+     - Worst path after
    * - ``okn_ctrl_fsm``
      - 179.9
      - 0
+     - 179.9
      - 0
-     - none
-     - ``u_event_fifo.rd_ptr_q`` to ``ctrl_mbx_event``
+     - event FIFO read pointer to ``ctrl_mbx_event``
    * - ``okn_bar_regs``
+     - -91.6
+     - 2
      - 208.6
      - 0
-     - 0
-     - none
      - ``host_bar_ar`` to ``rd_data_q``
-   * - ``okn_axi_rd_mux``
-     - -59.4
-     - 1
-     - 6
-     - -59.4
-     - ``u_ar_fifo.count`` to ``rd_ctrl_idle``, 158.2 ps
-   * - ``okn_axi_wr_mux``
-     - -385.2
-     - 747
+   * - ``okn_queue_arb``
+     - -440.2
+     - 71
+     - -26.2
+     - 4
+     - ``ctrl_all_qcfg`` to ``u_state/cq_level_q``; ``reg_arb_allow`` to the pick -13.1
+   * - ``okn_regulator`` (cut ``u_pipe``)
+     - -368.6
+     - 128
+     - -368.6
+     - 128
+     - ``arb_reg_admit_valid`` through the issue select to the ``u_pipe`` pins (feedthrough); ``arb_reg_admit`` to ``charge_units_q`` -104.1. Not changed
+   * - ``okn_regulator_pipe`` (cut ``u_verdict``, ``u_gcra_byte``)
+     - -242.9
+     - 12
+     - -242.9
+     - 12
+     - ``issue_group`` to ``cancel_refresh_sweep`` (feedthrough); ``match_side`` to the ``u_gcra_byte`` count -118.1. Not changed
+   * - ``okn_regulator_verdict``
+     - -167.9
+     - 31
+     - -48.7
      - 3
-     - -385.2
-     - ``cpl_wr_req`` to the record RAM macros, -353.9 ps
-   * - ``okn_stage_buf``
-     - -296.8
-     - 70
-     - 5
-     - -184.2
-     - ``mbx_buf_wr_limit`` to ``u_pool/cand_two_q``
-   * - ``okn_fw_mailbox``
-     - -187.4
-     - 810
-     - 5
-     - -187.4
-     - ``arb_mbx_event_valid`` to the event FIFO, -152.7 ps
-   * - ``okn_intr``
-     - 27.9
+     - ``in_release_b`` to ``cmp_ahead_b_s9``, a compare of two late inputs
+   * - ``okn_gcra``
+     - -238.8
+     - 86
+     - 118.7
      - 0
+     - product tree to the stage 2 registers
+   * - ``okn_sqe_fetch``
+     - -364.4
+     - 410
+     - 44.8
      - 0
-     - none
-     - ``u_beat_fifo.rd_ptr_q`` to ``intr_wr_beat``
-
-The feedthrough slacks before placement are pessimistic, because an output
-then drives its 19.4 fF load from the last gate of the path at its mapped
-size. The flow buffers the port and sizes the driver. The ``okn_bar_regs``
-row is of the present RTL, where both BAR0 write readies come from the AW
-and W hold registers and the register decode uses address bits 5:2 alone.
-Before that change its write readies were feedthroughs at -91.6 ps (AW)
-and -62.4 ps (W). The ``okn_intr`` row is of the present RTL too, which
-registers the aggregation settings and the tick period at the port. Before
-that it missed by 91.3 ps on 32 endpoints, from ``mbx_intr_tick`` through
-the tick compare. Its worst path now ends on a beat output driven from the
-two-entry beat FIFO, and ``cpl_intr_cqe_valid`` reaches the table macros
-with 119.8 ps to spare. At its layout sizes (9 vectors) the unit meets by
-27.9 ps on the same outputs, and the CQE input reaches the table read
-register, which is then in flops, with 85.7 ps. The other misses are
-logic depth on the input side:
-
-- ``okn_axi_wr_mux`` picked among the write requests of the completion,
-  interrupt and data mover ports and wrote the record RAM, the steer FIFO
-  and the AW FIFO in the same cycle, and its readies depended on the same
-  pick. It now picks among registered copies of the requests (Host memory
-  port).
-- In ``okn_stage_buf`` the write slot limit from the mailbox enters the
-  count compare and candidate pick of the slot pool (25 to 31 levels). Its
-  five feedthroughs are the readies of the access arbitration.
-- ``okn_fw_mailbox`` picks among the event sources and pushes the event
-  FIFO in the cycle of the valid, and its event readies depend on that pick.
-
-Closing them needs a register on the port side of each path, which adds a
-cycle to the unit.
-
-With their input registers the two muxes meet the budget before placement
-(``syn/run_flow.sh unit NAME pnr``):
-The data mover, its pieces and ``okn_cpl`` were then changed so that no
-port path of theirs runs through a live pick, a wide decode or a sum (Data
-path; Completion). Synthesized alone at their layout sizes, with the cuts of
-``syn/asap7/pnr_params.txt`` and the cut-pin exception of the SDC
-(``syn/run_flow.sh unit NAME pnr``), they meet 1739 ps before placement:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Worst slack (ps)
-     - Failing endpoints
-     - Worst feedthrough slack (ps)
-     - Worst path
-   * - ``okn_axi_rd_mux``
-     - 43.6
+     - half-SQE RAM to the tracker lookup
+   * - ``okn_parse``
+     - 5.8
      - 0
-     - 43.6
-     - ``ctrl_all_quiesce`` to ``rd_dm_req_ready``, one gate
-   * - ``okn_axi_wr_mux``
-     - 43.8
+     - 5.8
      - 0
-     - none
-     - ``cpl_wr_beat_valid`` to the steering queue, 12 levels
-
-``okn_axi_wr_mux`` has no feedthrough left. The only feedthroughs of
-``okn_axi_rd_mux`` are ``ctrl_all_quiesce`` to the three readies and to
-``discard``.
-     - Worst slack before (ps)
-     - Failing endpoints before
-     - Worst slack after (ps)
-     - Worst feedthrough after (ps)
-     - Worst path after
+     - error queue to ``parse_cpl_err``; ``ftl_nvme_cmd_ready`` to the FTL queue RAM +117.4
+   * - ``okn_prp``
+     - -595.4
+     - 848
+     - 10.5
+     - 0
+     - ``b_where_q`` through the lookup to the cache hold register
    * - ``okn_data_mover`` (cut ``u_to_host``, ``u_to_dev``)
      - -348.3
      - 618
      - 31.1
-     - 42.9
+     - 0
      - ``cpl_dm_cancel`` to the cancel bits
    * - ``okn_dm_to_dev`` (cut ``u_land``)
      - -360.7
      - 393
      - 8.9
-     - 39.7
+     - 0
      - ``buf_dm_alloc_ready`` to the chunk record wait bits
    * - ``okn_dm_to_host``
      - -201.4
      - 251
      - 19.8
-     - none
+     - 0
      - ``cancel_tag`` to the cancel register
    * - ``okn_dm_land``
      - 4.6
      - 0
      - 9.7
-     - 41.5
+     - 0
      - ``rd_dm_rsp`` to the pair RAM macros
+   * - ``okn_stage_buf``
+     - -296.8
+     - 70
+     - -110.0
+     - 3
+     - ``mbx_buf_win_req_valid`` to ``buf_ftl_req_ready`` (feedthrough)
    * - ``okn_cpl``
      - -143.5
      - 38
      - 32.1
-     - 48.1
+     - 0
      - ``arb_cpl_cq_head`` to the occupancy release register
+   * - ``okn_intr``
+     - -21.7
+     - 11
+     - 27.9
+     - 0
+     - beat FIFO read pointer to ``intr_wr_beat``
+   * - ``okn_fw_mailbox``
+     - -187.4
+     - 810
+     - 4.6
+     - 0
+     - ``ctrl_all_clear`` to ``mbx_all_task_valid`` (feedthrough) +38.5; internal +4.6
+   * - ``okn_axi_rd_mux``
+     - -59.4
+     - 1
+     - 43.6
+     - 0
+     - ``ctrl_all_quiesce`` to ``rd_dm_req_ready``, one gate (feedthrough)
+   * - ``okn_axi_wr_mux``
+     - -385.2
+     - 745
+     - 43.8
+     - 0
+     - ``cpl_wr_beat_valid`` to the steering queue
+
+The ``okn_bar_regs`` and ``okn_fw_mailbox`` rows are at release sizes,
+which are their layout sizes. The changes that closed these paths:
+
+- No ready of a unit depends on the valid of another source. The BAR0
+  write readies come from the AW and W hold registers, the write mux offers
+  from registered copies of its three requests, the read mux gives the PRP
+  and data reads two-entry input registers with a bypass, ``okn_cpl`` holds
+  firmware and parse-error completions in a register each, and the mailbox
+  gives each of its four event sources a one-entry register (Host memory
+  port, Completion, Registers).
+- Wide decodes after a port register moved ahead of it. The Write post
+  carries the task bit of its record, the Write post pick registers its
+  tag, final and cancel bits, and the PRP request ready comes from a
+  one-request hold register (Data path).
+- Configuration and returns entering a unit are registered where a cycle
+  costs nothing: the interrupt aggregation settings and tick period, the
+  slot pool's returns and limits, the mailbox read address (Interrupts,
+  Data path, Registers).
+- The SQE fetch picks its queue and class from registers, and the read
+  ready and quiesce only gate the issue, so the doorbell path keeps its
+  cycle count (SQE fetch).
+
+Four units still miss. ``okn_regulator`` and ``okn_regulator_pipe`` are
+unchanged, and their misses cross the cuts: the admission valid selects the
+group whose state the pipeline reads, and the issue group selects the cancel
+sweep, each with logic on both sides of a cut. The whole unit without its
+cuts misses by 219.2 ps (``arb_reg_admit_valid`` to ``cancel_group_q``, 16
+levels) on 1f992dc. ``okn_queue_arb`` misses by 26.2 ps on the queue
+configuration into the CQ levels and 13.1 ps on the group verdict into the
+pick, and ``okn_regulator_verdict`` by 48.7 ps on a compare of two inputs
+that arrive late.
+``okn_stage_buf`` misses by 110.0 ps on three endpoints. Two of them
+are feedthroughs of its media port arbitration (``mbx_buf_win_req_valid``
+to ``buf_ftl_req_ready`` and ``ftl_buf_req_valid`` to
+``buf_mbx_win_req_ready``), which need a registered arbitration of the
+firmware window and the FTL, and the third is the write count into
+``buf_dm_alloc_ready`` (-6.2 ps).
 
 Regulator size
 --------------
