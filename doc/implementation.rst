@@ -225,6 +225,8 @@ Constraints
      - false path
    * - ``rst_n`` of a unit
      - as a data input
+   * - buffered wire between a port and a cut pin of a piece
+     - false path
 
 Port budget
 ~~~~~~~~~~~
@@ -302,8 +304,9 @@ the earlier SDC found 1,249 failing endpoints and stopped at the flow's
 buffer limit (RSZ-0060).
 
 In ``okn_top``, ``rst_n`` only reaches the reset synchronizer, whose flops
-take it asynchronously, so no path from the port is timed. This and the cut
-``clk`` check of the feedthroughs are the only timing exceptions. A unit
+take it asynchronously, so no path from the port is timed. This, the cut
+``clk`` check of the feedthroughs and the wires at the cut pins of a piece
+(see Pieces) are the only timing exceptions. A unit
 laid out alone receives its reset from that synchronizer's last flop, so
 there ``rst_n`` has the input delays of a data input and the recovery and
 removal checks apply.
@@ -1380,6 +1383,19 @@ pieces are not checked after placement. Such a path is timed whole only
 before placement, in the synthesis of the unit (``syn/run_flow.sh unit
 NAME``). A path between two
 units is likewise timed whole only in ``make synth``.
+
+A net that runs from a port of a piece to a cut pin, or from a cut pin to
+a port, through buffers only is a wire of the parent, such as ``rst_n``
+or a bus passed down to the cut instance. The SDC cuts its path, because
+it holds no logic of the piece and is no feedthrough. Without the
+exception the reset wire of each piece fails against the ``clk`` port
+delays at both its ends (by 3,684.5 ps in ``okn_regulator`` before
+placement, where the unbuffered reset net slows the buffer's input), and
+every bus bit passed down counts as a feedthrough. A path through a gate between a port and a
+cut pin is still timed, against ``clk`` from or to a flop and as a
+feedthrough from port to port. The SDC reads the cut instances from
+``OKN_PNR_CUT``, which the config exports to every flow step and
+``syn/run_flow.sh`` to its timing before placement.
 
 We also tried the cut of ``u_cache`` from ``okn_prp``. ``okn_prp`` then
 had 13,616 cells and ``okn_prp_cache`` 20,888, but the cache missed

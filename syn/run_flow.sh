@@ -170,6 +170,7 @@ export STA_NETLIST="$results/1_2_yosys.v"
 export STA_TOP="$top"
 export STA_SDC="$root/syn/asap7/constraint.sdc"
 export STA_OUT="$reports/sta_wc"
+export OKN_PNR_CUT="$cut"
 [ "$stage" = synth ] && export STA_BY_INSTANCE=1
 sta -no_init -no_splash -exit "$root/syn/asap7/sta_report.tcl" >"$reports/sta_wc.log" 2>&1
 cat "$STA_OUT.summary.txt"

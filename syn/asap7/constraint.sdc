@@ -87,3 +87,48 @@ if {[current_design] eq "okn_top"} {
   set_input_delay -clock clk -max $io_max -reference_pin $reference_pin [get_ports rst_n]
   set_input_delay -clock clk -min $input_min -reference_pin $reference_pin [get_ports rst_n]
 }
+
+# CUT PINS
+# The pins of a piece's cut instances (OKN_PNR_CUT) are ports named after
+# the instance. A net that passes only buffers between two ports, with a
+# cut pin at either end, is the parent's wire carrying rst_n or a bus into
+# or out of a cut instance. It holds no logic of the piece, so its path is
+# cut rather than timed as a feedthrough. Every path through a gate keeps
+# the port delays above, so the piece still keeps to its 35 % on its side
+# of each cut pin, and its own logic between two ports is still a
+# feedthrough. The delay of the wire itself is left to the assembled unit
+# and is timed by neither piece.
+proc cut_port {port instances} {
+  foreach instance $instances {
+    if {[string match "${instance}_*" [get_full_name $port]]} {
+      return 1
+    }
+  }
+  return 0
+}
+
+proc wire_source {output} {
+  set starts [get_fanin -to $output -flat -startpoints_only]
+  if {[llength $starts] != 1 || ![get_property [lindex $starts 0] is_port]} {
+    return {}
+  }
+  foreach cell [get_fanin -to $output -flat -only_cells] {
+    if {![get_property $cell is_hierarchical] && ![get_property $cell is_buffer]} {
+      return {}
+    }
+  }
+  return [get_ports [get_full_name [lindex $starts 0]]]
+}
+
+set cut_instances {}
+if {[info exists ::env(OKN_PNR_CUT)]} {
+  set cut_instances $::env(OKN_PNR_CUT)
+}
+if {[llength $cut_instances] > 0} {
+  foreach output [all_outputs] {
+    set input [wire_source $output]
+    if {$input ne {} && ([cut_port $output $cut_instances] || [cut_port $input $cut_instances])} {
+      set_false_path -from $input -to $output
+    }
+  }
+}
