@@ -1473,6 +1473,16 @@ exercised by a run.
      - 45.4 x 45.4
      - 30.0 %
      - 49 min
+   * - ``okn_gcra``
+     - COUNT_W 17
+     - 49ed55a
+     - acc9d94
+     - 271
+     - 7,817
+     - 0
+     - 62.6 x 62.6
+     - 30.0 %
+     - 47 min
 
 .. list-table::
    :header-rows: 1
@@ -1509,6 +1519,21 @@ exercised by a run.
      - 135.2
      - 9.9
      - pass
+   * - ``okn_gcra``
+     - 0
+     - 0
+     - 64.4
+     - 33.5
+     - 308.4
+     - 12.4
+     - pass
+
+Rows with the SDC of acc9d94 were laid out from a checkout of the RTL
+commit they give, with the SDC and flow scripts of acc9d94 added where
+that commit did not have them, and with ``NUM_CORES=2``.
+
+- ``okn_gcra`` routed with no violation left. The peak memory of the run
+  was 3.2 GB, in detailed routing.
 
 The three units were laid out under the SDC of 5496e4c, which gave
 feedthroughs a maximum delay, and the second table is the timing of their
@@ -1561,8 +1586,8 @@ of 30 % routed clean with 345.7 ps of setup slack at WC.
 ``okn_gcra``, a submodule of ``okn_regulator``, was laid out alone under
 an earlier SDC (fixed minimum port delays of 80 ps in and -70 ps out, no
 reference pin). It routed with no DRC violation and with 662.7 and 21.6 ps
-of setup and hold slack at WC and 946.6 and 21.6 ps at BC, and has not been
-run again.
+of setup and hold slack at WC and 946.6 and 21.6 ps at BC. Its layout on
+49ed55a is in the unit layout tables.
 
 ``okn_stage_buf`` at release sizes (81a688a) stopped at clock tree
 synthesis. Its 16 ``fakeram7_2048x39`` macros give it a die of about
