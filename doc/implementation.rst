@@ -1455,14 +1455,14 @@ exercised by a run.
      - 32 min
    * - ``okn_bar_regs``
      - release
-     - 5496e4c
-     - 5496e4c
-     - 458
-     - 2,202
+     - 6bf6617
+     - acc9d94
+     - 459
+     - 2,489
      - 0
-     - 31.2 x 31.2
+     - 33.5 x 33.5
      - 30.0 %
-     - 35 min
+     - 23 min
    * - ``okn_axi_rd_mux``
      - release
      - 5496e4c
@@ -1506,10 +1506,10 @@ exercised by a run.
    * - ``okn_bar_regs``
      - 0
      - 0
-     - 6.1
-     - 17.3
-     - 119.9
-     - 7.5
+     - 74.4
+     - 23.1
+     - 329.2
+     - 7.6
      - pass
    * - ``okn_axi_rd_mux``
      - 0
@@ -1533,6 +1533,9 @@ commit they give, with the SDC and flow scripts of acc9d94 added where
 that commit did not have them, and with ``NUM_CORES=2``.
 
 - ``okn_gcra`` routed with no violation left. The peak memory of the run
+  was 3.2 GB, in detailed routing.
+- ``okn_bar_regs`` has no feedthrough left. Its worst setup path at WC
+  runs from ``host_bar_ar`` into ``rd_data_q`` (74.4 ps). The peak memory
   was 3.2 GB, in detailed routing.
 
 The three units were laid out under the SDC of 5496e4c, which gave
