@@ -1537,6 +1537,14 @@ that commit did not have them, and with ``NUM_CORES=2``.
 - ``okn_bar_regs`` has no feedthrough left. Its worst setup path at WC
   runs from ``host_bar_ar`` into ``rd_data_q`` (74.4 ps). The peak memory
   was 3.2 GB, in detailed routing.
+- The ``okn_data_mover`` piece (ef3ef8e, die 171 um at 3.2 %
+  utilization, set by its 5,952 pins) was stopped in its first detailed
+  routing pass, at 20 % with no violation yet, because the router had
+  reached 13.8 GB and was growing by about 2 GB a minute with 3 GB left
+  on the machine. After global routing it had 15,353 instances and a
+  worst setup slack at WC of -122.2 ps on 621 endpoints (global-route
+  parasitics), the worst at ``dm_buf_req``, and hold was met by 18.7 ps.
+  The flow had taken 40 minutes to that point.
 
 The three units were laid out under the SDC of 5496e4c, which gave
 feedthroughs a maximum delay, and the second table is the timing of their
