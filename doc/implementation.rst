@@ -1465,14 +1465,14 @@ exercised by a run.
      - 23 min
    * - ``okn_axi_rd_mux``
      - release
-     - 5496e4c
-     - 5496e4c
+     - 98be20f
+     - acc9d94
      - 1,411
-     - 4,777
+     - 6,243
      - 0
-     - 45.4 x 45.4
+     - 54.0 x 54.0
      - 30.0 %
-     - 49 min
+     - 36 min
    * - ``okn_gcra``
      - COUNT_W 17
      - 49ed55a
@@ -1514,10 +1514,10 @@ exercised by a run.
    * - ``okn_axi_rd_mux``
      - 0
      - 0
-     - 40.1
-     - 31.7
-     - 135.2
-     - 9.9
+     - 38.9
+     - 36.5
+     - 135.1
+     - 11.7
      - pass
    * - ``okn_gcra``
      - 0
@@ -1537,6 +1537,10 @@ that commit did not have them, and with ``NUM_CORES=2``.
 - ``okn_bar_regs`` has no feedthrough left. Its worst setup path at WC
   runs from ``host_bar_ar`` into ``rd_data_q`` (74.4 ps). The peak memory
   was 3.2 GB, in detailed routing.
+- In ``okn_axi_rd_mux`` the worst setup path at WC is the feedthrough
+  from ``ctrl_all_quiesce`` to ``rd_prp_req_ready`` (38.9 ps), and the
+  worst against ``clk`` runs from the R FIFO read pointer to
+  ``rd_prp_rsp`` (41.3 ps). The peak memory was 3.0 GB.
 - The ``okn_data_mover`` piece (ef3ef8e, die 171 um at 3.2 %
   utilization, set by its 5,952 pins) was stopped in its first detailed
   routing pass, at 20 % with no violation yet, because the router had
