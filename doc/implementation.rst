@@ -1549,6 +1549,18 @@ that commit did not have them, and with ``NUM_CORES=2``.
   worst setup slack at WC of -122.2 ps on 621 endpoints (global-route
   parasitics), the worst at ``dm_buf_req``, and hold was met by 18.7 ps.
   The flow had taken 40 minutes to that point.
+- ``okn_dm_land`` (ef3ef8e, die about 110 um) was still removing
+  overflow in global routing when the run was ended. After clock tree
+  synthesis and repair it had 21,456 instances and a worst setup slack at
+  WC of -72.9 ps on 412 endpoints, the worst at the write enable of a
+  pair RAM macro (placement parasitics), and hold was met by 10.0 ps.
+
+The RTL of ``okn_sqe_fetch`` (ae8500d), ``okn_dm_to_dev``,
+``okn_dm_to_host`` and ``okn_cpl`` (ef3ef8e), ``okn_prp`` (0f0ab43) and
+``okn_fw_mailbox`` (ddf204d) was not laid out. At most two layouts ran
+at once and the smaller units went first, so no run of these was started.
+``okn_ctrl_fsm`` was not laid out again, because its RTL has not changed
+since its clean layout.
 
 The three units were laid out under the SDC of 5496e4c, which gave
 feedthroughs a maximum delay, and the second table is the timing of their
