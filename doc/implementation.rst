@@ -1483,6 +1483,16 @@ exercised by a run.
      - 62.6 x 62.6
      - 30.0 %
      - 47 min
+   * - ``okn_intr``
+     - NUM_VECTORS 9
+     - c5a80d3
+     - acc9d94
+     - 550
+     - 12,345
+     - 0
+     - 78.9 x 78.9
+     - 30.0 %
+     - 62 min
 
 .. list-table::
    :header-rows: 1
@@ -1527,6 +1537,14 @@ exercised by a run.
      - 308.4
      - 12.4
      - pass
+   * - ``okn_intr``
+     - 0
+     - 0
+     - 16.4
+     - 29.5
+     - 289.1
+     - 13.2
+     - pass
 
 Rows with the SDC of acc9d94 were laid out from a checkout of the RTL
 commit they give, with the SDC and flow scripts of acc9d94 added where
@@ -1549,11 +1567,17 @@ that commit did not have them, and with ``NUM_CORES=2``.
   worst setup slack at WC of -122.2 ps on 621 endpoints (global-route
   parasitics), the worst at ``dm_buf_req``, and hold was met by 18.7 ps.
   The flow had taken 40 minutes to that point.
-- ``okn_dm_land`` (ef3ef8e, die about 110 um) was still removing
-  overflow in global routing when the run was ended. After clock tree
+- ``okn_dm_land`` (ef3ef8e, die about 110 um) was stopped at the close of
+  the session, after 55 minutes, in the setup repair after global
+  routing. Global routing had ended with no overflow. After clock tree
   synthesis and repair it had 21,456 instances and a worst setup slack at
   WC of -72.9 ps on 412 endpoints, the worst at the write enable of a
-  pair RAM macro (placement parasitics), and hold was met by 10.0 ps.
+  pair RAM macro (placement parasitics), and hold was met by 10.0 ps. On
+  global-route parasitics repair was between -82 and -98 ps on 413
+  endpoints, the worst at ``data_s1``.
+- ``okn_intr`` routed with no violation left. Its worst setup path at WC
+  runs from ``cpl_intr_cqe_valid`` to the table RAM read data (16.4 ps).
+  The peak memory was 5.0 GB.
 
 The RTL of ``okn_sqe_fetch`` (ae8500d), ``okn_dm_to_dev``,
 ``okn_dm_to_host`` and ``okn_cpl`` (ef3ef8e), ``okn_prp`` (0f0ab43) and
