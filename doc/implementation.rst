@@ -1567,9 +1567,9 @@ that commit did not have them, and with ``NUM_CORES=2``.
   worst setup slack at WC of -122.2 ps on 621 endpoints (global-route
   parasitics), the worst at ``dm_buf_req``, and hold was met by 18.7 ps.
   The flow had taken 40 minutes to that point.
-- ``okn_dm_land`` (ef3ef8e, die about 110 um) was stopped at the close of
-  the session, after 40 minutes, in the setup repair after global
-  routing. Global routing had ended with no overflow. After clock tree
+- ``okn_dm_land`` (ef3ef8e, die about 110 um) was stopped after 40
+  minutes, in the setup repair after global routing, when the time given
+  to these runs was up. Global routing had ended with no overflow. After clock tree
   synthesis and repair it had 21,456 instances and a worst setup slack at
   WC of -72.9 ps on 412 endpoints, the worst at the write enable of a
   pair RAM macro (placement parasitics), and hold was met by 10.0 ps. On
