@@ -1580,8 +1580,8 @@ that commit did not have them, and with ``NUM_CORES=2``.
   The peak memory was 5.0 GB.
 
 The RTL of ``okn_sqe_fetch`` (ae8500d), ``okn_dm_to_dev``,
-``okn_dm_to_host`` and ``okn_cpl`` (ef3ef8e), ``okn_prp`` (0f0ab43) and
-``okn_fw_mailbox`` (ddf204d) was not laid out. At most two layouts ran
+``okn_dm_to_host`` and ``okn_cpl`` (ef3ef8e) and ``okn_prp`` (0f0ab43)
+was not laid out. At most two layouts ran
 at once and the smaller units went first, so no run of these was started.
 ``okn_ctrl_fsm`` was not laid out again, because its RTL has not changed
 since its clean layout.
