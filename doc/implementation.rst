@@ -1557,24 +1557,44 @@ exercised by a run.
      - 32 min
    * - ``okn_bar_regs``
      - release
-     - 5496e4c
-     - 5496e4c
-     - 458
-     - 2,202
+     - 6bf6617
+     - acc9d94
+     - 459
+     - 2,489
      - 0
-     - 31.2 x 31.2
+     - 33.5 x 33.5
      - 30.0 %
-     - 35 min
+     - 23 min
    * - ``okn_axi_rd_mux``
      - release
-     - 5496e4c
-     - 5496e4c
+     - 98be20f
+     - acc9d94
      - 1,411
-     - 4,777
+     - 6,243
      - 0
-     - 45.4 x 45.4
+     - 54.0 x 54.0
      - 30.0 %
-     - 49 min
+     - 36 min
+   * - ``okn_gcra``
+     - COUNT_W 17
+     - 49ed55a
+     - acc9d94
+     - 271
+     - 7,817
+     - 0
+     - 62.6 x 62.6
+     - 30.0 %
+     - 47 min
+   * - ``okn_intr``
+     - NUM_VECTORS 9
+     - c5a80d3
+     - acc9d94
+     - 550
+     - 12,345
+     - 0
+     - 78.9 x 78.9
+     - 30.0 %
+     - 62 min
 
 .. list-table::
    :header-rows: 1
@@ -1598,19 +1618,75 @@ exercised by a run.
    * - ``okn_bar_regs``
      - 0
      - 0
-     - 6.1
-     - 17.3
-     - 119.9
-     - 7.5
+     - 74.4
+     - 23.1
+     - 329.2
+     - 7.6
      - pass
    * - ``okn_axi_rd_mux``
      - 0
      - 0
-     - 40.1
-     - 31.7
-     - 135.2
-     - 9.9
+     - 38.9
+     - 36.5
+     - 135.1
+     - 11.7
      - pass
+   * - ``okn_gcra``
+     - 0
+     - 0
+     - 64.4
+     - 33.5
+     - 308.4
+     - 12.4
+     - pass
+   * - ``okn_intr``
+     - 0
+     - 0
+     - 16.4
+     - 29.5
+     - 289.1
+     - 13.2
+     - pass
+
+Rows with the SDC of acc9d94 were laid out from a checkout of the RTL
+commit they give, with the SDC and flow scripts of acc9d94 added where
+that commit did not have them, and with ``NUM_CORES=2``.
+
+- ``okn_gcra`` routed with no violation left. The peak memory of the run
+  was 3.2 GB, in detailed routing.
+- ``okn_bar_regs`` has no feedthrough left. Its worst setup path at WC
+  runs from ``host_bar_ar`` into ``rd_data_q`` (74.4 ps). The peak memory
+  was 3.2 GB, in detailed routing.
+- In ``okn_axi_rd_mux`` the worst setup path at WC is the feedthrough
+  from ``ctrl_all_quiesce`` to ``rd_prp_req_ready`` (38.9 ps), and the
+  worst against ``clk`` runs from the R FIFO read pointer to
+  ``rd_prp_rsp`` (41.3 ps). The peak memory was 3.0 GB.
+- The ``okn_data_mover`` piece (ef3ef8e, die 171 um at 3.2 %
+  utilization, set by its 5,952 pins) was stopped in its first detailed
+  routing pass, at 20 % with no violation yet, because the router had
+  reached 13.8 GB and was growing by about 2 GB a minute with 3 GB left
+  on the machine. After global routing it had 15,353 instances and a
+  worst setup slack at WC of -122.2 ps on 621 endpoints (global-route
+  parasitics), the worst at ``dm_buf_req``, and hold was met by 18.7 ps.
+  The flow had taken 40 minutes to that point.
+- ``okn_dm_land`` (ef3ef8e, die about 110 um) was stopped after 40
+  minutes, in the setup repair after global routing, when the time given
+  to these runs was up. Global routing had ended with no overflow. After clock tree
+  synthesis and repair it had 21,456 instances and a worst setup slack at
+  WC of -72.9 ps on 412 endpoints, the worst at the write enable of a
+  pair RAM macro (placement parasitics), and hold was met by 10.0 ps. On
+  global-route parasitics repair was between -82 and -98 ps on 413
+  endpoints, the worst at ``data_s1``.
+- ``okn_intr`` routed with no violation left. Its worst setup path at WC
+  runs from ``cpl_intr_cqe_valid`` to the table RAM read data (16.4 ps).
+  The peak memory was 5.0 GB.
+
+The RTL of ``okn_sqe_fetch`` (ae8500d), ``okn_dm_to_dev``,
+``okn_dm_to_host`` and ``okn_cpl`` (ef3ef8e) and ``okn_prp`` (0f0ab43)
+was not laid out. At most two layouts ran
+at once and the smaller units went first, so no run of these was started.
+``okn_ctrl_fsm`` was not laid out again, because its RTL has not changed
+since its clean layout.
 
 The three units were laid out under the SDC of 5496e4c, which gave
 feedthroughs a maximum delay, and the second table is the timing of their
@@ -1663,8 +1739,8 @@ of 30 % routed clean with 345.7 ps of setup slack at WC.
 ``okn_gcra``, a submodule of ``okn_regulator``, was laid out alone under
 an earlier SDC (fixed minimum port delays of 80 ps in and -70 ps out, no
 reference pin). It routed with no DRC violation and with 662.7 and 21.6 ps
-of setup and hold slack at WC and 946.6 and 21.6 ps at BC, and has not been
-run again.
+of setup and hold slack at WC and 946.6 and 21.6 ps at BC. Its layout on
+49ed55a is in the unit layout tables.
 
 ``okn_stage_buf`` at release sizes (81a688a) stopped at clock tree
 synthesis. Its 16 ``fakeram7_2048x39`` macros give it a die of about
