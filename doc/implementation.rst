@@ -1688,53 +1688,14 @@ at once and the smaller units went first, so no run of these was started.
 ``okn_ctrl_fsm`` was not laid out again, because its RTL has not changed
 since its clean layout.
 
-The three units were laid out under the SDC of 5496e4c, which gave
-feedthroughs a maximum delay, and the second table is the timing of their
-routed databases under the present SDC (42daced), read by
-``syn/asap7/signoff_report.tcl`` with ``STA_SDC`` pointing at
-``syn/asap7/constraint.sdc``. The port budget and the drive and load are
-the same in both. Under the maximum delay, repair saw each feedthrough
-with the insertion delay of the reference pin (about 130 ps) taken from
-its budget, so these layouts may be oversized on those paths.
-
-- ``okn_ctrl_fsm`` has no feedthrough and times the same under both SDCs.
-  Its worst setup check at WC is the recovery of ``rst_n`` at the flops
-  (134.5 ps). Hold repair after clock tree synthesis fixed 44 endpoints
-  with 8 buffers, and the detailed router went from 371 violations after
-  its first pass to 31, 50, 5 and none.
-- In ``okn_bar_regs`` the worst setup path at WC is the feedthrough from
-  ``host_bar_aw`` to ``bar_host_awready``, which takes 215.6 ps of its
-  221.7 ps. The worst path against ``clk`` runs from ``host_bar_aw`` into
-  ``bar_ctrl_acq`` with 26.7 ps of slack. Hold repair fixed 11 endpoints
-  with 9 buffers, and the router went from 477 violations to 59, 10 and
-  none. This layout was made before ``okn_bar_regs`` took the doorbell
-  ready from the queue arbitration. Laid out again on the present RTL and
-  SDC (``make unitpnr UNIT=okn_bar_regs``, 2,236 cells, die 31.4 um), it
-  routed with no DRC violation and no unrouted net, but misses setup at WC
-  by 32.2 ps (48.9 ps in all) on the path from ``host_bar_ar`` into
-  ``rd_data_q`` and by 16.7 ps on the feedthrough from ``host_bar_aw`` to
-  ``bar_host_wready``. Hold is met by 20.1 ps at WC and 7.5 ps at BC, and
-  setup at BC by 103.3 ps. It took 21 minutes.
-- In ``okn_axi_rd_mux`` the three worst setup paths at WC are feedthroughs
-  from ``ctrl_all_quiesce`` to the request readies (40.1 to 45.8 ps). The
-  worst path against ``clk`` runs from the R FIFO read pointer to
-  ``rd_dm_rsp`` with 53.4 ps. Hold repair fixed 18 endpoints with one
-  buffer, and the router went from 633 violations to 35, 8 and none.
-
-``okn_axi_wr_mux`` and ``okn_intr`` have no finished layout under the
-present SDC. The run of ``okn_axi_wr_mux`` (42daced) was stopped in its
-timing repair after clock tree synthesis at -328.9 ps of setup slack at
-WC on 725 endpoints, the worst at the write address of a record RAM
-macro. The run of ``okn_intr`` (c8f686f) was at -50.2 ps on 122 endpoints
-after clock tree synthesis, from ``cpl_intr_cqe_valid`` to the read data of
-its table RAM, and was stopped in global routing. Under the port delays of 30 %, ``okn_axi_wr_mux`` routed clean
-with 55.5 ps of setup slack at WC, on the path from the ``intr_wr_req``
-port through the source pick to the write address of the record RAM
-macros. That path now has 608.65 ps inside the unit instead of 1217.3 ps,
-and the unit misses the budget before placement (see Under the port
-budget). ``okn_intr`` at NUM_VECTORS 9 keeps its MSI-X table and PBA in
-flops, so it has no macros. Its layout on 2c362fa under the port delays
-of 30 % routed clean with 345.7 ps of setup slack at WC.
+The ``okn_ctrl_fsm`` row is of its layout on 5496e4c, whose RTL of the
+unit is the present one, with the routed database timed under the SDC of
+42daced (the unit has no feedthrough, so the cut-pin exception added since
+does not touch it). Its worst setup check at WC is the recovery of
+``rst_n`` at the flops (134.5 ps). ``okn_axi_wr_mux`` has no layout of the
+present RTL. Under the port delays of 30 % its earlier RTL routed clean with
+55.5 ps of setup slack at WC, and under the present SDC that RTL was
+stopped in repair after clock tree synthesis at -328.9 ps.
 
 ``okn_gcra``, a submodule of ``okn_regulator``, was laid out alone under
 an earlier SDC (fixed minimum port delays of 80 ps in and -70 ps out, no
