@@ -1212,7 +1212,8 @@ and the admission path of ``okn_queue_arb`` follows at 199.5 ps (42
 levels). ABC maps each run afresh, so a path can move by tens of ps
 between runs on the same logic.
 
-A sixth run (dd44264) has the present RTL and the present SDC, whose port
+A sixth run (dd44264) has the RTL before the port budget changes and the
+present SDC, whose port
 delays leave 35 % of the period inside the block on each side of a port.
 It has 756,646 cells and 336 macros, its synthesis took 52 min on two
 cores, and it misses 1739 ps before placement by 359.5 ps on 314
@@ -1254,6 +1255,41 @@ port of the block:
      - 2
      - -137.5
      - 9
+
+A seventh run (8e9c1c8) has the port budget changes of every unit but the
+last ones of ``okn_prp``, ``okn_queue_arb`` and ``okn_regulator_verdict``,
+none of which lies on the paths below. It has 775,898 cells and 330 macros,
+its synthesis took 59 min on two cores of a loaded machine, and it misses
+1739 ps before placement by 81.9 ps on 143 endpoints (3,998.3 ps in all).
+Every failing path starts at an FTL input of the block:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Failing endpoints
+     - Worst slack (ps)
+     - Levels
+   * - ``ftl_buf_req_valid`` through the media port arbitration of
+       ``okn_stage_buf`` and the slot grant to the Write records of
+       ``okn_data_mover`` (``rec_pending_q``)
+     - 81
+     - -81.9
+     - 19
+   * - ``ftl_nvme_cmd_ready`` to the FTL queue RAM of ``okn_parse``
+     - 32
+     - -37.2
+     - 16
+   * - ``ftl_buf_req_valid`` through the media port arbitration to the read
+       data register of ``okn_fw_mailbox``
+     - 30
+     - -27.6
+     - 16
+
+The first and third rows are the media port feedthroughs that
+``okn_stage_buf`` still has alone (Under the port budget), followed by
+logic of the unit behind them. The second is the write enable of the FTL
+queue RAM, which depends on the FTL ready in the same cycle.
 
 The paths of an earlier whole-block run that these units no longer show
 are gone since the second timing attempts. This includes the path from
