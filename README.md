@@ -120,17 +120,17 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | doorbell W accepted to first SQE AR, idle | at most 8 cycles | 8 | `make test` (top_lat_doorbell_idle) |
-| same, urgent SQ with 127 other SQs backlogged | at most 64 cycles | 13 | `make test` (top_lat_doorbell_urgent) |
+| same, urgent SQ with 127 other SQs backlogged | at most 64 cycles | 15 | `make test` (top_lat_doorbell_urgent) |
 | last SQE beat to FTL issue, PRP1-only Read | at most 12 cycles | 8 | `make test` (top_lat_parse) |
-| FTL completion to CQE AW | at most 10 cycles | 7 | `make test` (top_lat_cpl) |
-| CQE AW to MSI-X AW, coalescing off | at most 4 cycles | 2 | `make test` (top_lat_msix) |
-| 128 KB Reads, PRP1 offsets 0 and 0x100 | at least 27.4 bytes/cycle | 31.4 | `make test` (top_bw_read) |
-| 128 KB Writes, PRP1 offsets 0 and 0x100 | at least 27.4 bytes/cycle | 27.6 | `make test` (top_bw_write) |
-| ten 128 KB Writes, then ten Reads, rung together on one SQ, PRP1 offset 0x100, PRP list from entry 510 of its page | at least 27.4 bytes/cycle | 27.91 (Writes), 31.94 (Reads) | `make test` (top_bw_list_page_end) |
+| FTL completion to CQE AW | at most 10 cycles | 8 | `make test` (top_lat_cpl) |
+| CQE AW to MSI-X AW, coalescing off | at most 4 cycles | 4 | `make test` (top_lat_msix) |
+| 128 KB Reads, PRP1 offsets 0 and 0x100 | at least 27.4 bytes/cycle | 31.38 | `make test` (top_bw_read) |
+| 128 KB Writes, PRP1 offsets 0 and 0x100 | at least 27.4 bytes/cycle | 27.60 | `make test` (top_bw_write) |
+| ten 128 KB Writes, then ten Reads, rung together on one SQ, PRP1 offset 0x100, PRP list from entry 510 of its page | at least 27.4 bytes/cycle | 27.91 (Writes), 31.92 (Reads) | `make test` (top_bw_list_page_end) |
 | FTL Read rate while firmware runs data tasks at its slot limit | at least 8/9 of the rate alone | 0.95 of it (30.33 against 31.89 bytes/cycle) | `make test` (top_fw_slot_limit_ftl) |
-| Read of another tenant beside a 128 KB Get Log Page served as 32 tasks | no Read held one host round trip (1,150 cycles) past its worst time alone, none half of one | worst 129 cycles past it, in the CI build on seed 1 | `make test` (top_fw_ft01_read_stream) |
+| Read of another tenant beside a 128 KB Get Log Page served as 32 tasks | no Read held one host round trip (1,150 cycles) past its worst time alone, none half of one | worst 128 cycles past it, in the CI build on seed 1, and 121 to 130 over seeds 1 to 8 and six variants of the conditions (below) | `make test` (top_fw_ft01_read_stream) |
 | host-to-device task behind a group 0 Write backlog | no longer than the worst 4 KB Write of another group | 2,639 against 3,388 cycles; group 0 share 0.31 of the host data reads with tasks | `make test` (top_fw_h2d_write_backlog) |
-| whole block at release sizes, slow corner before placement | 1739 ps | missed by 359.5 ps on 314 endpoints, all from or to the block's ports; 756,646 cells (known issue) | `make synth` |
+| whole block at release sizes, slow corner before placement | 1739 ps | missed by 81.9 ps on 143 endpoints, all on paths from FTL inputs of the block; 775,898 cells (known issue) | `make synth` |
 | admitted rate, three backlogged dual contracts, behind the real arbiter | within 0.5% of sustained | 1.00000, 1.00000, 1.00000 of contract over 20,000 commands each | `make test` (reg_arb_rate) |
 | admitted rate, one backlogged group with tau_s = 0 at a time, T_s 14, 16, 20 and 24 | within 0.5% of sustained | 0.99996, 1.00000, 0.99710, 0.99972 over 20,000 commands each | `make test` (reg_arb_rate_tau0_short) |
 | same, three groups at once, T_s 33.3, 40.5 and 47 | within 0.5% of sustained | 0.99688, 0.99750, 0.99688 of the whole-cycle rate over 20,000 commands each | `make test` (reg_arb_rate_tau0) |
@@ -142,10 +142,10 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | same, one command per 144 cycles | within 0.5% of contract | 2.14% off over 400 commands | `make test` (top_single_queue_contract_144, known issue) |
 | byte contracts, mixed lengths | byte bound plus one 1 MB transfer per queue | within it | `make test` (reg_arb_bytes) |
 | group idle past 2^39 cycles | conforms | first admission 4 cycles after the doorbell, then at contract | `make test` (reg_arb_idle) |
-| top-level tests over seeds | pass | on the present RTL, seed 1 of the CI build passes every test but the listed ones. Seed 2 of top_mix_stress passed on the data mover changes alone, and seeds 2 and 3 of top_fw_ft01_read_stream on the RTL before the present defect fixes. No other seed has been run on these sources | `make test` (seed 1), `make seeds` |
+| top-level tests over seeds | pass | on the present RTL, seed 1 of the CI build passes every test but the listed ones, and top_mix_stress passed on seeds 1 to 3 of the merged RTL before the last PRP, regulator and firmware model changes. No other seed has been run on these sources | `make test` (seed 1), `make seeds` |
 | line and branch coverage of rtl/units and rtl/common | 90% each | 99.4% lines, 99.1% branches, 12 of 12 cover points | `make coverage` |
 | formal proofs at two queues and eight tags | pass | 10 of 10 tasks pass (bounded, depth 11 to 16, the CQ room proof with controller reset included; the tag free list proved unbounded) | `make formal` |
-| one-line RTL mutants | 30, at most two waived | 26 killed, 4 proved equivalent by eqy, none waived | `make mutants` |
+| one-line RTL mutants | 30, at most two waived | 26 killed, 3 proved equivalent by eqy, 1 waived with its reason (`dv/mutants/waivers.tsv`) | `make mutants` |
 
 In the FT-01 row, host memory answers in a fixed 1,150 cycles with B after
 40, and the FTL answers at once. SQ 2 gets 24 Reads, one every 800 cycles,
@@ -155,22 +155,21 @@ Page (PRP1 offset 0x100, list entries 480 to 511 of its page), which
 firmware serves as 32 device-to-host tasks of 4 KB, one at a time and 200
 to 600 cycles apart, on two slots in turn. Each Read beside it is compared
 with the worst time of a Read of the same size and PRP shape in the stream
-alone.
+alone. The test takes its list position, task gap, B latency, FTL latency,
+first Read size and slot refill from plusargs. Seeds 1 to 8 of the stated
+conditions gave 121 to 130 cycles, and so did a list from entry 481 that
+chains, tasks back to back, a 16 KB Read first, FTL latencies of 0 to 300
+cycles and B after 1,150 cycles (seeds 1 to 4 or 1 to 2 each). With tasks
+that refill their slot through the window, Reads waited 0 or 1 cycle.
 
 Timing at the slow corner is in `doc/implementation.rst`. The unit SDC
 keeps 35 % of the period on each side of a unit port and gives a
-feedthrough 221.7 ps. Under it, synthesized alone before placement
-(`syn/run_flow.sh unit NAME`), `okn_ctrl_fsm` meets 1739 ps by 179.9 ps,
-`okn_bar_regs` and `okn_axi_rd_mux` miss by 74.5 and 59.4 ps on
-feedthroughs that meet their budget once routed, and four units miss by
-more (Known issues). Under the earlier port delays of 30 % of the period,
-on the present RTL, `okn_regulator` met 1739 ps by 161 ps,
-`okn_queue_arb` by 150.4 ps at its layout sizes, `okn_prp` by 128.3 ps and
-`okn_data_mover` by 181.3 ps (140,679 cells).
-The whole block at release sizes (`make synth`) has 756,646 cells and 336
-macros. Under the present SDC it misses 1739 ps at the slow corner before
-placement by 359.5 ps on 314 endpoints, every one of them on a path from or
-to a port of the block (Known issues).
+feedthrough 221.7 ps. Under it, synthesized alone at their layout sizes
+before placement (`syn/run_flow.sh unit NAME pnr`), 15 of the 20 units and
+pieces meet 1739 ps and five miss by 26.2 to 368.6 ps (Known issues). The
+whole block at release sizes (`make synth`) has 775,898 cells and 330
+macros, and misses 1739 ps before placement by 81.9 ps on 143 endpoints,
+every one on a path from an FTL input of the block (Known issues).
 The block is laid out unit by unit (`make pnr`), because even at reduced
 sizes it is far past 40,000 cells. A unit of more than 40,000 cells at
 release sizes is laid out at its row of `syn/asap7/pnr_params.txt`
@@ -178,11 +177,12 @@ release sizes is laid out at its row of `syn/asap7/pnr_params.txt`
 unit at release sizes. `okn_data_mover` and `okn_regulator` stay past
 30,000 cells at any sizes, so each is laid out in four pieces of at most
 28,306 cells, the unit with its largest instances cut out and every cut
-instance as a unit of its own (`cut` in its row). Under the present SDC
-`okn_ctrl_fsm` and `okn_axi_rd_mux` are laid out at release sizes and
-routed with no DRC violation and positive setup and hold slack at WC and
-BC (`make unitpnr UNIT=NAME`), with 134.5 and 40.1 ps of setup slack at
-WC. The other layouts are in Known issues, and the figures of each are in
+instance as a unit of its own (`cut` in its row). On the present RTL and
+SDC, `okn_ctrl_fsm`, `okn_bar_regs`, `okn_axi_rd_mux` and `okn_intr`, and
+the `okn_gcra` piece of `okn_regulator`, are routed with no DRC violation
+and positive setup and hold slack at WC and BC (`make unitpnr UNIT=NAME`),
+with 134.5, 74.4, 38.9, 16.4 and 64.4 ps of setup slack at WC. The other
+layouts are in Known issues, and the figures of each are in
 `doc/implementation.rst`.
 The synthesized netlist of `okn_top` at small sizes completes a PRP1-only
 Read with its data, CQE and MSI-X message in Icarus, and leaves reset with
@@ -191,57 +191,55 @@ every control output known (`make gate`, on the present RTL).
 ## Known issues
 
 Failing tests are listed in `dv/known_issues.txt`, each with the seed and
-the failure text it covers, so any other failure of the same test fails the
-run. Every missed target and missing feature is listed here with its reason.
+the failure text it covers. A listed failure counts as known only when its
+verdict and every error line of the run match the entry, so any other
+failure of the same test fails the run. Every missed target and missing feature is listed here with its reason.
 
 - The unit SDC keeps 35 % of the period on each side of a unit port, so a
   path across two units fits one period with 100 ps of wire and 50 ps of
-  skew, and a feedthrough gets 221.7 ps. Under it four units miss 1739 ps
-  before placement on paths that the earlier 30 % port delays allowed
-  (`syn/run_flow.sh unit NAME`): `okn_axi_wr_mux` by 385.2 ps (its source
-  pick writes the record RAM in the cycle of the request), `okn_stage_buf`
-  by 296.8 ps (the write slot limit into the slot pool pick),
-  `okn_fw_mailbox` by 187.4 ps (the event pick into the event FIFO) and
-  `okn_intr` by 31.2 ps (the vector configuration into every timer). Each
-  needs a register on its port side, which adds a cycle, and none has been
-  made. The seven other units have not been synthesized alone under this
-  SDC, and their slacks in Measured results were taken under the 30 % port
-  delays. A chain of two feedthroughs is not covered by the budget, and the
+  skew, and a feedthrough gets 221.7 ps. Under it five units and pieces
+  miss 1739 ps before placement at their layout sizes (`syn/run_flow.sh
+  unit NAME pnr`). `okn_regulator` misses by 368.6 ps and
+  `okn_regulator_pipe` by 242.9 ps on paths with logic on both sides of a
+  cut (the admission valid selects the group the pipeline reads, and the
+  issue group selects the cancel sweep), and the regulator without its
+  cuts misses by 219.2 ps. `okn_stage_buf` misses by 110.0 ps on the two
+  feedthroughs of its media port arbitration (firmware window and FTL),
+  `okn_regulator_verdict` by 48.7 ps on a compare of two late inputs, and
+  `okn_queue_arb` by 26.2 ps on the queue configuration into the CQ
+  levels. This is the second attempt at these paths and they stay as
+  misses. A chain of two feedthroughs is not covered by the budget, and the
   skew to a neighbouring unit is covered for hold only by the 20 ps hold
   uncertainty.
-- Under the same SDC the whole block (`make synth`) misses 1739 ps before
-  placement by 359.5 ps on 314 endpoints, where it met by 196.9 ps under
-  the 30 % port delays. The FTL completion input reaches the Write post
-  hold of `okn_data_mover` (219 endpoints, -244.5 ps), the Write post
-  valid output is decoded from the post register (-359.5 ps), the FTL slot
-  release input reaches the slot pool pick (23, -217.1 ps), the mailbox AR
-  reaches its read data register (43, -161.9 ps), the FTL command ready
-  reaches the parse queue RAM (25, -33.2 ps), and the BAR0 AW to AW and W
-  ready feedthroughs miss by 137.5 and 97.2 ps. Each needs a register at
-  the port or a shorter decode, and none has been made.
-- Two of the 14 units of `okn_top`, `okn_ctrl_fsm` and `okn_axi_rd_mux`,
-  are laid out clean under this SDC, and `make pnr` has not been run as a
-  whole. `okn_bar_regs` routed clean before the doorbell ready was added to
-  it (6.1 ps of WC setup slack). Laid out again with it, it routes with no
-  DRC violation but misses setup at WC by 32.2 ps, from `host_bar_ar` into
-  its read data register, and by 16.7 ps on the feedthrough from
-  `host_bar_aw` to `bar_host_wready`. The others have no finished layout:
-  - `okn_axi_wr_mux` and `okn_intr` were laid out again and were at
-    -328.9 ps and -50.2 ps of setup slack at WC after clock tree
-    synthesis. Both runs were stopped, `okn_axi_wr_mux` in its timing
-    repair after clock tree synthesis and `okn_intr` in global routing.
-  - Under the 30 % port delays, `okn_stage_buf` routed globally with 5.2 ps
-    of setup slack at WC and its detailed router was stopped at 12.3 GB with
-    2,365 violations. `okn_sqe_fetch` and `okn_parse` each stopped twice in
-    detailed routing (3,360 and 2,137 violations left, at 7.4 GB and
-    11.5 GB), and the detailed router of `okn_cpl` was killed by signal 9 at
-    7.9 GB.
-  - `okn_fw_mailbox`, `okn_queue_arb`, `okn_prp` and the pieces of
-    `okn_data_mover` and `okn_regulator` have not been laid out to the end.
-    `okn_prp` is laid out whole at 33,653 cells, because its list cache
-    fails timing as a piece of its own. The layouts of the pieces time a
-    path across a cut in two parts against the unit port delays, and the
-    whole path only before placement.
+- The whole block (`make synth`) misses 1739 ps before placement by 81.9
+  ps on 143 endpoints, against 359.5 ps on 314 before the port budget
+  changes. The FTL buffer request valid runs through the media port
+  feedthroughs of `okn_stage_buf` into the Write records of
+  `okn_data_mover` (81 endpoints, -81.9 ps) and into the mailbox read data
+  (30, -27.6 ps), and the FTL command ready reaches the write enable of the
+  parse FTL queue RAM (32, -37.2 ps). It was run on the RTL before the last
+  changes of `okn_prp`, `okn_queue_arb` and `okn_regulator_verdict`, which
+  lie on none of these paths.
+- Four of the 14 units of `okn_top` and one piece are laid out clean under
+  this SDC on the present RTL, and `make pnr` has not been run as a whole.
+  The others have no finished layout on the present RTL:
+  - The `okn_data_mover` piece was stopped in its first detailed routing
+    pass at 13.8 GB, with its router growing by about 2 GB a minute, at
+    -122.2 ps of WC setup slack after global routing (621 endpoints, the
+    worst at `dm_buf_req`). Its die of 171 um is set by its 5,952 pins.
+  - `okn_dm_land` was stopped in its repair after global routing, at -72.9
+    to -98 ps on about 412 endpoints, the worst at a pair RAM write enable.
+  - `okn_sqe_fetch`, `okn_dm_to_dev`, `okn_dm_to_host`, `okn_cpl`,
+    `okn_prp`, `okn_axi_wr_mux`, `okn_fw_mailbox`, `okn_queue_arb`,
+    `okn_parse`, `okn_stage_buf` and the other pieces of `okn_regulator`
+    have not been laid out on the present RTL. Earlier layouts of
+    `okn_stage_buf`, `okn_sqe_fetch`, `okn_parse` and `okn_cpl` stopped in
+    clock tree synthesis or detailed routing at 7 to 12 GB
+    (`doc/implementation.rst`).
+  The layouts of the pieces time a path across a cut in two parts against
+  the unit port delays, and the whole path only before placement. The
+  wire from a piece's port to a cut pin through buffers alone is timed by
+  neither piece.
 - With the mailbox event FIFO full, invalid doorbells hold every BAR0
   write, the doorbells of other tenants included, until firmware pops an
   event. Behind a bridge that keeps PCIe ordering, the block's host read
@@ -255,28 +253,49 @@ run. Every missed target and missing feature is listed here with its reason.
   because its other traffic is one tenant's stream. Reads held 845 to
   1,242 cycles past their time alone have been seen beside a Get Log Page
   served as tasks, and the present FT-01 test, built to those conditions,
-  does not reproduce them (129 cycles at most, seeds 1 to 3). Whether this
-  ring is their cause is not shown.
+  does not reproduce them (130 cycles at most over seeds 1 to 8 and six
+  variants of the conditions). Whether this ring is their cause is not
+  shown.
 - A CQE that arrives while the message of its vector still waits for its
   AW is counted and starts the timer, although that message covers it, so
   one extra message can follow with no new CQE. The specification does not
   yet say whether such a CQE counts.
-- A held Write post record stops the records behind it for up to three
+- A held Write post record stops the records behind it for up to four
   cycles after an FTL completion of its tag, and for as long as that
   completion waits for its ready. A dropped fast-path Read chunk signals
   its done before its job returns the slot, which the data mover owns, so
   the CQE can reach the host before the slot is free.
-- A firmware completion post that waits in the mailbox while `okn_cpl`
-  holds its queue during a controller reset does not leave at the clear.
-  If CC.EN is set again before that post is taken, it is taken once the
-  new admin CQ is enabled, and a CQE from before the reset is written to
-  entry 0 of the new admin CQ. This was found by reading the RTL and has
-  not been simulated. It would be a data corruption on the admin queue,
-  and no fix is made yet.
-- A test that fails prints only its first error or assertion, so a new
-  failure behind a listed one in the same run is still reported as known.
-  `scripts/mutants.py` treats any failure of a listed test as known, so a
-  mutant that only changes how a listed test fails counts as a survivor.
+- A Q_CMD that executes while the controller loads its admin queues after
+  CC.EN is set again waits for them and is applied once the controller is
+  ready, although CSTS.RDY was clear when firmware wrote it. A Q_CMD
+  executed up to the controller clear is dropped, as the specification
+  says of queue commands written during a reset.
+- The regulator has three weaknesses found by reading it and by scratch
+  benches that are not in the suite. Nothing bounds how far a group's byte
+  TAT runs ahead of the time base, so a group whose byte increment is
+  raised to its maximum while charges arrive can owe more than 2^39 cycles,
+  and the compare then wraps and opens the group with its debt lost
+  (`a_tat_not_behind` fires). The charge sums of the background operations
+  saturate at 65,535 units, which 40 charges of 2,048 units for one group
+  reach while 63 other groups take every admission cycle, and the excess
+  is lost (`a_charges_fit` fires). With a peak increment that has a
+  fraction and a peak limit of 0, a run of admissions at the peak spacing
+  can be one longer than the MBS (T_p 30.5, tau_p 0, T_s 40 and tau_s 90
+  give 11 against 10, in an independent GCRA model). None of them is fixed.
+- The write mux takes a source's request at the earliest a cycle after its
+  valid rises and at most every second cycle, so a run of one-beat writes
+  from one source goes at half rate, and write responses reach their
+  sources two cycles after the B. CQE AW to MSI-X AW is 4 cycles, at its
+  limit, so no cycle can be added on that path.
+- `dm_buf_alloc_valid` of the data mover depends on `buf_dm_alloc_ready` in
+  the same cycle.
+- A PRP list read answered with a single beat that carries RLAST, against
+  the two-beat burst of a list window, fills the wrong entry row. No test
+  covers it.
+- The top-level tests and reg_arb print every error as a `TEST ERROR`
+  line, and a listed failure is known only when all of them match its
+  entry. The other unit suites report assertion failures as a count, and
+  `scripts/coverage.sh` keeps its own verdict.
 - The gate-level Read runs at one I/O queue and 16 command tags only.
 - The fakeregfile macros are the only two-port memories in the PDK, so
   narrow two-port RAMs take several 64-bit macros each.
@@ -292,7 +311,8 @@ run. Every missed target and missing feature is listed here with its reason.
   made `okn_prp` miss 1739 ps by 10 ps when synthesized alone, so it is
   not in the block.
 - With a task on every firmware slot, the FTL's 128 KB Reads run at 0.66
-  of their rate alone on seed 1 (top_fw_slot_limit_tasks, against 8/9).
+  of their rate alone on seed 1 in the CI build and 0.63 in the build
+  without coverage (top_fw_slot_limit_tasks, against 8/9).
   A device-to-host task goes into the Read ring ahead of the FTL's posts,
   and host-to-device task data takes the staging buffer's host port as
   Write data does. The specification states a share for the media port
@@ -335,18 +355,16 @@ run. Every missed target and missing feature is listed here with its reason.
   only when every SQ that names it is idle. A refusal on the reserve
   pointer against the CQ tail, like the one for SQs, would remove the case
   (QC-01 in `doc/design_review.rst`).
-- The BAR0 WREADY depends on AWVALID in the same cycle, which is a path
-  from an input to an output of the block. A register there would add a
-  cycle to the doorbell path, whose idle latency is at its limit.
-- `.ci/run` took 38 minutes on the 8-core machine with eight test jobs
-  (lint 32 s, test 19 min, elab 51 s, mutants 14 min, formal 2.7 min,
-  coverage 49 s), beside a whole-block synthesis and a unit layout, against
-  an aim of half an hour. It ended "171 passed, 0 failed". Its CPU time was
-  not measured. An earlier run with the top-level tests on two seeds took
-  227 minutes of CPU time, so a 2-core machine would need somewhat less
-  than 100 minutes with one seed, near the two hours a run may take. A
-  2-core machine has not been tried. The regulator rate cases run on 20,000
-  commands in CI and on 101,000 in `make rate`.
+- `.ci/run` took 41.5 minutes on the 8-core machine with eight test jobs
+  (lint 21 s, test 27 min, elab 42 s, mutants 11 min, formal 1.8 min,
+  coverage 41 s), beside a whole-block synthesis, two unit layouts and a
+  gate-level run, against an aim of half an hour. It ended "172 passed, 0
+  failed". Its CPU time was not measured. An earlier run with the
+  top-level tests on two seeds took 227 minutes of CPU time, so a 2-core
+  machine would need somewhat less than 100 minutes with one seed, near
+  the two hours a run may take. A 2-core machine has not been tried. The
+  regulator rate cases run on 20,000 commands in CI and on 101,000 in
+  `make rate`.
 - Verilator counts branches inside procedural blocks only, and the top-level
   coverage build has no toggle coverage. Expression and FSM coverage are not
   measured.
