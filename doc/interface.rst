@@ -697,7 +697,8 @@ Queues
 
   A queue command written while the controller is not ready (CSTS.RDY
   clear, or a controller reset under way) is dropped and answered OKAY,
-  refused or not. Firmware learns of it from the reset event and creates
+  refused or not. A queue command taken in the four cycles before CSTS.RDY
+  first reads 1 is applied once the controller is ready. Firmware learns of it from the reset event and creates
   its queues again after the next enable.
 
   A CQ gets no such check. A DELETE or CREATE of a CQ with completions
@@ -1147,6 +1148,10 @@ Where requests meet
      - accepted; CSTS reads the state before the sequence has progressed
    * - firmware's stop and an admission of the same SQ in one cycle
      - the admission goes ahead and is counted in Q_INFLIGHT
+   * - a queue command and the CC write that sets CC.EN
+     - a queue command taken in the four cycles before CSTS.RDY first
+       reads 1 is applied once the controller is ready, and one taken
+       earlier is dropped and answered OKAY
    * - firmware's DELETE of an SQ and an admission of it in one cycle
      - the admission output in that cycle goes ahead, its commands
        complete and return their tags; no admission is made later

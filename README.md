@@ -265,11 +265,6 @@ failure of the same test fails the run. Every missed target and missing feature 
   completion waits for its ready. A dropped fast-path Read chunk signals
   its done before its job returns the slot, which the data mover owns, so
   the CQE can reach the host before the slot is free.
-- A Q_CMD that executes while the controller loads its admin queues after
-  CC.EN is set again waits for them and is applied once the controller is
-  ready, although CSTS.RDY was clear when firmware wrote it. A Q_CMD
-  executed up to the controller clear is dropped, as the specification
-  says of queue commands written during a reset.
 - The regulator has three weaknesses found by reading it and by scratch
   benches that are not in the suite. Nothing bounds how far a group's byte
   TAT runs ahead of the time base, so a group whose byte increment is
