@@ -1035,16 +1035,16 @@ first serves the debt it built up under the old contract.
 Interrupts
 ~~~~~~~~~~
 
-Each CQ with interrupts enabled signals its vector. With coalescing off
-(threshold 0 and time 0) the message is written right behind the CQE.
-One message can then cover CQEs whose AWs came before it, and the AW of the
-message covering a CQE follows that CQE's AW by at most 4 cycles.
-Otherwise it is written when threshold + 1 CQEs have been counted or when
-the aggregation time has passed since the first unsignalled CQE. A time of
-0 has passed at once, so every CQE is signalled right behind it whatever the
-threshold. A message covers every CQE before it, including one written from
-the PBA bit, so counting and timing start again with the next CQE. Vector 0 is
-never coalesced. A message for a masked vector sets its PBA bit instead, and
+Each CQ with interrupts enabled signals its vector. A message covers every
+CQE of its vector whose AW came before the message's AW, also when the
+message is written from the PBA bit. Such a CQE is not counted and does not
+start the timer. With coalescing off (threshold 0 and time 0) the message is
+written right behind the CQE, and the AW of the message covering a CQE
+follows that CQE's AW by at most 4 cycles. Otherwise it is written when
+threshold + 1 CQEs have been counted or when the aggregation time has passed
+since the first unsignalled CQE. A time of 0 has passed at once, so every
+CQE is signalled right behind it whatever the threshold. Vector 0 is never
+coalesced. A message for a masked vector sets its PBA bit instead, and
 unmasking a vector whose PBA bit is set writes the message and clears the
 bit.
 

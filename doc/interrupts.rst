@@ -110,9 +110,9 @@ In the decision stage a vector is blocked when its mask is set, the
 function mask is set or MSI-X is disabled. An unmasking write sees its new
 mask value. A fire is handled this way:
 
+- the vector is marked queued: nothing, because its message covers the
+  fire (see Covered CQEs below)
 - blocked: the PBA bit is set
-- a message for the vector is still waiting: nothing, that message covers
-  this CQE because its AW has not yet been accepted
 - otherwise: the message goes to the output queue, or to the send queue if
   the output is full, the vector is marked queued and its PBA bit cleared
 
@@ -160,6 +160,30 @@ The expiry event takes the lowest expired vector from a tree of pairs, eight
 levels deep for 129 vectors, in the cycle the compare sees the timer reach
 the time. The checker asserts that the pick is the lowest expired vector.
 
+Covered CQEs
+------------
+
+``okn_cpl_cq`` registers the CQE event, so a CQE whose AW is accepted by
+the write mux in cycle n reaches the decision stage in cycle n + 2, always.
+The mux accepts one AW per cycle and keeps their order on the host port. A
+message of the same vector whose AW was accepted in cycle n + 1 therefore
+comes after the CQE and covers it, although its vector would no longer be
+waiting when the CQE is decided.
+
+We keep the queued mark for one more cycle to close that window. The mark
+is set when a fire sends the message to the output or the send queue, and
+it clears in the cycle after the message AW is accepted, from a registered
+copy of the AW handshake and its vector. A CQE that finds its vector
+marked queued in the decision stage is covered. It writes no message, sets
+no PBA bit, is not counted and does not arm the timer, with aggregation on
+or off. A message whose AW was accepted in cycle n - 1 or earlier came
+before the CQE, so the mark is clear by then and the CQE is decided as
+usual.
+
+While a vector is marked queued, its count is zero, its timer is not
+armed and its PBA bit is clear. The checker asserts all three
+(``a_queued_not_armed``, ``a_queued_not_pending``).
+
 Message write
 -------------
 
@@ -167,7 +191,7 @@ The message is an AW to the entry's address with length 0, AWID = vector
 mod 16 and the vector as the write tag, then one beat with the message data
 in dword lane addr[4:2] and its four strobe bits. The beat goes through a
 two-entry queue and the AW is offered only when that queue has room. The
-vector's queued mark clears when the AW is accepted. A B with SLVERR or
+vector's queued mark clears in the cycle after the AW is accepted. A B with SLVERR or
 DECERR pulses ``intr_ctrl_fatal`` unless it is marked discard.
 
 With aggregation off the message AW is valid at the write port one cycle
@@ -191,6 +215,11 @@ testbench wrote. Directed parts:
   cycles: exactly one message and a clear PBA bit each time
 - threshold 3 sends on the fourth CQE only; vector 0 ignores its settings
 - aggregation time of 4 ticks of 10 cycles
+- two CQEs on a vector without aggregation, their events 1 to 6 cycles
+  apart, send one message when the message AW comes after both CQE AWs
+- threshold 1 and time 20 with three CQEs 1 to 4 cycles apart, then a
+  fourth 60 cycles later: a fourth whose AW came after the message waits
+  for a fifth CQE or for the aggregation time
 - threshold 3 with time 0 sends on every CQE, and a time lowered to 0 with
   CQEs counted sends at once
 - a vector opened by its mask, the function mask or MSI-X Enable after
@@ -204,8 +233,9 @@ testbench wrote. Directed parts:
 
 The random part runs 4000 events of CQEs, mask toggles and function mask
 changes over random aggregation settings with injected message write
-errors. A message with no CQE since the previous one fails on a vector
-without aggregation. At the end every vector is opened and, after the
+errors. The testbench takes each CQE event as a CQE AW one
+cycle earlier, as ``okn_cpl_cq`` makes it. A message with no CQE AW since
+the previous message AW fails on a vector without aggregation. At the end every vector is opened and, after the
 aggregation times have run out, every vector must have a message after its
 last CQE and a clear PBA bit. The test passes at the default seed and at
 seeds 1 to 3.
