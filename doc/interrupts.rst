@@ -194,10 +194,11 @@ two-entry queue and the AW is offered only when that queue has room. The
 vector's queued mark clears in the cycle after the AW is accepted. A B with SLVERR or
 DECERR pulses ``intr_ctrl_fatal`` unless it is marked discard.
 
-With aggregation off the message AW is valid at the write port one cycle
-after the CQE event, is taken a cycle later and is on the host port the
-cycle after that. The stated limit from the CQE AW to the MSI-X AW on the
-host port is 4 cycles. We measure 3 (``top_lat_msix``).
+With aggregation off the CQE event comes one cycle after the CQE AW and is
+decided in the next cycle. The message AW is valid at the write port in
+the cycle after the decision and is taken a cycle later, so it follows the
+CQE AW by 4 cycles at the write mux and on the host port. The stated limit
+is 4 cycles, and we measure 4 (``top_lat_msix``).
 
 Verification
 ------------

@@ -37,6 +37,9 @@ module okn_intr_chk
     input logic                           aw_fire,
     input vec_t                           out_vector,
     input logic         [NUM_VECTORS-1:0] queued_q,
+    input logic         [NUM_VECTORS-1:0] armed_q,
+    input logic         [            7:0] count_q                [NUM_VECTORS],
+    input logic         [NUM_VECTORS-1:0] pba_q,
     input logic         [NUM_VECTORS-1:0] expired,
     input logic                           expire_any,
     input vec_t                           expire_vector
@@ -113,6 +116,20 @@ module okn_intr_chk
   a_one_waiting_message :
   assert property (waiting_many == '0);
 
+  // COVERED CQES
+  // A queued vector's message covers every CQE decided until its mark clears, so none of them
+  // may be counted, start the timer or leave a pending bit.
+  logic [NUM_VECTORS-1:0] counted;
+
+  always_comb begin
+    for (int v = 0; v < NUM_VECTORS; v++) counted[v] = (count_q[v] != '0);
+  end
+
+  a_queued_not_armed :
+  assert property ((queued_q & (armed_q | counted)) == '0);
+  a_queued_not_pending :
+  assert property ((queued_q & pba_q) == '0);
+
   // EXPIRY PICK
   vec_t lowest_expired;
   always_comb begin
@@ -162,6 +179,9 @@ bind okn_intr okn_intr_chk #(
     .aw_fire                (aw_fire),
     .out_vector             (out_head.vector),
     .queued_q               (queued_q),
+    .armed_q                (armed_q),
+    .count_q                (count_q),
+    .pba_q                  (pba_q[NUM_VECTORS-1:0]),
     .expired                (expired),
     .expire_any             (expire_any),
     .expire_vector          (vec_t'(expire_vector))

@@ -74,6 +74,8 @@ module okn_intr
   logic         [   PBA_BITS-1:0] pba_q;
   logic         [NUM_VECTORS-1:0] written_q;
   logic         [NUM_VECTORS-1:0] queued_q;
+  logic                           sent_q;
+  vec_idx_t                       sent_vector_q;
   msix_entry_t                    entry_read;
   msix_entry_t                    entry_current;
   msix_entry_t                    entry_write;
@@ -142,6 +144,7 @@ module okn_intr
   logic                           coalesced;
   logic                           want_fire;
   logic                           want_send;
+  logic                           covered;
   logic                           to_pending;
   logic                           to_output;
   logic                           to_send_queue;
@@ -395,6 +398,10 @@ module okn_intr
   assign blocked = mask_now || pcie_intr_function_mask || !pcie_intr_msix_enable;
   assign coalesced = (event_vector_s1 != '0) && (time_q[event_vector_s1] != '0);
 
+  // A CQE is decided two cycles after its AW, so one decided in the cycle after its vector's
+  // message AW came ahead of that message. The queued mark is held for that cycle to cover it.
+  assign covered = queued_q[event_vector_s1];
+
   // Every fire clears the count and the timer, because its message covers every CQE before it.
   always_comb begin
     want_fire = 1'b0;
@@ -406,7 +413,7 @@ module okn_intr
         EV_CQE: begin
           if (!coalesced || (count_q[event_vector_s1] >= threshold_q[event_vector_s1])) begin
             want_fire = 1'b1;
-          end else begin
+          end else if (!covered) begin
             count_up  = 1'b1;
             arm_timer = !armed_q[event_vector_s1];
           end
@@ -421,14 +428,10 @@ module okn_intr
 
   assign disarm = want_fire;
 
-  // A fire on a vector whose message still waits is covered by that message, which leaves
-  // after this CQE because its AW has not been accepted yet. It sets no pending bit either,
-  // or the vector would signal twice.
-  assign to_pending = ((want_fire && !queued_q[event_vector_s1]) || want_send) && blocked;
-  assign to_output = !blocked && out_push_ready
-      && (want_send || (want_fire && !queued_q[event_vector_s1]));
-  assign to_send_queue = !blocked && !out_push_ready
-      && (want_send || (want_fire && !queued_q[event_vector_s1]));
+  // A covered fire sets no pending bit either, or the vector would signal twice.
+  assign to_pending = ((want_fire && !covered) || want_send) && blocked;
+  assign to_output = !blocked && out_push_ready && (want_send || (want_fire && !covered));
+  assign to_send_queue = !blocked && !out_push_ready && (want_send || (want_fire && !covered));
   assign clear_queued = want_send && blocked;
 
   assign message.vector = vec_t'(event_vector_s1);
@@ -460,8 +463,8 @@ module okn_intr
     end else if (ctrl_all_clear) begin
       queued_q <= '0;
     end else begin
-      if (aw_fire) begin
-        queued_q[vec_idx_t'(out_head.vector)] <= 1'b0;
+      if (sent_q) begin
+        queued_q[sent_vector_q] <= 1'b0;
       end
       if ((to_output || to_send_queue) && !want_send) begin
         queued_q[event_vector_s1] <= 1'b1;
@@ -469,6 +472,22 @@ module okn_intr
       if (clear_queued) begin
         queued_q[event_vector_s1] <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      sent_q <= 1'b0;
+    end else begin
+      sent_q <= aw_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_fire) begin
+      sent_vector_q <= vec_idx_t'(out_head.vector);
     end
   end
 

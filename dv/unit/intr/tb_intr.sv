@@ -147,8 +147,10 @@ module tb_intr;
   int cqe_count[NUM_VECTORS];
   int msg_count[NUM_VECTORS];
   int pending_cqes[NUM_VECTORS];
-  int last_cqe_cycle[NUM_VECTORS];
+  int last_cqe_cycle[NUM_VECTORS];  // CQE AW
   int last_msg_cycle[NUM_VECTORS];
+  int cqe_log[NUM_VECTORS][$];  // CQE AWs
+  int msg_log[NUM_VECTORS][$];
   int first_port_cycle[int];
   int latency_max;
   int latency_samples;
@@ -157,6 +159,7 @@ module tb_intr;
   int fatal_seen;
   bit inject_errors;
   bit hold_aw;
+  bit steady_port;
 
   function automatic int vector_of_address(input logic [63:0] addr);
     for (int v = 0; v < NUM_VECTORS; v++) if (vec_addr[v] == addr) return v;
@@ -261,9 +264,28 @@ module tb_intr;
     cpl_intr_cqe_valid <= 1'b0;
   endtask
 
+  // Events of one vector at a fixed spacing, driven one cycle at a time.
+  task automatic cqe_train(input int v, input int count, input int gap);
+    for (int i = 0; i < (count - 1) * gap + 1; i++) begin
+      cpl_intr_cqe_valid  <= (i % gap == 0);
+      cpl_intr_cqe_vector <= vec_t'(v);
+      @(posedge clk);
+    end
+    cpl_intr_cqe_valid <= 1'b0;
+  endtask
+
   // MESSAGE CHECKS AT THE SOURCE HANDSHAKE
-  // A message accepted in a cycle covers the CQEs of earlier cycles only, so it is counted first.
+  // The completion unit raises the CQE event in the cycle after the CQE AW, so a message accepted
+  // in the cycle of an event came after that CQE and covers it. Events are counted first.
   always @(posedge clk) begin
+    if (rst_n && cpl_intr_cqe_valid) begin
+      automatic int v = int'(cpl_intr_cqe_vector);
+      cqe_count[v]++;
+      pending_cqes[v]++;
+      last_cqe_cycle[v] = cycle - 1;
+      cqe_log[v].push_back(cycle - 1);
+      if (measure_latency) first_port_cycle[v] = cycle;
+    end
     if (rst_n && intr_wr_req_valid && wr_intr_req_ready) begin
       automatic int v = int'(intr_wr_req.tag);
       if (v >= NUM_VECTORS) fail("message tag is not a vector");
@@ -277,14 +299,8 @@ module tb_intr;
         pending_cqes[v] = 0;
         msg_count[v]++;
         last_msg_cycle[v] = cycle;
+        msg_log[v].push_back(cycle);
       end
-    end
-    if (rst_n && cpl_intr_cqe_valid) begin
-      automatic int v = int'(cpl_intr_cqe_vector);
-      cqe_count[v]++;
-      pending_cqes[v]++;
-      last_cqe_cycle[v] = cycle;
-      if (measure_latency) first_port_cycle[v] = cycle;
     end
   end
 
@@ -324,7 +340,7 @@ module tb_intr;
         r.id   = int'(dma_host_aw.id);
         aw_q.push_back(r);
       end
-      host_dma_awready <= !hold_aw && (measure_latency || ($urandom % 4 != 0));
+      host_dma_awready <= !hold_aw && (measure_latency || steady_port || ($urandom % 4 != 0));
       if (dma_host_wvalid && host_dma_wready) w_q.push_back(dma_host_w);
       host_dma_wready <= ($urandom % 4 != 0);
       while (aw_q.size() > 0 && w_q.size() > 0) begin
@@ -551,6 +567,83 @@ module tb_intr;
     if (elapsed < 3 * TICK || elapsed > 4 * TICK + 8)
       fail($sformatf("aggregation time of 4 ticks of %0d fired after %0d cycles", TICK, elapsed));
     set_coalescing(v, 0, 0);
+  endtask
+
+  // CQEs whose AWs before a message AW are covered by it and must not be signalled again.
+  // Two CQEs with their events 1 to 6 cycles apart, aggregation off.
+  task automatic directed_covered();
+    automatic int v = 35;
+    steady_port = 1'b1;
+    set_mask(v, 1'b0);
+    repeat (10) @(posedge clk);
+    for (int gap = 1; gap <= 6; gap++) begin
+      automatic int sent_before = msg_count[v];
+      automatic int cqes_before = cqe_log[v].size();
+      automatic int expected;
+      cqe_train(v, 2, gap);
+      repeat (30) @(posedge clk);
+      if (msg_count[v] == sent_before) begin
+        fail($sformatf("covered CQEs %0d cycles apart: no message", gap));
+      end else begin
+        expected = (cqe_log[v][cqes_before+1] < msg_log[v][sent_before]) ? 1 : 2;
+        if (msg_count[v] - sent_before != expected)
+          fail($sformatf(
+               "gap %0d: %0d messages, %0d expected", gap, msg_count[v] - sent_before, expected));
+      end
+    end
+    steady_port = 1'b0;
+  endtask
+
+  // Threshold 1 and time 20. Three CQEs 1 to 4 cycles apart send one message, and a fourth CQE
+  // whose AW follows that message waits for a fifth CQE or for the aggregation time.
+  task automatic directed_covered_counted();
+    automatic int v = 36;
+    steady_port = 1'b1;
+    set_mask(v, 1'b0);
+    set_coalescing(v, 1, 20);
+    repeat (10) @(posedge clk);
+    for (int gap = 1; gap <= 4; gap++) begin
+      automatic int sent_before = msg_count[v];
+      automatic int cqes_before = cqe_log[v].size();
+      automatic int left;
+      automatic int start;
+      automatic int waited;
+      cqe_train(v, 3, gap);
+      repeat (60) @(posedge clk);
+      if (msg_count[v] != sent_before + 1)
+        fail($sformatf(
+             "threshold 1, gap %0d: %0d messages for three CQEs", gap, msg_count[v] - sent_before));
+      left = 0;
+      for (int i = cqes_before; i < cqe_log[v].size(); i++) begin
+        if (cqe_log[v][i] >= last_msg_cycle[v]) left++;
+      end
+      cqe_event(v);
+      start = cycle;
+      if (left > 0) begin
+        wait_messages(v, sent_before + 2, 10, waited);
+        if (msg_count[v] != sent_before + 2)
+          fail($sformatf("threshold 1, gap %0d: no message over the threshold", gap));
+      end else begin
+        repeat (40) @(posedge clk);
+        if (msg_count[v] != sent_before + 1)
+          fail($sformatf("threshold 1, gap %0d: fourth CQE signalled at once", gap));
+        if (gap % 2 == 0) begin
+          cqe_event(v);
+          wait_messages(v, sent_before + 2, 10, waited);
+          if (msg_count[v] != sent_before + 2)
+            fail($sformatf("threshold 1, gap %0d: a fifth CQE sent no message", gap));
+        end else begin
+          wait_messages(v, sent_before + 2, 400, waited);
+          if (msg_count[v] != sent_before + 2 || cycle - start < 19 * TICK
+              || cycle - start > 20 * TICK + 8)
+            fail($sformatf(
+                 "time 20, gap %0d: fourth CQE signalled after %0d cycles", gap, cycle - start));
+        end
+      end
+      repeat (20) @(posedge clk);
+    end
+    set_coalescing(v, 0, 0);
+    steady_port = 1'b0;
   endtask
 
   // Wait up to a bound for the message count of a vector to reach a value.
@@ -781,6 +874,7 @@ module tb_intr;
     measure_latency = 1'b0;
     inject_errors = 1'b0;
     hold_aw = 1'b0;
+    steady_port = 1'b0;
     rst_n = 1'b0;
     ctrl_all_clear = 1'b0;
     pcie_intr_msix_enable = 1'b1;
@@ -804,6 +898,8 @@ module tb_intr;
     directed_mask();
     directed_race();
     directed_waiting_message();
+    directed_covered();
+    directed_covered_counted();
     directed_threshold();
     directed_time();
     directed_time_zero();
