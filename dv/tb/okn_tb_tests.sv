@@ -849,6 +849,10 @@ task automatic test_msix_mask_coalesce();
   logic [31:0] pba;
   int msix_before;
   int cid;
+  int fires;
+  int counted;
+  bit message_owed;
+  bit watching;
   bring_up();
   u_drv.create_io_queue(1, 64);
   u_drv.create_io_queue(2, 64);
@@ -878,15 +882,42 @@ task automatic test_msix_mask_coalesce();
   repeat (200) @(posedge clk);
   check(u_drv.msix_seen[1] == msix_before + 1, "no MSI-X message after the function mask cleared");
 
-  // threshold 3 gives one message per four CQEs while the aggregation time is long
+  // Threshold 3 fires on every fourth counted CQE while the aggregation time is long. The
+  // expected count follows the host port's AW order, because a message covers every CQE of its
+  // vector whose AW came before it, and such a CQE is not counted.
   u_fw.set_coalescing(2, 3, 255);
   msix_before = u_drv.msix_seen[2];
+  fires = 0;
+  counted = 0;
+  message_owed = 1'b0;
+  watching = 1'b1;
+  fork
+    while (watching) begin
+      @(posedge clk);
+      if (dma_host_awvalid && host_dma_awready) begin
+        if (u_mem.cq_of(dma_host_aw.addr) == 2 && !message_owed) begin
+          if (counted == 3) begin
+            fires++;
+            counted = 0;
+            message_owed = 1'b1;
+          end else begin
+            counted++;
+          end
+        end else if (dma_host_aw.addr == u_drv.MSIX_BASE + 32) begin
+          message_owed = 1'b0;
+        end
+      end
+    end
+  join_none
   for (int i = 0; i < 8; i++)
     u_drv.submit(.sqid(2), .opcode(OPC_FLUSH), .nsid(NS_SMALL), .ring(1'b0), .cid(cid));
   u_drv.ring_sq(2);
   end_idle(20000);
-  check(u_drv.msix_seen[2] - msix_before == 2, $sformatf(
-        "%0d MSI-X messages for 8 CQEs at threshold 3, expected 2", u_drv.msix_seen[2] - msix_before
+  watching = 1'b0;
+  check(fires > 0 && !message_owed && u_drv.msix_seen[2] - msix_before == fires, $sformatf(
+        "%0d MSI-X messages for 8 CQEs at threshold 3, expected %0d",
+        u_drv.msix_seen[2] - msix_before,
+        fires
         ));
 endtask
 
