@@ -187,12 +187,12 @@ armed and its PBA bit is clear. The checker asserts all three
 Message write
 -------------
 
-The message is an AW to the entry's address with length 0, AWID = vector
-mod 16 and the vector as the write tag, then one beat with the message data
-in dword lane addr[4:2] and its four strobe bits. The beat goes through a
+The message is an AW to the entry's address with length 0, AWID = vector mod
+16 and the vector as the write tag, then one beat with the message data in
+dword lane addr[4:2] and its four strobe bits. The beat goes through a
 two-entry queue and the AW is offered only when that queue has room. The
-vector's queued mark clears in the cycle after the AW is accepted. A B with SLVERR or
-DECERR pulses ``intr_ctrl_fatal`` unless it is marked discard.
+vector's queued mark clears in the cycle after the AW is accepted. A B with
+SLVERR or DECERR pulses ``intr_ctrl_fatal`` unless it is marked discard.
 
 With aggregation off the CQE event comes one cycle after the CQE AW and is
 decided in the next cycle. The message AW is valid at the write port in
@@ -217,7 +217,8 @@ testbench wrote. Directed parts:
 - threshold 3 sends on the fourth CQE only; vector 0 ignores its settings
 - aggregation time of 4 ticks of 10 cycles
 - two CQEs on a vector without aggregation, their events 1 to 6 cycles
-  apart, send one message when the message AW comes after both CQE AWs
+  apart, send one message when its AW comes after both CQE AWs, and two
+  otherwise
 - threshold 1 and time 20 with three CQEs 1 to 4 cycles apart, then a
   fourth 60 cycles later: a fourth whose AW came after the message waits
   for a fifth CQE or for the aggregation time
@@ -233,10 +234,10 @@ testbench wrote. Directed parts:
   signals again
 
 The random part runs 4000 events of CQEs, mask toggles and function mask
-changes over random aggregation settings with injected message write
-errors. The testbench takes each CQE event as a CQE AW one
-cycle earlier, as ``okn_cpl_cq`` makes it. A message with no CQE AW since
-the previous message AW fails on a vector without aggregation. At the end every vector is opened and, after the
-aggregation times have run out, every vector must have a message after its
-last CQE and a clear PBA bit. The test passes at the default seed and at
-seeds 1 to 3.
+changes over random aggregation settings with injected message write errors.
+The testbench takes each CQE event as a CQE AW one cycle earlier, as
+``okn_cpl_cq`` makes it. A message with no CQE AW since the previous message
+AW fails on a vector without aggregation. At the end every vector is opened
+and, after the aggregation times have run out, every vector must have a
+message after its last CQE and a clear PBA bit. The test passes at the
+default seed and at seeds 1 to 3.
