@@ -1623,14 +1623,14 @@ exercised by a run.
      - 47 min
    * - ``okn_intr``
      - NUM_VECTORS 9
-     - c5a80d3
+     - d7556b8
      - acc9d94
      - 550
-     - 12,345
+     - 12,492
      - 0
-     - 78.9 x 78.9
+     - 79.2 x 79.2
      - 30.0 %
-     - 62 min
+     - 23 min
 
 .. list-table::
    :header-rows: 1
@@ -1678,15 +1678,17 @@ exercised by a run.
    * - ``okn_intr``
      - 0
      - 0
-     - 16.4
-     - 29.5
-     - 289.1
-     - 13.2
+     - 11.0
+     - 26.4
+     - 283.3
+     - 10.0
      - pass
 
 Rows with the SDC of acc9d94 were laid out from a checkout of the RTL
 commit they give, with the SDC and flow scripts of acc9d94 added where
-that commit did not have them, and with ``NUM_CORES=2``.
+that commit did not have them, and with ``NUM_CORES=2``. The ``okn_intr``
+row is of ``make unitpnr UNIT=okn_intr`` on d7556b8, whose SDC and flow
+scripts are those of acc9d94, with the flow's default ``NUM_CORES=3``.
 
 - ``okn_gcra`` routed with no violation left. The peak memory of the run
   was 3.2 GB, in detailed routing.
@@ -1714,8 +1716,8 @@ that commit did not have them, and with ``NUM_CORES=2``.
   global-route parasitics repair was between -82 and -98 ps on 413
   endpoints, the worst at ``data_s1``.
 - ``okn_intr`` routed with no violation left. Its worst setup path at WC
-  runs from ``cpl_intr_cqe_valid`` to the table RAM read data (16.4 ps).
-  The peak memory was 5.0 GB.
+  runs from ``cpl_intr_cqe_valid`` to the table RAM read data (11.0 ps).
+  The peak memory was 5.8 GB, in detailed routing.
 
 The RTL of ``okn_sqe_fetch`` (ae8500d), ``okn_dm_to_dev``,
 ``okn_dm_to_host`` and ``okn_cpl`` (ef3ef8e) and ``okn_prp`` (0f0ab43)
