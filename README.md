@@ -181,7 +181,7 @@ instance as a unit of its own (`cut` in its row). On the present RTL and
 SDC, `okn_ctrl_fsm`, `okn_bar_regs`, `okn_axi_rd_mux` and `okn_intr`, and
 the `okn_gcra` piece of `okn_regulator`, are routed with no DRC violation
 and positive setup and hold slack at WC and BC (`make unitpnr UNIT=NAME`),
-with 134.5, 74.4, 38.9, 16.4 and 64.4 ps of setup slack at WC. The other
+with 134.5, 74.4, 38.9, 11.0 and 64.4 ps of setup slack at WC. The other
 layouts are in Known issues, and the figures of each are in
 `doc/implementation.rst`.
 The synthesized netlist of `okn_top` at small sizes completes a PRP1-only
@@ -256,10 +256,6 @@ failure of the same test fails the run. Every missed target and missing feature 
   does not reproduce them (130 cycles at most over seeds 1 to 8 and six
   variants of the conditions). Whether this ring is their cause is not
   shown.
-- A CQE that arrives while the message of its vector still waits for its
-  AW is counted and starts the timer, although that message covers it, so
-  one extra message can follow with no new CQE. The specification does not
-  yet say whether such a CQE counts.
 - A held Write post record stops the records behind it for up to four
   cycles after an FTL completion of its tag, and for as long as that
   completion waits for its ready. A dropped fast-path Read chunk signals
