@@ -352,6 +352,7 @@ module okn_tb_top;
   `include "okn_tb_tests_qtags.sv"
   `include "okn_tb_tests_defects.sv"
   `include "okn_tb_tests_reset_cpl.sv"
+  `include "okn_tb_tests_cover.sv"
 
   // TEST SELECTION
   initial begin
