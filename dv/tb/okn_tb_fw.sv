@@ -137,6 +137,7 @@ module okn_tb_fw
   int back_step = 0;  // chunks a command takes last, so one task goes back in its list
   bit keep_slot = 1'b0;  // one slot and one fill for the whole command
   bit slot_pair = 1'b0;  // with keep_slot, two slots filled alike and used in turn
+  bit pair_refill = 1'b0;  // with slot_pair, each slot filled with its own task's data
   int check_rows = 64;  // rows of a host-to-device slot read back after each task
   bit post_cache = 1'b0;  // TASK_XFER and TASK_LEN written only when they change
   bit queue_admin_on = 1'b0;  // Create and Delete I/O SQ and CQ served through Q_CMD
@@ -156,6 +157,7 @@ module okn_tb_fw
     int back_step;
     bit keep_slot;
     bit slot_pair;
+    bit pair_refill;
   } data_job_t;
 
   typedef struct {
@@ -611,6 +613,7 @@ module okn_tb_fw
     job.back_step = back_step;
     job.keep_slot = keep_slot;
     job.slot_pair = keep_slot && slot_pair;
+    job.pair_refill = job.slot_pair && pair_refill;
     data_jobs.push_back(job);
   endfunction
 
@@ -931,7 +934,7 @@ module okn_tb_fw
     if (job.slot_pair) begin
       slot_take(job, spare, ok);
       if (!ok) return;
-      if (job.to_host) begin
+      if (job.to_host && !job.pair_refill) begin
         fill_slot(index, job, spare, 0, job.xfer < PAGE_BYTES ? job.xfer : PAGE_BYTES, ok);
         if (!ok) return;
       end
@@ -948,11 +951,12 @@ module okn_tb_fw
       end
 
       // with keep_slot the slot is filled once, from chunk 0, and every task sends it again
-      if (!job.keep_slot || !filled) begin
+      if (!job.keep_slot || !filled || job.pair_refill) begin
         worker_data[index].delete();
         if (job.to_host) begin
-          fill_slot(index, job, slot, job.keep_slot ? 0 : offset,
-                    job.keep_slot ? (job.xfer < PAGE_BYTES ? job.xfer : PAGE_BYTES) : length, ok);
+          if (job.keep_slot && !job.pair_refill)
+            fill_slot(index, job, slot, 0, job.xfer < PAGE_BYTES ? job.xfer : PAGE_BYTES, ok);
+          else fill_slot(index, job, slot, offset, length, ok);
           if (!ok) return;
         end
         filled = 1'b1;

@@ -58,6 +58,11 @@ module okn_tb_host_mem
   longint unsigned hold_lo[$];
   longint unsigned hold_hi[$];
 
+  // PRP LIST READS, logged while list_log_on is set
+  bit list_log_on = 1'b0;
+  longint unsigned list_log_addr[$];
+  longint unsigned list_log_cycle[$];  // cycle of the testbench top
+
   // REGISTERED COMPLETION QUEUES
   bit cq_valid[NUM_CQS];
   longint unsigned cq_base[NUM_CQS];
@@ -335,6 +340,10 @@ module okn_tb_host_mem
       RD_SRC_PRP: begin
         if (ar.len != 1 || ar.addr[5:0] != 0)
           okn_tb_top.tb_error($sformatf("PRP list AR addr 0x%0h len %0d", ar.addr, ar.len));
+        if (list_log_on) begin
+          list_log_addr.push_back(ar.addr);
+          list_log_cycle.push_back(okn_tb_top.cycle);
+        end
       end
       RD_SRC_DATA: begin
         if ((start & 64'h1FF) + 32 * (longint'(ar.len) + 1) > 512)

@@ -530,22 +530,70 @@ task automatic fw_wait_timed(input int timeout);
 endtask
 
 // FT-01: ANOTHER TENANT'S READS BESIDE A GET LOG PAGE SERVED AS TASKS
-// Every Read is compared with the worst time alone of a Read of its size and PRP shape. None may
-// be held one host round trip past it, and none half of one.
+// Every Read is compared with the worst time alone of a Read of its size. None may be held one host
+// round trip past it, none half of one, and no command may read one of its list windows twice.
 localparam int FT01_HOST_LATENCY = 1150;
 localparam int FT01_B_LATENCY = 40;
 localparam int FT01_READ_GAP = 800;
 localparam int FT01_READS = 24;
 localparam int FT01_KINDS = 2;  // 4 KB from PRP1 alone, 16 KB from offset 0x100 with a list
 localparam int FT01_LOG_BYTES = 131072;
-localparam int FT01_LOG_LIST_PAD = 32;  // the list starts at entry 480 of its page
+localparam int FT01_LOG_ENTRY_MIN = 480;  // the list starts at entry 480 to 511 of its page
 localparam int FT01_LOG_SLOTS = 2;
-// random wait before each task post, so that the 32 tasks span the stream
-localparam int FT01_TASK_GAP_MIN = 200;
-localparam int FT01_TASK_GAP_MAX = 600;
+localparam int FT01_LIST_ENTRIES = PAGE_BYTES / 8;
+localparam int FT01_WINDOW_BYTES = 64;  // eight list entries
+localparam int FT01_WINDOW_END_EVERY = 2;  // 16 KB Reads per Read whose list starts at a window end
 
 bit fw_stream_running;
 int fw_stream_first_kind;  // kind of the first Read of the stream
+int ft01_entry[FT01_READS];  // first list entry of each 16 KB Read
+
+// WATCHED COMMANDS
+typedef struct {
+  int timed;  // entry of fw_timed, or -1 for the Get Log Page
+  int entry;  // first list entry
+  bit beside;  // sent while the tasks ran
+  longint unsigned start;
+  longint unsigned finish;  // 0 while open
+} ft01_cmd_t;
+
+ft01_cmd_t ft01_cmds[$];
+longint unsigned ft01_list_page[$];
+int ft01_list_owner[$];  // entry of ft01_cmds that owns each list page
+bit ft01_beside;
+
+function automatic int ft01_pad(int entry);
+  return entry == 0 ? 0 : FT01_LIST_ENTRIES - entry;
+endfunction
+
+function automatic void ft01_watch(int key, int timed, int entry, longint unsigned start);
+  ft01_cmd_t watched;
+  watched.timed  = timed;
+  watched.entry  = entry;
+  watched.beside = ft01_beside;
+  watched.start  = start;
+  watched.finish = 0;
+  for (int j = 0; u_drv.cmd_list.exists(longint'(key) * 512 + j); j++) begin
+    ft01_list_page.push_back(u_drv.cmd_list[longint'(key)*512+j]);
+    ft01_list_owner.push_back(ft01_cmds.size());
+  end
+  ft01_cmds.push_back(watched);
+endfunction
+
+// Pages go back to the driver's pool at the CQE, so a list read belongs to the command that held
+// its page at the time of the AR.
+function automatic int ft01_owner(longint unsigned addr, longint unsigned at);
+  int index;
+  longint unsigned finish;
+  foreach (ft01_list_page[p]) begin
+    if (ft01_list_page[p] != (addr & ~64'hFFF)) continue;
+    index = ft01_list_owner[p];
+    finish = ft01_cmds[index].timed >= 0 ? fw_timed[ft01_cmds[index].timed].finish :
+        ft01_cmds[index].finish;
+    if (at >= ft01_cmds[index].start && (finish == 0 || at <= finish)) return index;
+  end
+  return -1;
+endfunction
 
 task automatic fw_read_stream(input int sqid, input longint unsigned slba);
   longint unsigned start;
@@ -553,9 +601,13 @@ task automatic fw_read_stream(input int sqid, input longint unsigned slba);
   start = cycle;
   for (int i = 0; i < FT01_READS; i++) begin
     while (cycle < start + longint'(i * FT01_READ_GAP)) @(posedge clk);
-    if ((i + fw_stream_first_kind) % FT01_KINDS == 0)
+    if ((i + fw_stream_first_kind) % FT01_KINDS == 0) begin
       fw_timed_io(sqid, OPC_READ, 4096, 0, 0, slba + 64'(64 * i), 0);
-    else fw_timed_io(sqid, OPC_READ, 16384, 'h100, 0, slba + 64'(64 * i), 1);
+    end else begin
+      fw_timed_io(sqid, OPC_READ, 16384, 'h100, ft01_pad(ft01_entry[i]), slba + 64'(64 * i), 1);
+      ft01_watch(u_drv.cmd_key(sqid, fw_timed[$].cid), fw_timed.size() - 1, ft01_entry[i],
+                 fw_timed[$].start);
+    end
   end
   fw_stream_running = 1'b0;
 endtask
@@ -570,6 +622,14 @@ task automatic test_fw_ft01_read_stream();
   int over;
   int beside;
   int latency;
+  int sixteen;
+  int log_watch;
+  int log_entry;
+  int owner;
+  int reread_alone;
+  int reread_beside;
+  int reread_log;
+  int unowned;
   longint unsigned alone_worst[FT01_KINDS];
   longint unsigned busy_worst[FT01_KINDS];
   longint unsigned extra;
@@ -579,8 +639,15 @@ task automatic test_fw_ft01_read_stream();
   longint unsigned tasks_last;
   longint unsigned alone_any;
   longint unsigned extra_any;
+  longint unsigned window;
+  longint unsigned window_first[string];
+  string window_name;
+  string phase[2] = '{"alone", "beside the tasks"};
+  string fill;
   int done_before;
   int list_pad;
+  int log_offset;
+  int window_end_every;
   int gap_min;
   int gap_max;
   int b_latency;
@@ -588,20 +655,38 @@ task automatic test_fw_ft01_read_stream();
   int refill;
 
   // Conditions can be changed from the command line to look for the worst case.
-  list_pad = FT01_LOG_LIST_PAD;
-  gap_min = FT01_TASK_GAP_MIN;
-  gap_max = FT01_TASK_GAP_MAX;
+  log_entry = FT01_LOG_ENTRY_MIN + int'($urandom % (FT01_LIST_ENTRIES - FT01_LOG_ENTRY_MIN));
+  list_pad = ft01_pad(log_entry);
+  log_offset = 0;
+  window_end_every = FT01_WINDOW_END_EVERY;
+  gap_min = 0;
+  gap_max = 0;
   b_latency = FT01_B_LATENCY;
   ftl_latency = 0;
   fw_stream_first_kind = 0;
+  refill = 1;
   void'($value$plusargs("FT01_LIST_PAD=%d", list_pad));
+  void'($value$plusargs("FT01_LOG_OFFSET=%d", log_offset));
+  void'($value$plusargs("FT01_WINDOW_END_EVERY=%d", window_end_every));
   void'($value$plusargs("FT01_GAP_MIN=%d", gap_min));
   void'($value$plusargs("FT01_GAP_MAX=%d", gap_max));
   void'($value$plusargs("FT01_B_LATENCY=%d", b_latency));
   void'($value$plusargs("FT01_FTL_LATENCY=%d", ftl_latency));
   void'($value$plusargs("FT01_FIRST_KIND=%d", fw_stream_first_kind));
-  refill = 0;
   void'($value$plusargs("FT01_REFILL=%d", refill));
+
+  // List positions of the 16 KB Reads, the same in both runs. A zero window end count puts every
+  // list at the start of its page.
+  sixteen = 0;
+  foreach (ft01_entry[i]) begin
+    ft01_entry[i] = 0;
+    if ((i + fw_stream_first_kind) % FT01_KINDS == 0 || window_end_every <= 0) continue;
+    if (sixteen % window_end_every == 0)
+      ft01_entry[i] = FT01_WINDOW_BYTES / 8 * int'($urandom % (PAGE_BYTES / FT01_WINDOW_BYTES)) +
+          FT01_WINDOW_BYTES / 8 - 1;
+    else ft01_entry[i] = int'($urandom % FT01_LIST_ENTRIES);
+    sixteen++;
+  end
 
   u_mem.fixed_mode = 1'b1;
   u_mem.fixed_latency = FT01_HOST_LATENCY;
@@ -614,8 +699,12 @@ task automatic test_fw_ft01_read_stream();
   u_ftl.release_lat = 0;
   fw_bring_up(FT01_LOG_SLOTS, 1);
   u_drv.create_io_queue(2, 64, 2, 1);
+  u_mem.list_log_addr.delete();
+  u_mem.list_log_cycle.delete();
+  u_mem.list_log_on = 1'b1;
 
   // the other tenant alone
+  ft01_beside = 1'b0;
   first_timed = fw_timed.size();
   fw_read_stream(2, 64'd1_200_000);
   fw_wait_timed(100000);
@@ -626,32 +715,42 @@ task automatic test_fw_ft01_read_stream();
       alone_worst[fw_timed[i].kind] = longint'(latency);
   end
 
-  // 128 KB Get Log Page from PRP1 offset 0x100, one task at a time on two slots filled once.
-  // The stream starts with the first task, because filling the slots takes longer than it.
-  u_fw.keep_slot = refill == 0;
-  u_fw.slot_pair = refill == 0;
+  // 128 KB Get Log Page, one task at a time on two slots used in turn. Each slot is filled through
+  // the window before its task, unless FT01_REFILL is 0, when both are filled once from chunk 0.
+  // The stream starts with the first task, because filling a slot takes longer than a task.
+  u_fw.keep_slot = 1'b1;
+  u_fw.slot_pair = 1'b1;
+  u_fw.pair_refill = refill != 0;
   u_fw.task_gap_min = gap_min;
   u_fw.task_gap_max = gap_max;
   first_log = u_fw.task_log.size();
   done_before = u_fw.data_cmds_done;
-  fw_data_cmd(FW_OPC_GET_LOG_PAGE, FT01_LOG_BYTES, 'h100, list_pad, .ring(1'b1), .cid(cid),
+  ft01_beside = 1'b1;
+  start = cycle;
+  fw_data_cmd(FW_OPC_GET_LOG_PAGE, FT01_LOG_BYTES, log_offset, list_pad, .ring(1'b1), .cid(cid),
               .key(key));
+  log_watch = ft01_cmds.size();
+  log_entry = list_pad == 0 ? 0 : FT01_LIST_ENTRIES - list_pad;
+  ft01_watch(key, -1, log_entry, start);
   fw_own_list(key);
   fw_list_reads.delete();
   fw_port_watch = 1'b1;
-  first_timed = fw_timed.size();
-  start = cycle;
+  first_timed   = fw_timed.size();
   while (u_fw.task_log.size() == first_log && cycle - start < 100000) @(posedge clk);
   fork
     fw_read_stream(2, 64'd1_300_000);
   join_none
-  while (u_fw.data_cmds_done == done_before && cycle - start < 600000) @(posedge clk);
+  while (u_fw.data_cmds_done == done_before && cycle - start < 1000000) @(posedge clk);
   check(u_fw.data_cmds_done != done_before, "the Get Log Page did not finish its tasks");
+  while (u_drv.cmds.exists(u_drv.cmd_key(0, cid)) && cycle - start < 1100000) @(posedge clk);
+  ft01_cmds[log_watch].finish = cycle;
   while (fw_stream_running) @(posedge clk);
   fw_wait_timed(100000);
   fw_port_watch = 1'b0;
+  u_mem.list_log_on = 1'b0;
 
   // what the firmware did
+  fill = refill != 0 ? "refilled before each task" : "filled once";
   reloads = 0;
   tasks_first = 0;
   tasks_last = 0;
@@ -686,14 +785,58 @@ task automatic test_fw_ft01_read_stream();
     if (extra > longint'(FT01_HOST_LATENCY / 2)) begin
       held++;
       $display(
-          "fw_ft01_read_stream: Read cid %0d (%0d KB) from cycle %0d to %0d, %0d cycles over its worst alone",
-          fw_timed[i].cid, fw_timed[i].kind == 0 ? 4 : 16, fw_timed[i].start, fw_timed[i].finish,
-          extra);
+          "fw_ft01_read_stream: Read cid %0d (%0d KB, list from entry %0d) from cycle %0d to %0d, %0d cycles over its worst alone",
+          fw_timed[i].cid, fw_timed[i].kind == 0 ? 4 : 16,
+          fw_timed[i].kind == 0 ? -1 : ft01_entry[i-first_timed], fw_timed[i].start,
+          fw_timed[i].finish, extra);
     end
   end
   check(beside >= FT01_READS / 2, $sformatf(
         "only %0d of %0d Reads ran while the tasks were in flight", beside, FT01_READS));
 
+  // list windows read again by their own command
+  reread_alone = 0;
+  reread_beside = 0;
+  reread_log = 0;
+  unowned = 0;
+  foreach (u_mem.list_log_addr[a]) begin
+    owner = ft01_owner(u_mem.list_log_addr[a], u_mem.list_log_cycle[a]);
+    if (owner < 0) begin
+      unowned++;
+      continue;
+    end
+    window = u_mem.list_log_addr[a] & ~64'(FT01_WINDOW_BYTES - 1);
+    window_name = $sformatf("%0d %0h", owner, window);
+    if (!window_first.exists(window_name)) begin
+      window_first[window_name] = u_mem.list_log_cycle[a];
+      continue;
+    end
+    if (ft01_cmds[owner].timed < 0) reread_log++;
+    else if (ft01_cmds[owner].beside) reread_beside++;
+    else reread_alone++;
+    if (ft01_cmds[owner].timed < 0)
+      $display(
+          "fw_ft01_read_stream: the Get Log Page (list from entry %0d) reads its list window at 0x%0h again in cycle %0d, first in cycle %0d",
+          ft01_cmds[owner].entry,
+          window,
+          u_mem.list_log_cycle[a],
+          window_first[window_name]
+      );
+    else
+      $display(
+          "fw_ft01_read_stream: Read cid %0d %s (list from entry %0d) reads its list window at offset 0x%0h again in cycle %0d, first in cycle %0d",
+          fw_timed[ft01_cmds[owner].timed].cid,
+          phase[ft01_cmds[owner].beside],
+          ft01_cmds[owner].entry,
+          window & 64'hFFF,
+          u_mem.list_log_cycle[a],
+          window_first[window_name]
+      );
+  end
+
+  $display(
+      "fw_ft01_read_stream: Get Log Page from PRP1 offset 0x%0h with its list from entry %0d, slots %s",
+      log_offset, log_entry, fill);
   $display(
       "fw_ft01_read_stream: worst alone %0d (4 KB) and %0d (16 KB), beside the tasks %0d and %0d cycles",
       alone_worst[0], alone_worst[1], busy_worst[0], busy_worst[1]);
@@ -706,23 +849,33 @@ task automatic test_fw_ft01_read_stream();
   $display(
       "fw_ft01_read_stream: %0d Reads more than one host round trip and %0d more than half of one (%0d cycles) over their worst alone",
       over, held, FT01_HOST_LATENCY / 2);
+  $display(
+      "fw_ft01_read_stream: %0d list reads, list windows read again %0d times by Reads alone, %0d by Reads beside the tasks, %0d by the Get Log Page, %0d reads of other lists",
+      u_mem.list_log_addr.size(), reread_alone, reread_beside, reread_log, unowned);
   for (int t = first_log; t < u_fw.task_log.size(); t++) begin
     int list_reads;
+    string note;
+    note = u_fw.task_log[t].reload ? " (reloads)" : "";
     list_reads = 0;
     foreach (fw_list_reads[r]) begin
       if (fw_list_reads[r] >= u_fw.task_log[t].posted && fw_list_reads[r] <= u_fw.task_log[t].done)
         list_reads++;
     end
     $display("fw_ft01_read_stream: task at offset %0d%s from cycle %0d to %0d, %0d list reads",
-             u_fw.task_log[t].offset, u_fw.task_log[t].reload ? " (reloads)" : "",
-             u_fw.task_log[t].posted, u_fw.task_log[t].done, list_reads);
+             u_fw.task_log[t].offset, note, u_fw.task_log[t].posted, u_fw.task_log[t].done,
+             list_reads);
   end
   measure("fw_ft01_read_worst_over_alone", real'(worst_extra), "cycles", real'(FT01_HOST_LATENCY),
           1'b1);
   check(held == 0, $sformatf(
         "%0d Reads held more than half a host round trip over their worst alone", held));
+  check(reread_alone + reread_beside == 0, $sformatf(
+        "Reads read a list window of their own again %0d times", reread_alone + reread_beside));
+  check(reread_log == 0, $sformatf(
+        "the Get Log Page read a list window of its own again %0d times", reread_log));
   u_fw.keep_slot = 1'b0;
   u_fw.slot_pair = 1'b0;
+  u_fw.pair_refill = 1'b0;
   u_fw.task_gap_min = 0;
   u_fw.task_gap_max = 0;
   fw_end(200000);
