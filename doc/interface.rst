@@ -1028,6 +1028,15 @@ the SQE has been parsed: TAT_b becomes max(TAT_b, t) + units × T_b, so idle
 time is never credited. Until its charge arrives, an admitted command counts
 as a 1 MB transfer in the byte test. Commands without data count as zero.
 
+The lead of a TAT over the counter is bounded at L = 2^38 cycles. An update
+that would take a TAT past t + L sets it to t + L, so a group's debt beyond
+L is not kept. Only the byte GCRA can reach the bound, because a command
+TAT moves only with admissions that conform. The byte test still counts
+every uncharged command in full, so a group whose uncharged commands alone
+reach past t + L stays deferred until their charges arrive. Every TAT
+therefore stays within half the range of the 40-bit counter, and no
+compare wraps.
+
 A GRP_* write applies to conformance tests made after it. Each GCRA keeps
 its TAT across the write, also while its increment is zero, so a group
 first serves the debt it built up under the old contract.

@@ -90,9 +90,17 @@ Number format
    * - release time in the verdict flops
      - 40 bits
      - whole cycles, rounded up
+   * - charge sums of a group
+     - 11 bits and 22 bits
+     - commands and 512-byte units
 
 All time comparisons are taken modulo 2^48 (2^40 for whole cycles), so they
-hold while the two values are less than 2^39 cycles apart.
+hold while the two values are less than 2^39 cycles apart. Every update
+clamps its TAT to at most t + L, the lead bound of the interface
+specification (Rate regulators), with t the time of the operation, and the
+sweep lifts a TAT that falls behind the counter (see
+Scrub and controller reset). Together with a limit of less than 2^24
+cycles this keeps every compared pair within range.
 
 Verdict
 -------
@@ -159,9 +167,18 @@ the byte release lies after the updated TAT_b, the reservation alone exceeds
 tau_b and the byte contract is blocked until a charge arrives, whatever the
 time. This test is made at full precision, as TAT_b + tau_b against the TAT
 of the fourth GCRA, because the release rounded up to a whole cycle lies
-after any TAT_b with a fraction even when nothing is reserved. A
-reservation whose count and T_b together have more than 46 significant bits
-is also blocked, because the 48-bit TAT would wrap it.
+after any TAT_b with a fraction even when nothing is reserved.
+
+Large charges under a large T_b can push TAT_b far ahead. One 1 MB charge
+at the largest T_b moves it by about 2^35 cycles, so eight of them reach
+L. A charge that would take TAT_b past t + L sets it to t + L, and the
+debt beyond L is lost. The reservation is clamped the same way, and a
+clamped reservation blocks the byte contract, because the clamped value can
+lie within TAT_b + tau_b when the full reservation does not. This never
+holds a group longer than the unbounded rule would. The full reservation
+less tau_b then lies at least L - 2^24 cycles ahead, and the sweep writes a
+new verdict within 2^19 cycles, so the group gets a verdict from the full
+reservation long before that release comes.
 
 Operations
 ----------
@@ -181,12 +198,18 @@ Every operation that is not cancelled writes the whole state word of its
 group at stage 6.
 
 Per group we keep in flops the charge sums, a parameter refresh flag, a
-sweep refresh flag and an in-flight bit. A group is ready for a background
-operation when it has something pending and nothing in flight. The next
-background group is picked from a rotating start among the ready groups and
-held in a flop, and it issues in the next cycle without an admission if it
-is still ready. The in-flight bit is set by every issue and cleared by the
-verdict write of the newest operation of the group.
+sweep refresh flag and an in-flight bit. The charges pending for a group
+belong to commands that were admitted, and not yet charged, when the group
+last issued an operation that was not cancelled. Each of them held a command
+tag then, so there are at most 1,024 of them with at most 2,048 units each.
+The sums are 11 and 22 bits wide and hold that without saturating. An
+admission that takes over the charges of a cancelled operation adds two
+parts of the same set, so its sum keeps these widths. A group is ready for a
+background operation when it has something pending and nothing in flight.
+The next background group is picked from a rotating start among the ready
+groups and held in a flop, and it issues in the next cycle without an
+admission if it is still ready. The in-flight bit is set by every issue and
+cleared by the verdict write of the newest operation of the group.
 
 Operations of one group are serialized except in one case: an admission
 may issue while a background operation of its group is in flight, because
@@ -278,8 +301,8 @@ Stage n is n cycles after issue.
      - updated TATs and the peak and sustained releases, state write-back,
        compare the two releases with each other and with the counter
    * - 8
-     - byte release and its TAT, compare the release with the other two and
-       with the counter, and the TAT with TAT_b + tau_b
+     - byte release, its TAT and its clamp flag, compare the release with
+       the other two and with the counter, and the TAT with TAT_b + tau_b
    * - 9
      - pick the latest release, verdict write
    * - 6 to 11
@@ -290,13 +313,19 @@ Stage n is n cycles after issue.
      - the allowance is the minimum over the contracts, allowance write
 
 ``okn_gcra`` returns the updated TAT and the release TAT - limit rounded up
-to a whole cycle, five cycles after its inputs. The inputs pass only into
+to a whole cycle, five cycles after its inputs, and a flag when the TAT was
+clamped to t + L. The product is formed at its full width, so a product of
+2^46 or more (a 24-bit count times a 32-bit increment) is seen as past the
+bound instead of wrapping. The lead max(TAT - t, 0) is added to the product
+over stages 4 and 5, split at bit 24 like the TAT itself, and the carry into
+bit 46 selects t + L and its release in stage 5. The release of t + L is
+added in the same two stages beside the others. The inputs pass only into
 registers and the first levels of the product tree, so the unit meets the
 port budget. No stage holds more than one 32-bit add or compare. TAT - t is
-formed in stage 2 with its upper half taken both ways, the other 48-bit
-adds are split at bit 24 over two stages, and each product is a carry-save
-tree, finished after the stage 1 register, followed by a split add. Each
-40-bit compare is split at bit 20 with the upper half taken both ways.
+formed in stage 2 with its upper half taken both ways, the other 48-bit adds
+are split at bit 24 over two stages, and each product is a carry-save tree,
+finished after the stage 1 register, followed by a split add. Each 40-bit
+compare is split at bit 20 with the upper half taken both ways.
 
 ``okn_regulator_verdict`` takes its inputs from the pipe at stages 6 and 8.
 The half compares on those inputs are built in three 8-bit blocks, the
@@ -380,8 +409,8 @@ Scrub and controller reset
 
 A sweep raises a refresh for one group every 2^13 cycles, so every group
 passes through the pipeline at least once in 2^19 cycles, half the required
-2^20. Comparisons therefore stay within half of the 40-bit range however
-long a group is idle, and an open bit that was set stays set.
+2^20. A TAT therefore falls less than 2^19 cycles behind the counter
+however long a group is idle, and an open bit that was set stays set.
 
 ``ctrl_all_clear`` flushes the pipeline, drops pending charges, and marks
 every group's state as cleared, so its TATs restart at the time of its next
@@ -402,11 +431,14 @@ admission counts 1 to 8 commands, was allowed by the verdict the arbiter saw
 ``REG_VERDICT_LEAD`` cycles earlier, and does not hit a gated group. It
 also checks that every admission conformed to both command GCRAs at its own
 time, that the allowance is 0 exactly when the group is closed, that the
-charge sums never saturate, that a background operation never issues for a
-group in flight, and that an admission is never cancelled. ``okn_gcra_chk``
-checks the primitive's latency, that a policed late arrival keeps its TAT,
-that an updated TAT is never behind the arrival, and that the release is
-the updated TAT minus the limit rounded up.
+charge sums stay within 1,024 commands and 1,024 x 2,048 units, that a
+background operation never issues for a group in flight, and that an
+admission is never cancelled. ``okn_gcra_chk`` checks the primitive's
+latency, that a policed late arrival keeps its TAT, that an updated TAT is
+never behind the arrival and never more than L ahead of it
+(``a_lead_bounded``), that a clamped TAT equals t + L and the clamp is
+taken exactly when max(TAT, t) + n x T reaches it (``a_clamped_at_bound``),
+and that the release is the updated TAT minus the limit rounded up.
 
 Verification
 ------------
