@@ -449,7 +449,12 @@ after one that found TAT behind it fails exactly when d x Ti < d x Tc - tau,
 as in "Traffic Policing" (GCRA policing of CBR and VBR sources), and the
 loss ratio measured over whole periods steps as 1/(d+1). The sweep runs Ti
 from Tc - 0.25 to Tc - 40 cycles against Tc = 100.5 cycles and tau = 10
-cycles, and across the wrap of the counter.
+cycles, and across the wrap of the counter. The test also runs 4,000
+random updates at a count width of 24 with leads drawn up to L, the exact
+cases one fraction step either side of the bound, products past 2^47 and
+2^48, and the reservation of 19 uncharged 1 MB commands at the largest
+T_b. The TAT, the clamp flag and the release are checked against
+min(max(TAT, t) + n x T, t + L).
 
 The regulator test runs eight groups against a behavioural admission driver
 that obeys ``REG_VERDICT_LEAD`` and a charge driver. Expected values come
@@ -507,6 +512,17 @@ from the contracts:
      - all admitted, the twelfth 1,713, 3,275, 956 and 2,298 cycles after
        the first, each within the byte time of the first eleven plus 70
        cycles a command
+   * - forty 1 MB commands charged while 22 other groups take every
+       admission cycle, so no background operation can issue
+     - T_b 1 from after the admissions, tau_b 0
+     - the sums reach 81,920 units, and the group is admitted 81,924 cycles
+       after the other groups stop (81,920 expected)
+   * - twenty-four 1 MB commands admitted, then T_b raised to its maximum
+       before any of them is charged
+     - T_b 1/256, then 0xFFFFFFFF, tau_b 0xFFFFFFFF
+     - closed through the charges and two sweeps, admitted 3 cycles after
+       the bound set by the last charge, less tau_b (counter moved
+       forward)
    * - controller reset
      - T_p 30, T_s 120, tau_s 1000
      - closed, reopened from the kept parameters, burst equal to MBS

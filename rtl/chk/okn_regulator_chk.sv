@@ -3,8 +3,8 @@ module okn_regulator_chk
   import okn_pkg::*;
 #(
     parameter  int unsigned NUM_GROUPS  = 64,
-    parameter  int unsigned CHG_COUNT_W = 8,
-    parameter  int unsigned CHG_UNITS_W = 16,
+    parameter  int unsigned CHG_COUNT_W = 11,
+    parameter  int unsigned CHG_UNITS_W = 22,
     localparam int unsigned GROUP_AW    = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1
 ) (
     input logic                           clk,
@@ -80,7 +80,8 @@ module okn_regulator_chk
 
     a_charges_fit :
     assert property (disable iff (in_reset || !checks_on_q)
-      (charge_count_q[g] != '1) && (charge_units_q[g] != '1));
+      (32'(charge_count_q[g]) <= MAX_CMD_TAGS) &&
+      (32'(charge_units_q[g]) <= MAX_CMD_TAGS * MDTS_UNITS));
   end
 
   // PIPELINE

@@ -17,21 +17,21 @@ module okn_gcra
     output logic               out_valid,
     output logic               out_conform,
     output logic [  TAT_W-1:0] out_tat,
-    output logic [ TIME_W-1:0] out_release    // out_tat - limit, rounded up, in whole cycles
+    output logic [ TIME_W-1:0] out_release,   // out_tat - limit, rounded up, in whole cycles
+    output logic               out_clamped    // out_tat set to in_time + 2^38 cycles
 );
 
   localparam int unsigned HALF_W = TAT_W / 2;
   localparam int unsigned PROD_W = RATE_W + COUNT_W;
+  localparam int unsigned PROD_HI_W = ((PROD_W > TAT_W) ? PROD_W : TAT_W) - HALF_W;
+  localparam int unsigned LEAD_BIT = TAT_W - 2;  // lead bound 2^38 cycles
   localparam int unsigned OFFSET_W = RATE_W + 1;
   localparam logic [OFFSET_W-1:0] ROUND_UP = OFFSET_W'((1 << RATE_FRAC_W) - 1);
 
-  // Product bits past the TAT width are dropped when the count is wide.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [          PROD_W-1:0] product_sum;
   logic [          PROD_W-1:0] product_carry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [           TAT_W-1:0] product_sum_wide;
-  logic [           TAT_W-1:0] product_carry_wide;
+  logic [HALF_W+PROD_HI_W-1:0] product_sum_wide;
+  logic [HALF_W+PROD_HI_W-1:0] product_carry_wide;
   logic [            HALF_W:0] diff_lo;
   logic [          HALF_W-1:0] diff_hi;
   logic [          HALF_W-1:0] diff_hi_borrow;
@@ -49,8 +49,8 @@ module okn_gcra
   logic                        police_s2;
   logic [        OFFSET_W-1:0] offset_s2;
   logic [           TAT_W-1:0] diff_s2;
-  logic [          HALF_W-1:0] product_sum_hi_s2;
-  logic [          HALF_W-1:0] product_carry_hi_s2;
+  logic [       PROD_HI_W-1:0] product_sum_hi_s2;
+  logic [       PROD_HI_W-1:0] product_carry_hi_s2;
   logic [          HALF_W-1:0] product_lo_s2;
   logic                        product_cy_s2;
 
@@ -61,6 +61,9 @@ module okn_gcra
   logic                        police_s3;
   logic                        conform_s3;
   logic [        OFFSET_W-1:0] offset_s3;
+  logic [           TAT_W-1:0] lead_s3;  // max(TAT - t, 0)
+  logic [           TAT_W-1:0] bound_s3;  // t + 2^LEAD_BIT
+  logic                        product_big_s3;  // full product at or past 2^LEAD_BIT
 
   logic                        valid_s4;
   logic [           TAT_W-1:0] tat_s4;
@@ -74,9 +77,17 @@ module okn_gcra
   logic [          HALF_W-1:0] release_carry_hi_s4;
   logic [HALF_W-1:RATE_FRAC_W] release_lo_s4;
   logic                        release_cy_s4;
+  logic [          HALF_W-1:0] lead_hi_s4;
+  logic                        lead_cy_s4;
+  logic                        product_big_s4;
+  logic [           TAT_W-1:0] bound_s4;
+  logic [          HALF_W-1:0] bound_offset_hi_s4;
+  logic [HALF_W-1:RATE_FRAC_W] bound_release_lo_s4;
+  logic                        bound_release_cy_s4;
 
   logic                        valid_s5;
   logic                        conform_s5;
+  logic                        clamped_s5;
   logic [           TAT_W-1:0] tat_s5;
   logic [          TIME_W-1:0] release_s5;
 
@@ -161,8 +172,8 @@ module okn_gcra
     assign product_carry = '0;
   end
 
-  assign product_sum_wide = TAT_W'(product_sum);
-  assign product_carry_wide = TAT_W'(product_carry);
+  assign product_sum_wide = (HALF_W + PROD_HI_W)'(product_sum);
+  assign product_carry_wide = (HALF_W + PROD_HI_W)'(product_carry);
 
   // TAT - t is formed after the stage 1 register, with the upper half taken both ways and
   // selected by the borrow of the lower.
@@ -205,8 +216,8 @@ module okn_gcra
       police_s2 <= police_s1;
       offset_s2 <= ROUND_UP - OFFSET_W'(limit_s1);
       diff_s2 <= {diff_lo[HALF_W] ? diff_hi_borrow : diff_hi, diff_lo[HALF_W-1:0]};
-      product_sum_hi_s2 <= product_sum_wide[TAT_W-1:HALF_W];
-      product_carry_hi_s2 <= product_carry_wide[TAT_W-1:HALF_W];
+      product_sum_hi_s2 <= product_sum_wide[HALF_W+PROD_HI_W-1:HALF_W];
+      product_carry_hi_s2 <= product_carry_wide[HALF_W+PROD_HI_W-1:HALF_W];
       {product_cy_s2, product_lo_s2} <= {1'b0, product_sum_wide[HALF_W-1:0]} +
                                         {1'b0, product_carry_wide[HALF_W-1:0]};
     end
@@ -214,6 +225,11 @@ module okn_gcra
 
   // STAGE 3
   // The difference TAT - t is taken modulo 2^48, so its top bit says the arrival is past TAT.
+  // The product is added at full width, so one past the bound cannot wrap into range.
+  logic [PROD_HI_W-1:0] product_hi;
+
+  assign product_hi = product_sum_hi_s2 + product_carry_hi_s2 + PROD_HI_W'(product_cy_s2);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s3 <= 1'b0;
@@ -230,9 +246,10 @@ module okn_gcra
       base_s3 <= diff_s2[TAT_W-1] ? time_s2 : tat_s2;
       conform_s3 <= diff_s2[TAT_W-1] ||
                     ((diff_s2[TAT_W-1:RATE_W] == '0) && (diff_s2[RATE_W-1:0] <= limit_s2));
-      product_s3 <= {
-        product_sum_hi_s2 + product_carry_hi_s2 + HALF_W'(product_cy_s2), product_lo_s2
-      };
+      product_s3 <= {product_hi[HALF_W-1:0], product_lo_s2};
+      product_big_s3 <= (product_hi[PROD_HI_W-1:LEAD_BIT-HALF_W] != '0);
+      lead_s3 <= diff_s2[TAT_W-1] ? '0 : diff_s2;
+      bound_s3 <= {time_s2[TAT_W-1:LEAD_BIT] + 2'd1, time_s2[LEAD_BIT-1:0]};
     end
   end
 
@@ -249,6 +266,18 @@ module okn_gcra
   assign release_carry = ((base_s3 & product_s3) | (base_s3 & release_offset) |
                           (product_s3 & release_offset)) << 1;
   assign release_lo = {1'b0, release_sum[HALF_W-1:0]} + {1'b0, release_carry[HALF_W-1:0]};
+
+  // BOUND AND ITS RELEASE
+  // The lead plus the product reaches the bound when it carries into bit LEAD_BIT. A product
+  // below 2^LEAD_BIT and a lead below 2^47 cannot carry past bit 47.
+  // Only the carries of the lead sum are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [HALF_W:0] lead_lo;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [HALF_W:0] bound_release_lo;
+
+  assign lead_lo = {1'b0, lead_s3[HALF_W-1:0]} + {1'b0, product_s3[HALF_W-1:0]};
+  assign bound_release_lo = {1'b0, bound_s3[HALF_W-1:0]} + {1'b0, release_offset[HALF_W-1:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -270,10 +299,25 @@ module okn_gcra
       release_carry_hi_s4 <= release_carry[TAT_W-1:HALF_W];
       release_lo_s4 <= release_lo[HALF_W-1:RATE_FRAC_W];
       release_cy_s4 <= release_lo[HALF_W];
+      lead_hi_s4 <= lead_s3[TAT_W-1:HALF_W];
+      lead_cy_s4 <= lead_lo[HALF_W];
+      product_big_s4 <= product_big_s3;
+      bound_s4 <= bound_s3;
+      bound_offset_hi_s4 <= release_offset[TAT_W-1:HALF_W];
+      bound_release_lo_s4 <= bound_release_lo[HALF_W-1:RATE_FRAC_W];
+      bound_release_cy_s4 <= bound_release_lo[HALF_W];
     end
   end
 
   // STAGE 5
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [HALF_W-1:0] lead_hi;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic              clamp;
+
+  assign lead_hi = lead_hi_s4 + product_hi_s4 + HALF_W'(lead_cy_s4);
+  assign clamp   = product_big_s4 || (lead_hi[HALF_W-1:LEAD_BIT-HALF_W] != '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s5 <= 1'b0;
@@ -285,11 +329,21 @@ module okn_gcra
   always_ff @(posedge clk) begin
     if (valid_s4) begin
       conform_s5 <= conform_s4;
-      release_s5 <= {
-        release_sum_hi_s4 + release_carry_hi_s4 + HALF_W'(release_cy_s4), release_lo_s4
-      };
+      clamped_s5 <= clamp && !(police_s4 && !conform_s4);
+      if (clamp) begin
+        release_s5 <= {
+          bound_s4[TAT_W-1:HALF_W] + bound_offset_hi_s4 + HALF_W'(bound_release_cy_s4),
+          bound_release_lo_s4
+        };
+      end else begin
+        release_s5 <= {
+          release_sum_hi_s4 + release_carry_hi_s4 + HALF_W'(release_cy_s4), release_lo_s4
+        };
+      end
       if (police_s4 && !conform_s4) begin
         tat_s5 <= tat_s4;
+      end else if (clamp) begin
+        tat_s5 <= bound_s4;
       end else begin
         tat_s5 <= {base_hi_s4 + product_hi_s4 + HALF_W'(sum_cy_s4), sum_lo_s4};
       end
@@ -300,5 +354,6 @@ module okn_gcra
   assign out_conform = conform_s5;
   assign out_tat     = tat_s5;
   assign out_release = release_s5;
+  assign out_clamped = clamped_s5;
 
 endmodule

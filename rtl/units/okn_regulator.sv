@@ -20,8 +20,9 @@ module okn_regulator
 
   localparam int unsigned GROUP_AW = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
   localparam int unsigned NUM_PARAMS = 6;
-  localparam int unsigned CHG_COUNT_W = 8;
-  localparam int unsigned CHG_UNITS_W = 16;
+  // Pending charges are of commands that held a command tag at the group's last issue.
+  localparam int unsigned CHG_COUNT_W = $clog2(MAX_CMD_TAGS + 1);
+  localparam int unsigned CHG_UNITS_W = $clog2(MAX_CMD_TAGS * MDTS_UNITS + 1);
   localparam int unsigned TIME_HALF_W = TIME_W / 2;
 
   // Verdict timing. A verdict written in cycle y shows at the port in y + 2 and covers an
@@ -33,9 +34,6 @@ module okn_regulator
 
   // The sweep visits every group once in 2^19 cycles, half the required bound.
   localparam int unsigned SCRUB_TIMER_W = 19 - GROUP_AW;
-
-  localparam logic [CHG_COUNT_W-1:0] CHG_COUNT_MAX = '1;
-  localparam logic [CHG_UNITS_W-1:0] CHG_UNITS_MAX = '1;
 
   // FREE-RUNNING TIME
   always_ff @(posedge clk or negedge rst_n) begin
@@ -424,30 +422,14 @@ module okn_regulator
     end else begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (issue_onehot[g] || charge_arrive[g]) begin
-          charge_count_q[g] <= charge_sum_count(
-              issue_onehot[g] ? '0 : charge_count_q[g], charge_arrive[g]
-          );
-          charge_units_q[g] <= charge_sum_units(
-              issue_onehot[g] ? '0 : charge_units_q[g],
-              charge_arrive[g] ? charge_units_in : units_t'(0)
-          );
+          charge_count_q[g] <= (issue_onehot[g] ? '0 : charge_count_q[g]) +
+              CHG_COUNT_W'(charge_arrive[g]);
+          charge_units_q[g] <= (issue_onehot[g] ? '0 : charge_units_q[g]) +
+              (charge_arrive[g] ? CHG_UNITS_W'(charge_units_in) : '0);
         end
       end
     end
   end
-
-  function automatic logic [CHG_COUNT_W-1:0] charge_sum_count(logic [CHG_COUNT_W-1:0] count,
-                                                              logic add);
-    if (count == CHG_COUNT_MAX) return count;
-    return count + CHG_COUNT_W'(add);
-  endfunction
-
-  function automatic logic [CHG_UNITS_W-1:0] charge_sum_units(logic [CHG_UNITS_W-1:0] held,
-                                                              units_t add);
-    logic [CHG_UNITS_W:0] sum;
-    sum = {1'b0, held} + (CHG_UNITS_W + 1)'(add);
-    return sum[CHG_UNITS_W] ? CHG_UNITS_MAX : sum[CHG_UNITS_W-1:0];
-  endfunction
 
   // VERDICT FLOPS
   // The open bit is written with each verdict and afterwards set in the cycle the counter

@@ -3,8 +3,8 @@ module okn_regulator_pipe
   import okn_pkg::*;
 #(
     parameter  int unsigned NUM_GROUPS  = 64,
-    parameter  int unsigned CHG_COUNT_W = 8,
-    parameter  int unsigned CHG_UNITS_W = 16,
+    parameter  int unsigned CHG_COUNT_W = 11,
+    parameter  int unsigned CHG_UNITS_W = 22,
     localparam int unsigned GROUP_AW    = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1,
     localparam int unsigned NUM_PARAMS  = 6
 ) (
@@ -63,11 +63,9 @@ module okn_regulator_pipe
 
   localparam int unsigned TAT_W = TIME_W + RATE_FRAC_W;
   localparam int unsigned UNCH_W = 12;  // admitted commands not charged yet
-  localparam int unsigned SUM_COUNT_W = CHG_COUNT_W + 1;
-  localparam int unsigned SUM_UNITS_W = CHG_UNITS_W + 1;
   localparam int unsigned MDTS_SHIFT = $clog2(MDTS_UNITS);
-  localparam int unsigned RESERVE_W = SUM_UNITS_W > (UNCH_W + MDTS_SHIFT) ?
-      SUM_UNITS_W + 1 : UNCH_W + MDTS_SHIFT + 1;
+  localparam int unsigned RESERVE_W = CHG_UNITS_W > (UNCH_W + MDTS_SHIFT) ?
+      CHG_UNITS_W + 1 : UNCH_W + MDTS_SHIFT + 1;
   localparam int unsigned SIDE_STAGES = 4;  // stages 3 to 6
   localparam int unsigned MATCH_STAGES = 6;
   localparam logic [UNCH_W-1:0] UNCH_MAX = '1;
@@ -105,7 +103,6 @@ module okn_regulator_pipe
     logic                   on_p;
     logic                   on_s;
     logic                   on_b;
-    logic                   reserve_over;   // reservation past the TAT range, blocks
     verdict_param_t         param;
     tat_t                   allow_time;
   } side_t;
@@ -300,14 +297,16 @@ module okn_regulator_pipe
   rate_t                          param_s1          [NUM_PARAMS];
   group_state_t                   state_s1;
   tat_t                           now_s1;
-  logic         [SUM_COUNT_W-1:0] charge_count_s1;
-  logic         [SUM_UNITS_W-1:0] charge_units_s1;
+  logic         [CHG_COUNT_W-1:0] charge_count_s1;
+  logic         [CHG_UNITS_W-1:0] charge_units_s1;
   logic         [     UNCH_W+1:0] uncharged_sum_s1;
   logic         [     UNCH_W-1:0] uncharged_next_s1;
 
+  // The charges held for a group and those taken from its cancelled operation are of
+  // different commands that were all uncharged at one time, so their sum fits the same width.
   assign now_s1 = {time_s1, RATE_FRAC_W'(0)};
-  assign charge_count_s1 = SUM_COUNT_W'(side_s1.charge_count) + SUM_COUNT_W'(taken_count_s1);
-  assign charge_units_s1 = SUM_UNITS_W'(side_s1.charge_units) + SUM_UNITS_W'(taken_units_s1);
+  assign charge_count_s1 = side_s1.charge_count + taken_count_s1;
+  assign charge_units_s1 = side_s1.charge_units + taken_units_s1;
 
   always_comb begin
     for (int p = 0; p < NUM_PARAMS; p++) begin
@@ -343,6 +342,9 @@ module okn_regulator_pipe
   logic conform_b_unused;
   logic conform_r_unused;
   okn_time_t release_b_tat_unused;
+  logic clamped_p_unused;
+  logic clamped_s_unused;
+  logic clamped_b_unused;
   /* verilator lint_on UNUSEDSIGNAL */
   logic conform_p;
   logic conform_s;
@@ -353,6 +355,7 @@ module okn_regulator_pipe
   okn_time_t release_s_s6;
   okn_time_t release_b_s8;
   tat_t reserve_tat_s8;
+  logic reserve_clamped_s8;
 
   okn_gcra #(
       .COUNT_W(ADMIT_W)
@@ -369,7 +372,8 @@ module okn_regulator_pipe
       .out_valid   (gcra_valid_p),
       .out_conform (conform_p),
       .out_tat     (tat_p_s6),
-      .out_release (release_p_s6)
+      .out_release (release_p_s6),
+      .out_clamped (clamped_p_unused)
   );
 
   okn_gcra #(
@@ -387,11 +391,12 @@ module okn_regulator_pipe
       .out_valid   (gcra_valid_s),
       .out_conform (conform_s),
       .out_tat     (tat_s_s6),
-      .out_release (release_s_s6)
+      .out_release (release_s_s6),
+      .out_clamped (clamped_s_unused)
   );
 
   okn_gcra #(
-      .COUNT_W(SUM_UNITS_W)
+      .COUNT_W(CHG_UNITS_W)
   ) u_gcra_byte (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -405,7 +410,8 @@ module okn_regulator_pipe
       .out_valid   (gcra_valid_b),
       .out_conform (conform_b_unused),
       .out_tat     (tat_b_s6),
-      .out_release (release_b_tat_unused)
+      .out_release (release_b_tat_unused),
+      .out_clamped (clamped_b_unused)
   );
 
   // STAGES 2 AND 3: BYTE RELEASE
@@ -416,7 +422,7 @@ module okn_regulator_pipe
   tat_t                    tat_b_s2;
   tat_t                    now_s2;
   rate_t                   t_b_s2;
-  logic  [SUM_UNITS_W-1:0] charge_units_s2;
+  logic  [CHG_UNITS_W-1:0] charge_units_s2;
   tat_t                    tat_b_s3;
   tat_t                    now_s3;
   rate_t                   t_b_s3;
@@ -439,7 +445,6 @@ module okn_regulator_pipe
       side_s2.on_p <= (param_s1[GP_T_PEAK] != '0);
       side_s2.on_s <= (param_s1[GP_T_SUST] != '0);
       side_s2.on_b <= (param_s1[GP_T_BYTE] != '0);
-      side_s2.reserve_over <= 1'b0;
       side_s2.param.t_p <= param_s1[GP_T_PEAK];
       side_s2.param.tau_p <= param_s1[GP_TAU_PEAK];
       side_s2.param.t_s <= param_s1[GP_T_SUST];
@@ -462,21 +467,7 @@ module okn_regulator_pipe
     end
   end
 
-  // A product that may reach 2^46 lies far beyond any limit, and the GCRA would wrap it, so it
-  // is flagged from the bit lengths of its factors instead.
-  logic reserve_over_s3;
-
-  function automatic int unsigned bit_length(logic [RATE_W-1:0] value);
-    int unsigned length;
-    length = 0;
-    for (int b = 0; b < RATE_W; b++) begin
-      if (value[b]) length = b + 1;
-    end
-    return length;
-  endfunction
-
-  assign reserve_over_s3 = (bit_length(RATE_W'(reserve_count_s3)) + bit_length(t_b_s3)) > TAT_W - 2;
-
+  // A reservation clamped at the lead bound blocks the byte contract.
   okn_gcra #(
       .COUNT_W(RESERVE_W)
   ) u_gcra_reserve (
@@ -492,7 +483,8 @@ module okn_regulator_pipe
       .out_valid   (gcra_valid_r),
       .out_conform (conform_r_unused),
       .out_tat     (reserve_tat_s8),
-      .out_release (release_b_s8)
+      .out_release (release_b_s8),
+      .out_clamped (reserve_clamped_s8)
   );
 
   // SIDEBAND, STAGES 3 TO 6
@@ -515,7 +507,6 @@ module okn_regulator_pipe
       if (side_valid_q[k-1]) begin
         side_s3[k] <= side_s3[k-1];
         side_s3[k].cancel <= side_s3[k-1].cancel || hits(side_s3[k-1].group);
-        if (k == 1) side_s3[k].reserve_over <= reserve_over_s3;
       end
     end
   end
@@ -547,43 +538,43 @@ module okn_regulator_pipe
   okn_regulator_verdict #(
       .NUM_GROUPS(NUM_GROUPS)
   ) u_verdict (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .flush          (flush),
-      .issue_valid    (issue_valid),
-      .issue_admit    (issue_admit),
-      .issue_group    (issue_group),
-      .time_ahead_8   (time_ahead_8),
-      .time_ahead_6   (time_ahead_6),
-      .in_valid       (valid_s6),
-      .in_cancel      (killed_s6),
-      .in_group       (side_s6.group),
-      .in_on_p        (side_s6.on_p),
-      .in_on_s        (side_s6.on_s),
-      .in_on_b        (side_s6.on_b),
-      .in_reserve_over(side_s6.reserve_over),
-      .in_tat_p       (tat_p_s6),
-      .in_tat_s       (tat_s_s6),
-      .in_tat_b       (tat_b_s6),
-      .in_reserve_tat (reserve_tat_s8),
-      .in_release_p   (release_p_s6),
-      .in_release_s   (release_s_s6),
-      .in_release_b   (release_b_s8),
-      .in_allow_time  (side_s6.allow_time),
-      .in_t_p         (side_s6.param.t_p),
-      .in_tau_p       (side_s6.param.tau_p),
-      .in_t_s         (side_s6.param.t_s),
-      .in_tau_s       (side_s6.param.tau_s),
-      .in_t_b         (side_s6.param.t_b),
-      .in_tau_b       (side_s6.param.tau_b),
-      .verdict_valid  (verdict_valid),
-      .verdict_group  (verdict_group),
-      .verdict_release(verdict_release),
-      .verdict_open   (verdict_open),
-      .verdict_blocked(verdict_blocked),
-      .allow_valid    (allow_valid),
-      .allow_group    (allow_group),
-      .allow          (allow)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .flush             (flush),
+      .issue_valid       (issue_valid),
+      .issue_admit       (issue_admit),
+      .issue_group       (issue_group),
+      .time_ahead_8      (time_ahead_8),
+      .time_ahead_6      (time_ahead_6),
+      .in_valid          (valid_s6),
+      .in_cancel         (killed_s6),
+      .in_group          (side_s6.group),
+      .in_on_p           (side_s6.on_p),
+      .in_on_s           (side_s6.on_s),
+      .in_on_b           (side_s6.on_b),
+      .in_tat_p          (tat_p_s6),
+      .in_tat_s          (tat_s_s6),
+      .in_tat_b          (tat_b_s6),
+      .in_reserve_tat    (reserve_tat_s8),
+      .in_reserve_clamped(reserve_clamped_s8),
+      .in_release_p      (release_p_s6),
+      .in_release_s      (release_s_s6),
+      .in_release_b      (release_b_s8),
+      .in_allow_time     (side_s6.allow_time),
+      .in_t_p            (side_s6.param.t_p),
+      .in_tau_p          (side_s6.param.tau_p),
+      .in_t_s            (side_s6.param.t_s),
+      .in_tau_s          (side_s6.param.tau_s),
+      .in_t_b            (side_s6.param.t_b),
+      .in_tau_b          (side_s6.param.tau_b),
+      .verdict_valid     (verdict_valid),
+      .verdict_group     (verdict_group),
+      .verdict_release   (verdict_release),
+      .verdict_open      (verdict_open),
+      .verdict_blocked   (verdict_blocked),
+      .allow_valid       (allow_valid),
+      .allow_group       (allow_group),
+      .allow             (allow)
   );
 
 endmodule

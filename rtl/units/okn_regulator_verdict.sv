@@ -24,15 +24,15 @@ module okn_regulator_verdict
     input logic                     in_on_p,
     input logic                     in_on_s,
     input logic                     in_on_b,
-    input logic                     in_reserve_over,
     input logic      [   TAT_W-1:0] in_tat_p,
     input logic      [   TAT_W-1:0] in_tat_s,
     input logic      [   TAT_W-1:0] in_tat_b,
-    input logic      [   TAT_W-1:0] in_reserve_tat,   // stage 8, TAT_b with the reservation
+    input logic      [   TAT_W-1:0] in_reserve_tat,      // stage 8, TAT_b with the reservation
+    input logic                     in_reserve_clamped,  // stage 8, reservation at the lead bound
     input okn_time_t                in_release_p,
     input okn_time_t                in_release_s,
-    input okn_time_t                in_release_b,     // stage 8
-    input logic      [   TAT_W-1:0] in_allow_time,    // when the allowance is used
+    input okn_time_t                in_release_b,        // stage 8
+    input logic      [   TAT_W-1:0] in_allow_time,       // when the allowance is used
     input logic      [  RATE_W-1:0] in_t_p,
     input logic      [  RATE_W-1:0] in_tau_p,
     input logic      [  RATE_W-1:0] in_t_s,
@@ -67,7 +67,6 @@ module okn_regulator_verdict
     logic                on_p;
     logic                on_s;
     logic                on_b;
-    logic                reserve_over;
     rate_t               t_p;
     rate_t               t_s;
     rate_t               t_b;
@@ -188,7 +187,6 @@ module okn_regulator_verdict
     vside_in.on_p = in_on_p;
     vside_in.on_s = in_on_s;
     vside_in.on_b = in_on_b;
-    vside_in.reserve_over = in_reserve_over;
     vside_in.t_p = in_t_p;
     vside_in.t_s = in_t_s;
     vside_in.t_b = in_t_b;
@@ -295,7 +293,8 @@ module okn_regulator_verdict
   // STAGE 8 INTO 9
   // The byte release arrives and is compared with the other two and with the counter. The
   // blocked test compares the reservation with TAT_b + tau_b at full precision, because the
-  // rounded-up release lies after a fractional TAT_b with nothing reserved.
+  // rounded-up release lies after a fractional TAT_b with nothing reserved. A reservation
+  // clamped at the lead bound blocks too, because the clamp can bring it within TAT_b + tau_b.
   logic          valid_s9;
   verdict_side_t vside_s9;
   okn_time_t     release_p_s9;
@@ -311,6 +310,7 @@ module okn_regulator_verdict
   tat_t          rel_p_s9;
   tat_t          rel_s_s9;
   tat_t          reserve_s9;
+  logic          reserve_clamped_s9;
   tat_t          eval_p_s9;
   tat_t          eval_s_s9;
   tat_t          eval_tau_b_s9;  // time of use + tau_b
@@ -341,6 +341,7 @@ module okn_regulator_verdict
       // The byte slack is taken as (time of use + tau_b) - reservation, the same value modulo
       // 2^48, so the reservation port goes straight to a register.
       reserve_s9 <= in_reserve_tat;
+      reserve_clamped_s9 <= in_reserve_clamped;
       eval_p_s9 <= eval_p_s8;
       eval_s_s9 <= eval_s_s8;
       eval_tau_b_s9 <= eval_b_s8 + TAT_W'(tau_b_s8);
@@ -367,7 +368,7 @@ module okn_regulator_verdict
   assign sust_latest = vside_s9.on_s && !peak_latest && !(vside_s9.on_b && s_before_b);
   assign passed = (!vside_s9.on_p || passed_p_s9) && (!vside_s9.on_s || passed_s_s9) &&
       (!vside_s9.on_b || passed_b);
-  assign blocked = vside_s9.on_b && (vside_s9.reserve_over || earlier_split(cmp_limit_b_s9));
+  assign blocked = vside_s9.on_b && (reserve_clamped_s9 || earlier_split(cmp_limit_b_s9));
   assign free = !vside_s9.on_p && !vside_s9.on_s && !vside_s9.on_b;
 
   assign verdict_valid = valid_s9 && !vside_s9.cancel;

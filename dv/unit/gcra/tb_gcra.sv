@@ -3,9 +3,10 @@ module tb_gcra;
   import okn_pkg::*;
 
   localparam int unsigned TAT_W = TIME_W + RATE_FRAC_W;
-  localparam int unsigned COUNT_W = 12;
+  localparam int unsigned COUNT_W = 24;
   localparam longint TAT_MASK = (64'd1 << TAT_W) - 1;
   localparam longint ONE_CYCLE = 64'd1 << RATE_FRAC_W;
+  localparam longint LEAD_BOUND = 64'd1 << 38 + RATE_FRAC_W;  // 2^38 cycles
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
 
   logic                          clk;
@@ -21,6 +22,7 @@ module tb_gcra;
   logic                          out_conform;
   logic            [  TAT_W-1:0] out_tat;
   logic            [ TIME_W-1:0] out_release;
+  logic                          out_clamped;
 
   int unsigned                   errors;
   longint unsigned               cycle_count;
@@ -40,7 +42,8 @@ module tb_gcra;
       .out_valid   (out_valid),
       .out_conform (out_conform),
       .out_tat     (out_tat),
-      .out_release (out_release)
+      .out_release (out_release),
+      .out_clamped (out_clamped)
   );
 
   // CLOCK AND WATCHDOG
@@ -94,6 +97,7 @@ module tb_gcra;
   endfunction
 
   longint last_release;
+  bit     last_clamped;
 
   // BUS-FUNCTIONAL DRIVER
   task automatic gcra_step(input longint tat, input longint now, input longint increment,
@@ -115,6 +119,7 @@ module tb_gcra;
     conform      = out_conform;
     tat_next     = longint'(out_tat);
     last_release = longint'(out_release) << RATE_FRAC_W;
+    last_clamped = out_clamped;
   endtask
 
   task automatic check(input bit ok, input string what);
@@ -226,6 +231,88 @@ module tb_gcra;
     end
   endtask
 
+  // LEAD BOUND
+  // TAT becomes min(max(TAT, t) + n x T, t + 2^38 cycles). The lead before the update and the
+  // product are drawn on both sides of the bound, together with the exact cases around it and
+  // products past 2^47 and 2^48, which the 48-bit TAT would wrap.
+  function automatic longint model_bounded(longint tat, longint now, longint product,
+                                           output bit clamped);
+    longint lead;
+    lead = model_max(tat, now) - now;
+    if (lead < 0) lead += 64'd1 << TAT_W;
+    clamped = (lead + product >= LEAD_BOUND);
+    return clamped ? (now + LEAD_BOUND) & TAT_MASK : (now + lead + product) & TAT_MASK;
+  endfunction
+
+  task automatic bounded_update(input longint tat, input longint now, input longint increment,
+                                input int unsigned count, input string what);
+    longint tat_next;
+    longint expected;
+    longint limit;
+    bit conform;
+    bit clamped;
+    limit = longint'($urandom());
+    gcra_step(tat, now, increment, limit, count, 1'b0, conform, tat_next);
+    expected = model_bounded(tat, now, longint'(count) * increment, clamped);
+    check(tat_next == expected, $sformatf(
+          "%s: TAT %0h, expected %0h (lead %0h, count %0d, T %0h)",
+          what,
+          tat_next,
+          expected,
+          (tat - now) & TAT_MASK,
+          count,
+          increment
+          ));
+    check(last_clamped == clamped, $sformatf("%s: clamp flag %0b", what, last_clamped));
+    check(last_release == model_release(expected, limit), $sformatf(
+          "%s: release %0h, expected %0h", what, last_release, model_release(expected, limit)));
+  endtask
+
+  task automatic lead_bound_cases(input int unsigned updates);
+    longint now;
+    longint lead;
+    longint increment;
+    int unsigned count;
+    now = 64'd7000 * ONE_CYCLE;
+
+    // the byte reservation of 19 uncharged 1 MB commands at the largest T_b
+    bounded_update(now, now, 64'hFFFF_FFFF, 19 * 2048, "19 x 2048 units at T_b max");
+    bounded_update((now + 64'd5 << 43) & TAT_MASK, now, 64'hFFFF_FFFF, 2048,
+                   "charge of 2048 units on a lead of 5 x 2^35 cycles");
+
+    // exactly at the bound and one step either side
+    increment = 64'd1 << 30;
+    foreach (edge_steps[i]) begin
+      lead = LEAD_BOUND - 64'd5 * increment + edge_steps[i];
+      bounded_update((now + lead) & TAT_MASK, now, increment, 5, $sformatf(
+                     "lead bound %0d/256 cycles away", edge_steps[i]));
+    end
+
+    // products past 2^47 and 2^48 from a TAT behind the time
+    bounded_update((now - ONE_CYCLE) & TAT_MASK, now, 64'hFFFF_FFFF, 1 << 15, "product 2^47");
+    bounded_update((now - ONE_CYCLE) & TAT_MASK, now, 64'hFFFF_FFFF, (1 << 16) + 1,
+                   "product past 2^48");
+    bounded_update(now, now, 64'hFFFF_FFFF, (1 << COUNT_W) - 1, "largest product");
+
+    // across the wrap of the counter
+    now = ((64'd1 << TAT_W) - 64'd3000 * ONE_CYCLE) & TAT_MASK;
+    bounded_update((now + LEAD_BOUND - ONE_CYCLE) & TAT_MASK, now, 64'h100, 2,
+                   "bound over the wrap");
+
+    for (int unsigned i = 0; i < updates; i++) begin
+      now  = {$urandom(), $urandom()} & TAT_MASK;
+      lead = ({$urandom(), $urandom()} % (LEAD_BOUND + 1));
+      if (i % 8 == 7) lead = -longint'($urandom_range(0, 1 << 27));
+      increment = longint'($urandom());
+      count = $urandom_range(0, (i % 2 == 0) ? 2048 : (1 << COUNT_W) - 1);
+      bounded_update((now + lead) & TAT_MASK, now, increment, count, $sformatf(
+                     "bounded update %0d", i));
+    end
+  endtask
+
+  // differences from the bound, in 1/256 cycle
+  longint edge_steps[] = '{-1, 0, 1, 255, -256};
+
   // SEQUENCE
   initial begin
     longint increment;
@@ -255,6 +342,7 @@ module tb_gcra;
                  (64'd1 << TAT_W) - 200 * ONE_CYCLE, 20);
 
     counted_updates(2000);
+    lead_bound_cases(4000);
 
     if (errors == 0) begin
       $display("TEST PASS gcra");

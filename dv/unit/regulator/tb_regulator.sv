@@ -6,6 +6,7 @@ module tb_regulator;
   localparam longint ONE_CYCLE = 256;
   localparam longint WATCHDOG_CYCLES = 12_000_000;
   localparam longint RATE_COMMANDS = 100_000;
+  localparam longint LEAD_BOUND = 64'd1 << 38 + 8;  // 2^38 cycles
 
   logic                           clk;
   logic                           rst_n;
@@ -284,9 +285,11 @@ module tb_regulator;
   // BYTE RULE MODEL
   // The (u+1)-th uncharged command may be admitted when max(TAT_b, t) + u * 2048 * T_b -
   // tau_b <= t. The model applies each charge when it reaches the port, earlier than the
-  // regulator can, and so admits at least what the regulator may.
-  longint byte_tat [NUM_GROUPS];
-  longint uncharged[NUM_GROUPS];
+  // regulator can, and so admits at least what the regulator may. TAT_b is kept within the
+  // lead bound of the time it is charged at.
+  longint byte_tat  [NUM_GROUPS];
+  longint uncharged [NUM_GROUPS];
+  longint charged_at[NUM_GROUPS];
 
   task automatic reset_byte_model(input int unsigned g);
     byte_tat[g]  = 0;
@@ -303,6 +306,9 @@ module tb_regulator;
       g = int'(arb_reg_charge.group);
       byte_tat[g] = later(byte_tat[g], longint'(reg_all_time) * ONE_CYCLE) +
           longint'(arb_reg_charge.length_units) * contract[g].t_b;
+      byte_tat[g] = (byte_tat[g] < longint'(reg_all_time) * ONE_CYCLE + LEAD_BOUND) ?
+          byte_tat[g] : longint'(reg_all_time) * ONE_CYCLE + LEAD_BOUND;
+      charged_at[g] = longint'(reg_all_time);
       if (uncharged[g] > 0) uncharged[g]--;
     end
   end
@@ -548,6 +554,8 @@ module tb_regulator;
     held_pick_admission(20, 21);
     allowance_after_charge(22);
     fractional_bytes(30);
+    charge_sums(41, 42);
+    lead_bound(40);
 
     // controller reset: parameters stay, state starts again
     wait_cycles(200);
@@ -845,6 +853,136 @@ module tb_regulator;
             ));
     end
     wait_charges();
+  endtask
+
+  // Forty 1 MB commands of group g are charged while the groups from filler on take every
+  // admission cycle, so no background operation can apply the charges until the fillers stop.
+  // The sums must hold all 81,920 units, and the group must then wait for all of them.
+  task automatic charge_sums(input int unsigned g, input int unsigned filler);
+    localparam int unsigned COMMANDS = 40;
+    localparam longint CHARGE_DELAY = 3000;
+    contract_t c;
+    contract_t idle;
+    longint held_most;
+    longint stopped;
+    longint expected;
+    longint opened;
+
+    c = '{
+        t_p: 0,
+        tau_p: 0,
+        t_s: 0,
+        tau_s: 0,
+        t_b: 0,
+        tau_b: 0,
+        charge: 1,
+        delay_min: CHARGE_DELAY,
+        delay_max: CHARGE_DELAY,
+        units_mix: 3
+    };
+    set_contract(g, c);
+    wait_cycles(100);
+    idle = '{default: 0};
+    for (int unsigned h = filler; h < NUM_GROUPS; h++) begin
+      contract[h] = idle;
+      reset_checks(h);
+      u_admit.max_batch[h] = 1;
+      u_admit.backlog[h]   = -1;
+    end
+    reset_checks(g);
+    reset_byte_model(g);
+    u_admit.backlog[g] = COMMANDS;
+    while (commands[g] < COMMANDS) @(negedge clk);
+
+    // one cycle per 512-byte unit from the charges on
+    cfg_write(g, GP_T_BYTE, ONE_CYCLE);
+    contract[g].t_b = ONE_CYCLE;
+    held_most = 0;
+    while (u_charge.waiting.size() > 0) begin
+      @(negedge clk);
+      held_most = later(held_most, longint'(u_dut.charge_units_q[g]));
+    end
+    wait_cycles(200);
+    check(held_most > 65_535, $sformatf("the charge sum reached only %0d units", held_most));
+    for (int unsigned h = filler; h < NUM_GROUPS; h++) u_admit.backlog[h] = 0;
+    stopped = longint'(reg_all_time);
+    wait_cycles(20);
+    for (int unsigned h = filler; h < NUM_GROUPS; h++) u_admit.max_batch[h] = MAX_FETCH_ENTRIES;
+
+    reset_checks(g);
+    u_admit.backlog[g] = 1;
+    expected = stopped + longint'(COMMANDS) * MDTS_UNITS;
+    while (commands[g] == 0 && longint'(reg_all_time) < expected + 10_000) @(negedge clk);
+    opened = (commands[g] == 0) ? -1 : first_at[g];
+    $display("MEASURE regulator_charge_sums group=%0d units=%0d admitted=%0d expected=%0d", g,
+             COMMANDS * MDTS_UNITS, opened - stopped, expected - stopped);
+    check(opened >= 0 && opened + 100 >= expected && opened <= expected + 100, $sformatf(
+          "group %0d admitted %0d cycles after the fillers stopped, expected about %0d",
+          g,
+          opened - stopped,
+          expected - stopped
+          ));
+    u_admit.backlog[g] = 0;
+  endtask
+
+  // The issue's case at unit level: twenty-four 1 MB commands admitted under a tiny T_b, then
+  // T_b raised to its maximum before any is charged. The reservation and the charges pass the
+  // lead bound. The group must stay closed through the sweeps, and must open when the bound
+  // that its last charge set is reached, less tau_b.
+  task automatic lead_bound(input int unsigned g);
+    localparam int unsigned COMMANDS = 24;
+    localparam longint TAU_BYTE = 64'hFFFF_FFFF;
+    contract_t c;
+    longint expected;
+    longint opened;
+    bit opened_early;
+
+    c = '{
+        t_p: 0,
+        tau_p: 0,
+        t_s: 0,
+        tau_s: 0,
+        t_b: 1,
+        tau_b: TAU_BYTE,
+        charge: 1,
+        delay_min: 2000,
+        delay_max: 2500,
+        units_mix: 3
+    };
+    set_contract(g, c);
+    wait_cycles(100);
+    reset_checks(g);
+    reset_byte_model(g);
+    u_admit.backlog[g] = COMMANDS;
+    while (commands[g] < COMMANDS) @(negedge clk);
+    cfg_write(g, GP_T_BYTE, 64'hFFFF_FFFF);
+    contract[g].t_b = 64'hFFFF_FFFF;
+    cfg_write(g, GP_TAU_BYTE, TAU_BYTE);
+
+    // closed while the charges arrive and through two sweeps after them
+    opened_early = 1'b0;
+    while (u_charge.waiting.size() > 0) begin
+      @(negedge clk);
+      if (reg_arb_open[g]) opened_early = 1'b1;
+    end
+    repeat (2 << 19) begin
+      @(negedge clk);
+      if (reg_arb_open[g]) opened_early = 1'b1;
+    end
+    check(!opened_early, $sformatf("group %0d opened with its byte debt past the bound", g));
+
+    // the last charge set TAT_b to its time plus the bound
+    expected = charged_at[g] + (LEAD_BOUND - TAU_BYTE) / ONE_CYCLE;
+    jump_time(okn_time_t'(expected - longint'(reg_all_time) - 600_000));
+    reset_checks(g);
+    u_admit.backlog[g] = 1;
+    while (commands[g] == 0 && longint'(reg_all_time) < expected + 10_000) @(negedge clk);
+    opened = (commands[g] == 0) ? -1 : first_at[g];
+    $display("MEASURE regulator_lead_bound group=%0d admitted=%0d after the bound less tau_b", g,
+             opened - expected);
+    check(opened >= expected && opened <= expected + 100, $sformatf(
+          "group %0d admitted %0d cycles after the bound less tau_b", g, opened - expected));
+    u_admit.backlog[g] = 0;
   endtask
 
   // every configured group closes, then reopens from its kept parameters
