@@ -111,7 +111,7 @@ module okn_gcra
   endfunction
 
   localparam int unsigned TREE_LEVELS = tree_levels(COUNT_W);
-  localparam int unsigned PORT_LEVELS = (TREE_LEVELS > 3) ? TREE_LEVELS - 3 : 0;
+  localparam int unsigned PORT_LEVELS = (TREE_LEVELS > 4) ? TREE_LEVELS - 4 : 0;
   localparam int unsigned PORT_ROWS = rows_after(COUNT_W, PORT_LEVELS);
 
   // Rows past each level's count are tied to zero and never read. Each level reads only the
@@ -128,7 +128,7 @@ module okn_gcra
     assign tree[0][b] = in_count[b] ? (PROD_W'(in_increment) << b) : '0;
   end
 
-  // The first levels are reduced before the stage 1 register and the last three after it, so
+  // The first levels are reduced before the stage 1 register and the last four after it, so
   // the count and increment ports see only part of the tree.
   always_ff @(posedge clk) begin
     if (in_valid) begin

@@ -232,6 +232,16 @@ module okn_regulator
     end
   end
 
+  // The sums are read for the admission's group and for the held pick alike, and the admission
+  // valid picks one, which keeps it off the select of the wide read mux.
+  logic [CHG_COUNT_W-1:0] issue_charge_count;
+  logic [CHG_UNITS_W-1:0] issue_charge_units;
+
+  assign issue_charge_count = arb_reg_admit_valid ? charge_count_q[GROUP_AW'(arb_reg_admit.group)] :
+      charge_count_q[pick_group_q];
+  assign issue_charge_units = arb_reg_admit_valid ? charge_units_q[GROUP_AW'(arb_reg_admit.group)] :
+      charge_units_q[pick_group_q];
+
   // UPDATE PIPELINE
   logic                        cfg_written_valid;
   logic       [  GROUP_AW-1:0] cfg_written_group;
@@ -274,8 +284,8 @@ module okn_regulator
       .issue_admit         (admit_issue),
       .issue_group         (issue_group),
       .issue_admit_count   (admit_issue ? arb_reg_admit.count : '0),
-      .issue_charge_count  (charge_count_q[issue_group]),
-      .issue_charge_units  (charge_units_q[issue_group]),
+      .issue_charge_count  (issue_charge_count),
+      .issue_charge_units  (issue_charge_units),
       .issue_refresh_cfg   (!admit_issue && cfg_pending_q[issue_group]),
       .issue_refresh_sweep (!admit_issue && refresh_pending_q[issue_group]),
       .issue_time          (reg_all_time),
