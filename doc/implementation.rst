@@ -707,27 +707,27 @@ gate on it keeps the port budget on the piece's side of the cut.
    * - ``okn_regulator`` (cut ``u_pipe``)
      - -368.6
      - 128
-     - -368.6
-     - 128
-     - ``arb_reg_admit_valid`` through the issue select to the ``u_pipe`` pins (feedthrough); ``arb_reg_admit`` to ``charge_units_q`` -104.1. Not changed
+     - -351.4
+     - 184
+     - ``arb_reg_admit_valid`` through the issue select to the ``u_pipe`` pins (feedthrough); ``arb_reg_admit_valid`` to ``charge_units_q`` -133.8
    * - ``okn_regulator_pipe`` (cut ``u_verdict``, ``u_gcra_byte``)
      - -242.9
      - 12
-     - -242.9
-     - 12
-     - ``issue_group`` to ``cancel_refresh_sweep`` (feedthrough); ``match_side`` to the ``u_gcra_byte`` count -118.1. Not changed
+     - -241.2
+     - 16
+     - ``issue_group`` to ``cancel_refresh_cfg`` (feedthrough); ``taken_units_s1`` to the ``u_gcra_byte`` count -113.8
    * - ``okn_regulator_verdict``
      - -167.9
      - 31
-     - -48.7
-     - 3
-     - ``in_release_b`` to ``cmp_ahead_b_s9``, a compare of two late inputs
+     - -31.6
+     - 7
+     - ``in_release_b`` to ``cmp_pb_s9``, a compare of two late inputs
    * - ``okn_gcra``
      - -238.8
      - 86
-     - 118.7
+     - 127.7
      - 0
-     - product tree to the stage 2 registers
+     - ``in_count`` through the first product tree levels to ``rows_s1``
    * - ``okn_sqe_fetch``
      - -364.4
      - 410
@@ -829,14 +829,16 @@ which are their layout sizes. The changes that closed these paths:
   ready and quiesce only gate the issue, so the doorbell path keeps its
   cycle count (SQE fetch).
 
-Four units still miss. ``okn_regulator`` and ``okn_regulator_pipe`` are
-unchanged, and their misses cross the cuts: the admission valid selects the
+Four units still miss. The misses of ``okn_regulator`` and
+``okn_regulator_pipe`` cross the cuts: the admission valid selects the
 group whose state the pipeline reads, and the issue group selects the cancel
-sweep, each with logic on both sides of a cut. The whole unit without its
+sweep, each with logic on both sides of a cut. The charge sums of 22 bits
+add endpoints to both, and the sums are read apart from the admission valid
+so that it selects only between two reads. The whole unit without its
 cuts misses by 219.2 ps (``arb_reg_admit_valid`` to ``cancel_group_q``, 16
 levels) on 1f992dc. ``okn_queue_arb`` misses by 26.2 ps on the queue
 configuration into the CQ levels and 13.1 ps on the group verdict into the
-pick, and ``okn_regulator_verdict`` by 48.7 ps on a compare of two inputs
+pick, and ``okn_regulator_verdict`` by 31.6 ps on a compare of two inputs
 that arrive late.
 ``okn_stage_buf`` misses by 110.0 ps on three endpoints. Two of them
 are feedthroughs of its media port arbitration (``mbx_buf_win_req_valid``
@@ -1440,8 +1442,10 @@ as a whole unit, and ``make pnr`` lays out each of them.
 We cut the largest instances until every piece had at most about 30,000
 cells. Each cut is at an instance of the unit or of its direct child, and
 no RTL changed. The cells, port bits and slack before placement come from
-``syn/run_flow.sh unit NAME pnr`` on 7b6abeb.
-The pieces of ``okn_regulator`` add up to 54,599 cells, against 54,561
+``syn/run_flow.sh unit NAME pnr`` on 7b6abeb, and those of ``okn_gcra``
+on 9cbc52e, where the byte count is 22 bits wide.
+On 7b6abeb, with ``okn_gcra`` at 7,242 cells, the pieces of
+``okn_regulator`` add up to 54,599 cells, against 54,561
 for the unit whole on 37c8cf9, whose regulator RTL is the same. Those of
 ``okn_data_mover`` add up to 77,071, against 74,126 whole on 7b6abeb (the
 same command with ``cut`` taken off the row). The difference lies in the
@@ -1502,11 +1506,11 @@ simplified across it. The ``okn_data_mover`` piece has 7,575 cells against
      - 622
      - 501.6
    * - ``okn_gcra``
-     - COUNT_W 17 (``u_gcra_byte``)
+     - COUNT_W 22 (``u_gcra_byte``)
      - none
-     - 7,242
-     - 271
-     - 384.7
+     - 10,126
+     - 277
+     - 127.7
 
 The ``okn_data_mover`` piece is mostly wiring between its two halves and
 the other units, so its die is set by its pins. They need an edge of
@@ -1612,15 +1616,15 @@ exercised by a run.
      - 30.0 %
      - 36 min
    * - ``okn_gcra``
-     - COUNT_W 17
-     - 49ed55a
+     - COUNT_W 22
+     - 9cbc52e
      - acc9d94
-     - 271
-     - 7,817
+     - 277
+     - 10,063
      - 0
-     - 62.6 x 62.6
+     - 70.9 x 70.9
      - 30.0 %
-     - 47 min
+     - 13 min
    * - ``okn_intr``
      - NUM_VECTORS 9
      - c5a80d3
@@ -1670,10 +1674,10 @@ exercised by a run.
    * - ``okn_gcra``
      - 0
      - 0
-     - 64.4
-     - 33.5
-     - 308.4
-     - 12.4
+     - 66.2
+     - 37.4
+     - 303.1
+     - 12.9
      - pass
    * - ``okn_intr``
      - 0
@@ -1686,10 +1690,14 @@ exercised by a run.
 
 Rows with the SDC of acc9d94 were laid out from a checkout of the RTL
 commit they give, with the SDC and flow scripts of acc9d94 added where
-that commit did not have them, and with ``NUM_CORES=2``.
+that commit did not have them, and with ``NUM_CORES=2``. The ``okn_gcra``
+row comes from ``make unitpnr UNIT=okn_gcra`` on its own commit, whose SDC
+is that of acc9d94, with ``NUM_CORES=3``.
 
-- ``okn_gcra`` routed with no violation left. The peak memory of the run
-  was 3.2 GB, in detailed routing.
+- ``okn_gcra`` routed with no violation left. Its worst setup path at WC
+  runs from ``in_count`` through the first product tree levels into
+  ``rows_s1`` (66.2 ps). The peak memory of the run was 5.6 GB, in
+  detailed routing.
 - ``okn_bar_regs`` has no feedthrough left. Its worst setup path at WC
   runs from ``host_bar_ar`` into ``rd_data_q`` (74.4 ps). The peak memory
   was 3.2 GB, in detailed routing.
@@ -1737,7 +1745,7 @@ stopped in repair after clock tree synthesis at -328.9 ps.
 an earlier SDC (fixed minimum port delays of 80 ps in and -70 ps out, no
 reference pin). It routed with no DRC violation and with 662.7 and 21.6 ps
 of setup and hold slack at WC and 946.6 and 21.6 ps at BC. Its layout on
-49ed55a is in the unit layout tables.
+9cbc52e is in the unit layout tables.
 
 ``okn_stage_buf`` at release sizes (81a688a) stopped at clock tree
 synthesis. Its 16 ``fakeram7_2048x39`` macros give it a die of about

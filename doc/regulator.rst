@@ -338,8 +338,9 @@ stage 8 on registered values. The allowance of each contract is a level
 vector, so the least of the three is an AND and one encode.
 
 Alone at its layout sizes (``syn/run_flow.sh unit okn_regulator_verdict
-pnr``) the unit misses by 48.7 ps on 3 endpoints, all from
-``in_release_b`` through the split compare with ``time_ahead_6``.
+pnr``) the unit misses by 31.6 ps on 7 endpoints, all from
+``in_release_b`` through its split compares with the other two releases
+(``cmp_pb_s9`` and ``cmp_sb_s9``).
 
 Each operation carries a cancel bit, which is set when an admission of the
 same group issues behind it. The state write at stage 6 also counts an
