@@ -1935,7 +1935,7 @@ then every control output stayed unknown and the test failed.
      - pass
    * - ``okn_gcra``, routed
      - 1
-     - 2 of 2
+     - 4 of 4
      - pass
    * - ``okn_axi_rd_mux``, routed
      - 9
@@ -1963,10 +1963,9 @@ qualified by a valid that is known. In the gate-size run they are
 ``dma_host_aw``, ``dma_host_w``, ``dma_host_ar``, ``nvme_ftl_cmd`` and
 ``buf_ftl_rdata``. The release
 ``okn_top`` run takes 11 min for 885,400 cells. The ``okn_ctrl_fsm``,
-``okn_bar_regs`` and ``okn_axi_rd_mux`` rows come from the layouts of the
-unit layout tables, the ``okn_axi_wr_mux`` and ``okn_intr`` rows from
-their layouts under the port delays of 30 %, and the ``okn_gcra`` row from
-its layout under an earlier SDC.
+``okn_bar_regs``, ``okn_axi_rd_mux`` and ``okn_gcra`` rows come from the
+layouts of the unit layout tables, and the ``okn_axi_wr_mux`` and
+``okn_intr`` rows from their layouts under the port delays of 30 %.
 
 The ``okn_intr`` check first failed because the harness took
 ``intr_wr_req`` for a control output by its name. It is the payload of the
