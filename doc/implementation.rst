@@ -1964,9 +1964,10 @@ qualified by a valid that is known. In the gate-size run they are
 ``dma_host_aw``, ``dma_host_w``, ``dma_host_ar``, ``nvme_ftl_cmd`` and
 ``buf_ftl_rdata``. The release
 ``okn_top`` run takes 11 min for 885,400 cells. The ``okn_ctrl_fsm``,
-``okn_bar_regs``, ``okn_axi_rd_mux`` and ``okn_gcra`` rows come from the
-layouts of the unit layout tables, and the ``okn_axi_wr_mux`` and
-``okn_intr`` rows from their layouts under the port delays of 30 %.
+``okn_bar_regs``, ``okn_axi_rd_mux``, ``okn_gcra`` and ``okn_intr`` rows
+come from the layouts of the unit layout tables (``make gate UNIT=NAME``),
+and the ``okn_axi_wr_mux`` row from its layout under the port delays of
+30 %.
 
 The ``okn_intr`` check first failed because the harness took
 ``intr_wr_req`` for a control output by its name. It is the payload of the

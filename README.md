@@ -166,7 +166,7 @@ Timing at the slow corner is in `doc/implementation.rst`. The unit SDC
 keeps 35 % of the period on each side of a unit port and gives a
 feedthrough 221.7 ps. Under it, synthesized alone at their layout sizes
 before placement (`syn/run_flow.sh unit NAME pnr`), 15 of the 20 units and
-pieces meet 1739 ps and five miss by 26.2 to 368.6 ps (Known issues). The
+pieces meet 1739 ps and five miss by 26.2 to 351.4 ps (Known issues). The
 whole block at release sizes (`make synth`) has 775,898 cells and 330
 macros, and misses 1739 ps before placement by 81.9 ps on 143 endpoints,
 every one on a path from an FTL input of the block (Known issues).
@@ -181,7 +181,7 @@ instance as a unit of its own (`cut` in its row). On the present RTL and
 SDC, `okn_ctrl_fsm`, `okn_bar_regs`, `okn_axi_rd_mux` and `okn_intr`, and
 the `okn_gcra` piece of `okn_regulator`, are routed with no DRC violation
 and positive setup and hold slack at WC and BC (`make unitpnr UNIT=NAME`),
-with 134.5, 74.4, 38.9, 11.0 and 64.4 ps of setup slack at WC. The other
+with 134.5, 74.4, 38.9, 11.0 and 66.2 ps of setup slack at WC. The other
 layouts are in Known issues, and the figures of each are in
 `doc/implementation.rst`.
 The synthesized netlist of `okn_top` at small sizes completes a PRP1-only
@@ -199,13 +199,13 @@ failure of the same test fails the run. Every missed target and missing feature 
   path across two units fits one period with 100 ps of wire and 50 ps of
   skew, and a feedthrough gets 221.7 ps. Under it five units and pieces
   miss 1739 ps before placement at their layout sizes (`syn/run_flow.sh
-  unit NAME pnr`). `okn_regulator` misses by 368.6 ps and
-  `okn_regulator_pipe` by 242.9 ps on paths with logic on both sides of a
+  unit NAME pnr`). `okn_regulator` misses by 351.4 ps and
+  `okn_regulator_pipe` by 241.2 ps on paths with logic on both sides of a
   cut (the admission valid selects the group the pipeline reads, and the
   issue group selects the cancel sweep), and the regulator without its
-  cuts misses by 219.2 ps. `okn_stage_buf` misses by 110.0 ps on the two
+  cuts missed by 219.2 ps on an earlier RTL. `okn_stage_buf` misses by 110.0 ps on the two
   feedthroughs of its media port arbitration (firmware window and FTL),
-  `okn_regulator_verdict` by 48.7 ps on a compare of two late inputs, and
+  `okn_regulator_verdict` by 31.6 ps on a compare of two late inputs, and
   `okn_queue_arb` by 26.2 ps on the queue configuration into the CQ
   levels. This is the second attempt at these paths and they stay as
   misses. A chain of two feedthroughs is not covered by the budget, and the
@@ -261,18 +261,10 @@ failure of the same test fails the run. Every missed target and missing feature 
   completion waits for its ready. A dropped fast-path Read chunk signals
   its done before its job returns the slot, which the data mover owns, so
   the CQE can reach the host before the slot is free.
-- The regulator has three weaknesses found by reading it and by scratch
-  benches that are not in the suite. Nothing bounds how far a group's byte
-  TAT runs ahead of the time base, so a group whose byte increment is
-  raised to its maximum while charges arrive can owe more than 2^39 cycles,
-  and the compare then wraps and opens the group with its debt lost
-  (`a_tat_not_behind` fires). The charge sums of the background operations
-  saturate at 65,535 units, which 40 charges of 2,048 units for one group
-  reach while 63 other groups take every admission cycle, and the excess
-  is lost (`a_charges_fit` fires). With a peak increment that has a
-  fraction and a peak limit of 0, a run of admissions at the peak spacing
-  can be one longer than the MBS (T_p 30.5, tau_p 0, T_s 40 and tau_s 90
-  give 11 against 10, in an independent GCRA model). None of them is fixed.
+- With a peak increment that has a fraction and a peak limit of 0, a run
+  of admissions at the peak spacing can be one longer than the MBS (T_p
+  30.5, tau_p 0, T_s 40 and tau_s 90 give 11 against 10, in an independent
+  GCRA model of a scratch bench that is not in the suite). It is not fixed.
 - The write mux takes a source's request at the earliest a cycle after its
   valid rises and at most every second cycle, so a run of one-beat writes
   from one source goes at half rate, and write responses reach their
