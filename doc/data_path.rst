@@ -375,22 +375,51 @@ cache to dispatch offers for good. Two rules see to it:
 Windows are replaced in this order:
 
 - free windows
-- done windows, where the command has read the window's last entry or
-  has taken the hop through its chain entry
-- windows not used since the last sweep of the use bits, round the cache
-- windows fetched ahead, by a demand miss only and when nothing else is left
+- done windows, which their command has moved past
+- old windows, not looked up since the sweep before last, round the cache
+- windows fetched ahead, by a data mover miss only and when nothing else is
+  left
 
 A full offer queue drops the offer, and that command then misses once.
 
-Requests of one command never go back in its list, so a window left
-through a hop is not asked for again. The page at the end of a window or
-of the list can be asked once more by the next chunk, as its first page,
-and misses if the window was taken in between. The read of a list's last
-entry therefore clears the window's use bit rather than marking it done,
-which puts the window behind free and done ones. Without either, the
-windows of finished lists force sweeps of the use bits, and a sweep makes
-every window not fetched ahead a candidate at once, the window a running
-command is reading included.
+A window is done only once its command has moved past it, because a
+command can ask for a page twice. With a PRP1 offset, every chunk's first
+page is the previous chunk's last page, so the next chunk asks for that
+entry again, often a whole chunk of data later. Reading the last entry of
+a window therefore marks nothing. A window is marked done by:
+
+- a read of an entry in the next window of the same list page. The tag and
+  address of the window before it are registered, and the window that
+  matches them is marked in the next cycle.
+- the list page hop through its chain entry. Requests of one command never
+  go back in its list, so a window left through a hop is not asked for
+  again.
+- the read of the list's last entry, unless two chunks ask for it.
+
+The last page is asked for by two chunks when the PRP1 offset is not zero
+and the offset plus the length modulo 4096 is between 1 and 4096 bytes.
+Dispatch records this in the cursor. The first read of the last entry of
+such a list then sets a flag on the window, and the second read marks the
+window done. A window replaced between the two reads is fetched again, and
+the new copy ages out instead of being marked.
+
+Allocation and every lookup mark a window current. The mark has two ages,
+and a sweep moves the newer into the older and clears the newer, so a
+window becomes old after two sweeps without a lookup. Only a lookup that
+misses and finds no free, done or old window sweeps. It tries again in the
+next cycle, and a second sweep is needed only when every candidate had
+been looked up since the sweep before. A window that a running command
+has just read is therefore not made old by a single sweep, and its next
+chunk finds it even while other lists miss in between.
+
+Prefetches and follows take only free, done or old windows and never
+sweep, so offers wait at the head of their queue rather than age out the
+windows in use. A probe of a firmware task sweeps like a data mover miss
+but never takes a window fetched ahead, because those hold the first
+windows of queued commands, and another tenant's Read would then miss at
+dispatch. The done marks keep sweeps rare. The windows of finished lists
+are done, and without the marks they would be taken only once old, with a
+sweep for nearly every miss.
 
 A request takes four cycles when its entry is cached, and a list page hop
 adds two. These choices in the pipeline keep it at 575 MHz:
@@ -543,11 +572,11 @@ Held windows
   A window held for an entry is never a victim. The hold is set when a
   probe's lookup hits the window or allocates it, for an entry or for a
   hop, and cleared when its entry is released, when the window is dropped,
-  and by ``ctrl_all_clear``. The chain window is held as well because an
-  ages sweep during its read would otherwise make it the next victim once
+  and by ``ctrl_all_clear``. The chain window is held as well because a
+  sweep during its read would otherwise make it the next victim once
   it fills, and the probe could lose it over and over. The window keeps its
-  other flags, so its ahead mark clears on the probe's lookup and its use
-  bit ages as usual. A window
+  other flags, so its ahead mark clears on the probe's lookup and its
+  current mark ages as usual. A window
   holds for one entry only, because windows are keyed by tag and a tag has
   at most one task in flight.
 
