@@ -1233,6 +1233,15 @@ with two tasks waiting followed at once by new tasks, the page k + 1 test
 at the page end, and random tasks of long lists. Every task lookup must be
 answered within 6 cycles, and the checker asserts that none misses.
 
+A fourth run (``prp_window_once``) checks that no list window is read
+twice for one command. It sends 24 Reads at PRP1 offset 0x100, one every
+800 cycles, each chunk asking for its pages as the data mover does. Three
+in four are 16 KB with the list starting on the last entry of a window, and
+the fourth is 16,128 bytes with its three entries ending on the last entry
+of a window, which two chunks ask for. Lists of 3 to 12 pages of other
+commands are dispatched every 150 to 400 cycles beside them and fill the
+cache. List reads take 100 to 400 cycles.
+
 .. list-table:: Measured in the PRP testbench (seeds 1 to 7)
    :header-rows: 1
 

@@ -49,6 +49,7 @@ module okn_prp
     page_idx_t   npages;
     page_idx_t   first_idx;  // page index of the entry at ptr
     prp_status_e status;     // holds for every entry from ptr on
+    logic        end_twice;  // two chunks ask for the last page
   } cursor_t;
 
   typedef struct packed {
@@ -141,6 +142,7 @@ module okn_prp
     logic [QIDX_W-1:0] qword;          // the entry within its list page
     logic [QIDX_W-1:0] last_qword;     // the last entry this command uses on the page
     page_idx_t         pages_after;    // entries on later list pages
+    logic              end_twice;      // two chunks ask for the last entry
   } where_t;
 
   logic                                       b_valid_q;
@@ -257,6 +259,15 @@ module okn_prp
     return count;
   endfunction
 
+  // With a PRP1 offset whose sum with the tail of the length stays within a page, the last
+  // chunk starts on the last page, and the chunk before it asks for that page as well.
+  function automatic logic end_asked_twice(logic [PAGE_SHIFT-1:0] offset,
+                                           logic [PAGE_SHIFT-1:0] rest);
+    logic [PAGE_SHIFT:0] low_sum;
+    low_sum = {1'b0, offset} + {1'b0, rest};
+    return (offset != '0) && (rest != '0) && (low_sum <= (PAGE_SHIFT + 1)'(PAGE_BYTES));
+  endfunction
+
   // A firmware task that reloads its command's PRP state is dispatched like a parse dispatch.
   // Parse owns the dispatch in its own cycle, and the task port is not ready then.
   assign dispatch_load = parse_all_xfer_valid || task_reload;
@@ -305,6 +316,8 @@ module okn_prp
         page_count(dispatch_fields.prp1[PAGE_SHIFT-1:0], dispatch_fields.length);
     dispatch_cursor.first_idx = page_idx_t'(1);
     dispatch_cursor.status = PRP_OK;
+    dispatch_cursor.end_twice = end_asked_twice(dispatch_fields.prp1[PAGE_SHIFT-1:0],
+                                                dispatch_fields.length[PAGE_SHIFT-1:0]);
   end
 
   // A firmware task offers no windows, because its probes fetch the windows it needs.
@@ -468,6 +481,7 @@ module okn_prp
     where.hop = where.chained && (qword >= {1'b0, LAST_QWORD});
     where.qword = qword[QIDX_W-1:0];
     where.pages_after = remaining - (page_idx_t'(LAST_QWORD) - page_idx_t'(first_q));
+    where.end_twice = cursor.end_twice;
 
     // index 0, PRP2 as the second page, and a list page known bad need no list entry
     where.direct = 1'b1;
@@ -819,6 +833,7 @@ module okn_prp
       .read_en         (read_en),
       .read_qword      (b_where_q.qword[2:0]),
       .read_last       (read_last),
+      .read_twice      (b_where_q.end_twice),
       .read_data       (read_data),
       .fetch_valid     (fetch_valid),
       .lookup_alloc    (lookup_alloc),

@@ -25,6 +25,7 @@ module okn_prp_cache
     input  logic                   read_en,
     input  logic     [        2:0] read_qword,
     input  logic                   read_last,     // the entry is the last of its list
+    input  logic                   read_twice,    // two chunks ask for the list's last entry
     output logic     [       63:0] read_data,     // cycle after read_en
     input  logic                   fetch_valid,   // allocate the looked-up window on a miss
     output logic                   lookup_alloc,  // the miss allocated lookup_slot
@@ -60,7 +61,6 @@ module okn_prp_cache
   localparam int unsigned ROW_AW = WIN_W + 1;
   localparam int unsigned QWORD_W = 64;
   localparam int unsigned AHEAD_LIMIT = NUM_WINDOWS / 2;
-  localparam logic [2:0] LAST_QWORD_IN_WINDOW = 3'd7;
 
   // WINDOW STATE
   logic     [NUM_WINDOWS-1:0] valid_q;  // allocated to a tag and address
@@ -69,9 +69,11 @@ module okn_prp_cache
   logic     [NUM_WINDOWS-1:0] filled_q;
   logic     [NUM_WINDOWS-1:0] error_q;
   logic     [NUM_WINDOWS-1:0] stale_q;  // invalidated while its read is out
-  logic     [NUM_WINDOWS-1:0] used_q;
+  logic     [NUM_WINDOWS-1:0] current_q;  // looked up since the last sweep
+  logic     [NUM_WINDOWS-1:0] current_prev_q;  // in the period before it
   logic     [NUM_WINDOWS-1:0] ahead_q;  // fetched ahead, not looked up yet
-  logic     [NUM_WINDOWS-1:0] done_q;  // last entry read
+  logic     [NUM_WINDOWS-1:0] done_q;  // the command has moved past it
+  logic     [NUM_WINDOWS-1:0] end_once_q;  // first of two end reads
   logic     [NUM_WINDOWS-1:0] held_q;  // held for a task, never a victim
   logic     [   HOLDER_W-1:0] holder_q                                           [NUM_WINDOWS];
   logic                       ahead_room_q;
@@ -81,7 +83,11 @@ module okn_prp_cache
 
   logic                       live_q;
 
+  logic     [NUM_WINDOWS-1:0] lookup_page_match;  // same tag and list page
   logic     [NUM_WINDOWS-1:0] lookup_match;
+  logic     [NUM_WINDOWS-1:0] before_match;  // window before the looked-up one
+  logic     [NUM_WINDOWS-1:0] passed_q;
+  logic                       passed_read_q;
   logic     [NUM_WINDOWS-1:0] prefetch_match;
   logic     [      WIN_W-1:0] prefetch_window;
   logic     [NUM_WINDOWS-1:0] follow_q;
@@ -115,7 +121,7 @@ module okn_prp_cache
   logic                       victim_found;
   logic     [      WIN_W-1:0] victim_window;
   logic     [      WIN_W-1:0] victim_start_q;
-  logic                       ages_clear;
+  logic                       ages_sweep;
 
   logic                       demand_alloc;
   logic                       prefetch_alloc;
@@ -155,14 +161,19 @@ module okn_prp_cache
 
   // LOOKUPS
   always_comb begin
-    lookup_match   = '0;
-    prefetch_match = '0;
-    inval_match    = '0;
+    lookup_page_match = '0;
+    lookup_match      = '0;
+    before_match      = '0;
+    prefetch_match    = '0;
+    inval_match       = '0;
     for (int w = 0; w < NUM_WINDOWS; w++) begin
-      lookup_match[w]   = valid_q[w] && (tag_q[w] == lookup_tag) && (addr_q[w] == lookup_addr);
-      prefetch_match[w] = valid_q[w] && (tag_q[w] == prefetch_tag) &&
-                          (addr_q[w] == prefetch_addr);
-      inval_match[w]    = valid_q[w] && (tag_q[w] == inval_tag);
+      lookup_page_match[w] = valid_q[w] && (tag_q[w] == lookup_tag) &&
+                             (addr_q[w][WADDR_W-1:6] == lookup_addr[WADDR_W-1:6]);
+      lookup_match[w] = lookup_page_match[w] && (addr_q[w][5:0] == lookup_addr[5:0]);
+      before_match[w] = lookup_page_match[w] && (lookup_addr[5:0] != '0) &&
+                        (addr_q[w][5:0] == lookup_addr[5:0] - 6'd1);
+      prefetch_match[w] = valid_q[w] && (tag_q[w] == prefetch_tag) && (addr_q[w] == prefetch_addr);
+      inval_match[w] = valid_q[w] && (tag_q[w] == inval_tag);
     end
   end
 
@@ -210,11 +221,11 @@ module okn_prp_cache
   end
 
   // VICTIM CHOICE
-  // Free windows go first, then windows whose last entry was read, then windows not used since
-  // the last sweep of the use bits, searched from a rotating start so that replacement runs
-  // round the cache. Windows fetched ahead for commands that have not started yet are only
-  // taken by a demand miss when nothing else is left, because with many long commands queued
-  // their first windows would otherwise push each other out before use.
+  // Free windows go first, then done windows, then windows not looked up in the last two sweep
+  // periods, searched from a rotating start so that replacement runs round the cache. Windows
+  // fetched ahead for commands that have not started yet are only taken by a data mover miss
+  // when nothing else is left, because with many long commands queued their first windows
+  // would otherwise push each other out before use.
   //
   // The window a lookup hits is kept, as its request may be waiting for response room. The
   // choice is made from flops, with last cycle's match as the kept set, and an allocation that
@@ -233,7 +244,7 @@ module okn_prp_cache
     victim_free = ~valid_q & ~pending_q;
     victim_evictable = valid_q & ~pending_q & ~victim_keep_q & ~held_q;
     victim_done = victim_evictable & done_q;
-    victim_old = victim_evictable & ~used_q & ~ahead_q;
+    victim_old = victim_evictable & ~current_q & ~current_prev_q & ~ahead_q;
     victim_late = victim_evictable & ahead_q;
     if (victim_free != '0) begin
       victim_early = victim_free;
@@ -248,8 +259,9 @@ module okn_prp_cache
   assign early_window = first_from(victim_early, victim_start_q);
   assign late_window = first_from(victim_late, victim_start_q);
 
-  // a demand lookup misses, so it never clashes and may take a late window
-  assign late_allowed = demand_wanted && !early_found && (victim_late != '0) &&
+  // A demand lookup misses, so it never clashes. A probe leaves the windows fetched ahead to
+  // the queued commands they were fetched for.
+  assign late_allowed = demand_wanted && !lookup_hold && !early_found && (victim_late != '0) &&
                         ((victim_evictable & ~ahead_q) == '0);
   assign victim_clash = lookup_valid && lookup_match[early_window];
   assign victim_found = (early_found && !victim_clash) || late_allowed;
@@ -292,8 +304,8 @@ module okn_prp_cache
   // and is replaced before the command starts.
   assign alloc_ahead = !demand_wanted && (prefetch_wanted ? prefetch_ahead :
                                                             follow_ahead_q[follow_window]);
-  assign ages_clear = !early_found && ((victim_evictable & ~ahead_q) != '0) &&
-                      (demand_wanted || prefetch_wanted || follow_wanted);
+  // Only a lookup miss sweeps, so offers never age out the windows that commands are reading.
+  assign ages_sweep = demand_wanted && !early_found && ((victim_evictable & ~ahead_q) != '0);
 
   // AR ISSUE
   // The AR leaves from its own register. The register is loaded with the lowest window that
@@ -350,6 +362,27 @@ module okn_prp_cache
   assign fill_valid = rsp_fire && rd_prp_rsp.last;
   assign fill_window = rsp_window;
 
+  // PASSED WINDOWS
+  // A read in the next window of the same list page marks the window before it done a cycle
+  // later, so the mark stays off the lookup path. The window allocated in the read's cycle
+  // has a new key and is left out.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_read_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      passed_read_q <= 1'b0;
+    end else begin
+      passed_read_q <= lookup_valid && read_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    passed_q <= before_match;
+    if (alloc) begin
+      passed_q[victim_window] <= 1'b0;
+    end
+  end
+
   // WINDOW FLAGS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -359,11 +392,13 @@ module okn_prp_cache
       filled_q       <= '0;
       error_q        <= '0;
       stale_q        <= '0;
-      used_q         <= '0;
+      current_q      <= '0;
+      current_prev_q <= '0;
       follow_q       <= '0;
       follow_ahead_q <= '0;
       ahead_q        <= '0;
       done_q         <= '0;
+      end_once_q     <= '0;
       held_q         <= '0;
       victim_start_q <= '0;
     end else if (ctrl_all_clear) begin
@@ -373,11 +408,13 @@ module okn_prp_cache
       filled_q       <= '0;
       error_q        <= '0;
       stale_q        <= '0;
-      used_q         <= '0;
+      current_q      <= '0;
+      current_prev_q <= '0;
       follow_q       <= '0;
       follow_ahead_q <= '0;
       ahead_q        <= '0;
       done_q         <= '0;
+      end_once_q     <= '0;
       held_q         <= '0;
       victim_start_q <= '0;
     end else begin
@@ -396,8 +433,9 @@ module okn_prp_cache
         follow_q[prefetch_window]       <= 1'b1;
         follow_ahead_q[prefetch_window] <= prefetch_ahead && ahead_q[prefetch_window];
       end
-      if (ages_clear) begin
-        used_q <= '0;
+      if (ages_sweep) begin
+        current_q      <= '0;
+        current_prev_q <= current_q;
       end
 
       // Any lookup clears the ahead mark, because a list that starts on the chain entry only
@@ -405,26 +443,30 @@ module okn_prp_cache
       if (lookup_valid) begin
         for (int w = 0; w < NUM_WINDOWS; w++) begin
           if (lookup_match[w]) begin
+            current_q[w]      <= 1'b1;
             ahead_q[w]        <= 1'b0;
             follow_ahead_q[w] <= 1'b0;
           end
         end
       end
-      if (lookup_valid && read_en) begin
-        for (int w = 0; w < NUM_WINDOWS; w++) begin
-          if (lookup_match[w]) begin
-            used_q[w] <= !read_last;
-            if (read_qword == LAST_QWORD_IN_WINDOW) done_q[w] <= 1'b1;
-          end
-        end
-      end
 
-      // Requests of a command never go back past a hop, so the window is done. The last entry
-      // of a list only leaves its window unused, because the next chunk can ask for that page
-      // again.
+      // DONE MARKS
+      // A window is done once its command has moved past it. Reading its last entry is not
+      // enough, because with a PRP1 offset the next chunk asks for that page again.
+      if (passed_read_q) begin
+        done_q <= done_q | passed_q;
+      end
       if (lookup_valid && lookup_hop) begin
         for (int w = 0; w < NUM_WINDOWS; w++) begin
           if (lookup_match[w]) done_q[w] <= 1'b1;
+        end
+      end
+      if (lookup_valid && read_en && read_last) begin
+        for (int w = 0; w < NUM_WINDOWS; w++) begin
+          if (lookup_match[w]) begin
+            if (!read_twice || end_once_q[w]) done_q[w] <= 1'b1;
+            end_once_q[w] <= 1'b1;
+          end
         end
       end
 
@@ -445,18 +487,19 @@ module okn_prp_cache
       end
 
       if (alloc) begin
-        valid_q[victim_window]   <= 1'b1;
-        pending_q[victim_window] <= 1'b1;
-        issue_q[victim_window]   <= 1'b1;
-        filled_q[victim_window]  <= 1'b0;
-        error_q[victim_window]   <= 1'b0;
-        stale_q[victim_window]   <= 1'b0;
-        used_q[victim_window]    <= 1'b1;
-        follow_q[victim_window]  <= 1'b0;
-        ahead_q[victim_window]   <= alloc_ahead;
-        done_q[victim_window]    <= 1'b0;
-        held_q[victim_window]    <= demand_alloc && lookup_hold;
-        victim_start_q           <= victim_window + 1'b1;
+        valid_q[victim_window]    <= 1'b1;
+        pending_q[victim_window]  <= 1'b1;
+        issue_q[victim_window]    <= 1'b1;
+        filled_q[victim_window]   <= 1'b0;
+        error_q[victim_window]    <= 1'b0;
+        stale_q[victim_window]    <= 1'b0;
+        current_q[victim_window]  <= 1'b1;
+        follow_q[victim_window]   <= 1'b0;
+        ahead_q[victim_window]    <= alloc_ahead;
+        done_q[victim_window]     <= 1'b0;
+        end_once_q[victim_window] <= 1'b0;
+        held_q[victim_window]     <= demand_alloc && lookup_hold;
+        victim_start_q            <= victim_window + 1'b1;
       end
 
       if (ar_fire) begin

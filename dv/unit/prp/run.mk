@@ -6,9 +6,9 @@ PRP_OUT := $(BUILD)/unit/prp
 PRP_SRCS := rtl/common/okn_pkg.sv rtl/common/okn_ram_1r1w.sv rtl/common/okn_fifo.sv rtl/common/okn_fifo_ram.sv \
 	rtl/units/okn_prp_cache.sv rtl/units/okn_prp_task.sv rtl/units/okn_prp.sv rtl/chk/okn_prp_chk.sv dv/unit/prp/tb_prp.sv
 
-.PHONY: run prp_run prp_ahead_after_finish prp_tasks
+.PHONY: run prp_run prp_ahead_after_finish prp_tasks prp_window_once
 
-run: prp_run prp_ahead_after_finish prp_tasks
+run: prp_run prp_ahead_after_finish prp_tasks prp_window_once
 
 prp_run:
 	@mkdir -p $(PRP_OUT)
@@ -22,3 +22,6 @@ prp_ahead_after_finish: prp_run
 
 prp_tasks: prp_run
 	@$(PRP_OUT)/obj/tb_prp +verilator+rand+reset+2 +verilator+seed+7 +tasks
+
+prp_window_once: prp_run
+	@$(PRP_OUT)/obj/tb_prp +verilator+rand+reset+2 +verilator+seed+7 +window_once

@@ -1001,6 +1001,154 @@ module tb_prp;
     end
   endtask
 
+  // WINDOWS READ ONCE
+  // Reads of 16 KB at PRP1 offset 0x100 whose lists start on the last entry of a window, so
+  // chunk k + 1 asks again for the page that chunk k asked for last. Commands of another
+  // tenant fill the cache meanwhile. No window of a Read may be read from host memory twice.
+  typedef struct {
+    longint unsigned due;
+    cmd_tag_t        tag;
+    int unsigned     index;
+  } planned_req_t;
+
+  int unsigned     window_reads  [longint unsigned];
+  planned_req_t    planned       [        $];
+  command_t        planned_cmds  [        $];
+  longint unsigned planned_starts[        $];
+  bit              dispatched    [cmd_tag_t];
+
+  always @(posedge clk) begin
+    if (rst_n && prp_rd_req_valid && rd_prp_req_ready) begin
+      window_reads[prp_rd_req.addr>>6] = window_reads.exists(prp_rd_req.addr >> 6) ?
+          window_reads[prp_rd_req.addr>>6] + 1 : 1;
+    end
+  end
+
+  // requests stay in due order, and a later request of the same due time goes behind
+  function automatic void plan_request(longint unsigned due, cmd_tag_t tag, int unsigned index);
+    planned_req_t r;
+    int unsigned  at;
+    r.due = due;
+    r.tag = tag;
+    r.index = index;
+    at = planned.size();
+    while (at > 0 && planned[at-1].due > due) at--;
+    planned.insert(at, r);
+  endfunction
+
+  // chunk k asks for page k, and for page k + 1 when it passes the page end
+  function automatic void plan_chunks(ref command_t c, input longint unsigned start,
+                                      input int unsigned gap_min, input int unsigned gap_max);
+    longint unsigned due;
+    int unsigned     chunks;
+    due = start;
+    chunks = (c.length + 4095) / 4096;
+    for (int unsigned k = 0; k < chunks; k++) begin
+      plan_request(due, c.tag, k);
+      if (task_two_pages(c, task_bytes(c, k))) plan_request(due, c.tag, k + 1);
+      due += longint'($urandom_range(gap_min, gap_max));
+    end
+  endfunction
+
+  task automatic plan_command(ref command_t c, input longint unsigned start);
+    int unsigned at;
+    by_tag[c.tag] = c;
+    at = planned_cmds.size();
+    while (at > 0 && planned_starts[at-1] > start) at--;
+    planned_cmds.insert(at, c);
+    planned_starts.insert(at, start);
+  endtask
+
+  task automatic window_once();
+    localparam int unsigned READS = 24;
+    command_t        c;
+    longint unsigned base;
+    longint unsigned t;
+    int unsigned     filler;
+    int unsigned     twice;
+    int unsigned     read_windows;
+    latency_min = 100;
+    latency_max = 400;
+    base = cycle + 20;
+
+    // Reads every 800 cycles, one in four ending on the last entry of a window that its last
+    // two chunks both ask for
+    for (int n = 0; n < READS; n++) begin
+      int unsigned w;
+      w = $urandom_range(0, 63);
+      if (n % 4 == 3) begin
+        build_command(c, cmd_tag_t'(10 + n), 64'h100, 16384 - 256, w * 8 + 5, -1, -1);
+      end else begin
+        build_command(c, cmd_tag_t'(10 + n), 64'h100, 16384, w * 8 + 7, -1, -1);
+      end
+      t = base + 800 * longint'(n + 1);
+      plan_command(c, t);
+      plan_chunks(c, t + longint'($urandom_range(40, 400)), 20, 600);
+    end
+
+    // the other tenant's lists, anywhere in their pages, until the last Read has run
+    filler = 0;
+    t = base;
+    while (t < base + 800 * longint'(READS + 2)) begin
+      int unsigned offsets[3] = '{0, 256, 2048};
+      build_command(c, cmd_tag_t'(100 + filler), longint'(offsets[$urandom_range(0, 2)]),
+                    4096 * $urandom_range(3, 12), $urandom_range(0, 511), -1, -1);
+      plan_command(c, t);
+      plan_chunks(c, t + longint'($urandom_range(300, 700)), 5, 60);
+      filler++;
+      t += longint'($urandom_range(150, 400));
+    end
+
+    fork
+      begin
+        while (planned_cmds.size() > 0) begin
+          c = planned_cmds.pop_front();
+          t = planned_starts.pop_front();
+          while (cycle < t) @(negedge clk);
+          dispatch(c);
+          dispatched[c.tag] = 1'b1;
+        end
+      end
+      begin
+        while (planned.size() > 0) begin
+          planned_req_t r;
+          r = planned[0];
+          if (cycle >= r.due && dispatched.exists(r.tag) && expected_req.size() < 4) begin
+            void'(planned.pop_front());
+            dm_prp_req_valid = 1'b1;
+            dm_prp_req.tag   = r.tag;
+            dm_prp_req.index = page_idx_t'(r.index);
+            wait_accept();
+            dm_prp_req_valid = 1'b0;
+          end else begin
+            @(negedge clk);
+          end
+        end
+        while (expected_req.size() > 0) @(negedge clk);
+      end
+    join
+
+    twice = 0;
+    read_windows = 0;
+    for (int n = 0; n < READS; n++) begin
+      bit windows[longint unsigned];
+      c = by_tag[cmd_tag_t'(10+n)];
+      windows[c.prp2>>6] = 1'b1;
+      for (int i = 1; i < c.npages; i++) windows[c.entry_window[i]] = 1'b1;
+      foreach (windows[w]) begin
+        read_windows++;
+        if (window_reads.exists(w) && window_reads[w] > 1) begin
+          twice++;
+          check(1'b0, $sformatf(
+                "tag %0d list window %0h read %0d times", c.tag, w << 6, window_reads[w]));
+        end
+      end
+    end
+    $display("MEASURE prp_window_once reads=%0d windows=%0d read_twice=%0d others=%0d", READS,
+             read_windows, twice, filler);
+    check(list_reads > 4 * 16, $sformatf("the other lists made only %0d list reads", list_reads));
+  endtask
+
   initial begin
     errors = 0;
     list_reads = 0;
@@ -1041,6 +1189,11 @@ module tb_prp;
       task_random(40);
       $display("MEASURE prp_tasks answers=%0d late_lookups=%0d", window_answers,
                task_late_lookups);
+    end else if ($test$plusargs("window_once")) begin
+      test_name = "prp_window_once";
+      ar_ready_pct = 100;
+      rsp_ready_pct = 100;
+      window_once();
     end else if ($test$plusargs("ahead_after_finish")) begin
       test_name = "prp_ahead_after_finish";
       dispatch_during_hops();
