@@ -1123,6 +1123,10 @@ task automatic list_end_run(input logic [7:0] opcode, output real rate);
   int cid;
   int from;
   int to;
+  int pad;
+  // +LIST_END_PAD=<n> places the list n entries before its page end (412 starts it at entry 100)
+  pad = 2;
+  void'($value$plusargs("LIST_END_PAD=%d", pad));
   u_mem.clear_stats();
   list_end_bytes = 0;
   list_end_cycles.delete();
@@ -1132,7 +1136,7 @@ task automatic list_end_run(input logic [7:0] opcode, output real rate);
   list_end_watch = 1'b1;
   for (int i = 0; i < LIST_END_COMMANDS; i++) begin
     u_drv.submit(.sqid(1), .opcode(opcode), .nsid(NS_SMALL), .slba(64'(i * 256)),
-                 .nlb(blocks_for(NS_SMALL, 131072)), .prp1_offset(32'h100), .list_pad(2),
+                 .nlb(blocks_for(NS_SMALL, 131072)), .prp1_offset(32'h100), .list_pad(pad),
                  .ring(1'b0), .cid(cid));
   end
   u_drv.ring_sq(1);
