@@ -377,16 +377,18 @@ Windows are replaced in this order:
 - free windows
 - done windows, which their command has moved past
 - old windows, not looked up since the sweep before last, round the cache
-- windows fetched ahead, by a data mover miss only and when nothing else is
-  left
+- windows fetched ahead, by a data mover miss only
+- windows marked asked again, by a data mover miss or a probe
 
-A full offer queue drops the offer, and that command then misses once.
+The last two are taken only when nothing else is left, not even a window
+that a sweep could make old. A full offer queue drops the offer, and that
+command then misses once.
 
 A window is done only once its command has moved past it, because a
-command can ask for a page twice. With a PRP1 offset, every chunk's first
-page is the previous chunk's last page, so the next chunk asks for that
-entry again, often a whole chunk of data later. Reading the last entry of
-a window therefore marks nothing. A window is marked done by:
+command can ask for a page twice. With a PRP1 offset, chunk k asks for
+page k + 1 last and chunk k + 1 asks for it first, often a whole chunk of
+data later. Reading the last entry of a window therefore marks nothing. A
+window is marked done by:
 
 - a read of an entry in the next window of the same list page. The tag and
   address of the window before it are registered, and the window that
@@ -394,23 +396,29 @@ a window therefore marks nothing. A window is marked done by:
 - the list page hop through its chain entry. Requests of one command never
   go back in its list, so a window left through a hop is not asked for
   again.
-- the read of the list's last entry, unless two chunks ask for it.
+- the last read of the list's last entry.
 
-The last page is asked for by two chunks when the PRP1 offset is not zero
-and the offset plus the length modulo 4096 is between 1 and 4096 bytes.
-Dispatch records this in the cursor. The first read of the last entry of
-such a list then sets a flag on the window, and the second read marks the
-window done. A window replaced between the two reads is fetched again, and
-the new copy ages out instead of being marked.
+With a PRP1 offset every entry is asked for by two chunks, except the
+list's last entry, which is asked for twice only when the length is not a
+multiple of 4096 and the offset plus the length modulo 4096 is at most
+4096. The last chunk then starts on the last page. Dispatch records this
+in the cursor. Without an offset every entry is asked for once.
+
+Between the two asks the window is marked asked again. The first read of
+an entry sets the mark, and a read of the same entry that finds the mark
+set is the second and clears it. The window keeps the entry it read last
+for this. A read by the same tag in another window clears the marks of the
+tag's other windows a cycle later, so a task that goes on elsewhere in its
+list leaves no mark behind. Allocation and invalidation clear the mark.
 
 Allocation and every lookup mark a window current. The mark has two ages,
 and a sweep moves the newer into the older and clears the newer, so a
 window becomes old after two sweeps without a lookup. Only a lookup that
-misses and finds no free, done or old window sweeps. It tries again in the
-next cycle, and a second sweep is needed only when every candidate had
-been looked up since the sweep before. A window that a running command
-has just read is therefore not made old by a single sweep, and its next
-chunk finds it even while other lists miss in between.
+misses and finds no free, done or old window sweeps, and it tries again in
+the next cycle. When every candidate has been looked up since the sweep
+before, the miss sweeps twice and every candidate is old at once. The
+window between the two asks of a page is protected by its own mark for
+this reason, not by its age.
 
 Prefetches and follows take only free, done or old windows and never
 sweep, so offers wait at the head of their queue rather than age out the
@@ -1234,13 +1242,16 @@ at the page end, and random tasks of long lists. Every task lookup must be
 answered within 6 cycles, and the checker asserts that none misses.
 
 A fourth run (``prp_window_once``) checks that no list window is read
-twice for one command. It sends 24 Reads at PRP1 offset 0x100, one every
-800 cycles, each chunk asking for its pages as the data mover does. Three
-in four are 16 KB with the list starting on the last entry of a window, and
-the fourth is 16,128 bytes with its three entries ending on the last entry
-of a window, which two chunks ask for. Lists of 3 to 12 pages of other
-commands are dispatched every 150 to 400 cycles beside them and fill the
-cache. List reads take 100 to 400 cycles.
+twice for one command. It sends 32 Reads, one every 800 cycles, each chunk
+asking for its pages as the data mover does. They take turns among four
+shapes: 16 KB at PRP1 offset 100h with the list starting on the last entry
+of a window, 15,872 bytes at offset 200h and 16,128 bytes at offset 100h,
+both with three entries ending on the last entry of a window that two
+chunks ask for, and 128 KB at offset 100h with the list starting at each
+entry of a window in turn. Lists of 3 to 12 pages of other commands are
+dispatched every 150 to 400 cycles beside them and fill the cache. List
+reads take 100 to 400 cycles. At the end every window still in the cache
+must be done.
 
 .. list-table:: Measured in the PRP testbench (seeds 1 to 7)
    :header-rows: 1
@@ -1280,6 +1291,10 @@ Known limits
   Nothing deadlocks.
 - A cancelled Read drops chunks that were posted but not yet planned
   instead of writing them, which the FTL's error status makes harmless.
+- A list whose last window was taken between the two asks of its last
+  entry leaves the new copy marked asked again, because its read looks
+  like a first ask. The window is then taken last until its tag is
+  dispatched again.
 - A command that stops asking for pages before it looks up a window
   fetched ahead for it, such as a cancelled Read or a command with a bad
   list entry, leaves that window marked until its tag is dispatched again.

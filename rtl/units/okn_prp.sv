@@ -206,6 +206,7 @@ module okn_prp
   logic        [                        63:0] read_data;
   logic                                       fetch_valid;
   logic                                       read_last;
+  logic                                       read_twice;
 
   // STAGE C AND RESPONSES
   logic                                       c_valid_q;
@@ -522,6 +523,10 @@ module okn_prp
   assign b_hop_done = lookup_valid && b_where_q.hop && lookup_ready && !hop_write_q;
   assign read_last = b_where_q.qword == b_where_q.last_qword;
 
+  // With a PRP1 offset, chunk k asks for page k + 1 after page k, and chunk k + 1 asks for it
+  // again. Only the last page can be asked for once.
+  assign read_twice = (b_cursor_q.prp1[PAGE_SHIFT-1:0] != '0) && (!read_last || b_where_q.end_twice);
+
   // A probe never waits in stage B. It ends in the cycle of its lookup unless it takes a list
   // page hop, and a window that is not there is fetched while the probe parks.
   assign probe_end = b_valid_q && b_located_q && b_probe_q && !hop_write_q &&
@@ -833,7 +838,7 @@ module okn_prp
       .read_en         (read_en),
       .read_qword      (b_where_q.qword[2:0]),
       .read_last       (read_last),
-      .read_twice      (b_where_q.end_twice),
+      .read_twice      (read_twice),
       .read_data       (read_data),
       .fetch_valid     (fetch_valid),
       .lookup_alloc    (lookup_alloc),

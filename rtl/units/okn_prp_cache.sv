@@ -25,7 +25,7 @@ module okn_prp_cache
     input  logic                   read_en,
     input  logic     [        2:0] read_qword,
     input  logic                   read_last,     // the entry is the last of its list
-    input  logic                   read_twice,    // two chunks ask for the list's last entry
+    input  logic                   read_twice,    // two chunks ask for the entry
     output logic     [       63:0] read_data,     // cycle after read_en
     input  logic                   fetch_valid,   // allocate the looked-up window on a miss
     output logic                   lookup_alloc,  // the miss allocated lookup_slot
@@ -70,24 +70,28 @@ module okn_prp_cache
   logic     [NUM_WINDOWS-1:0] error_q;
   logic     [NUM_WINDOWS-1:0] stale_q;  // invalidated while its read is out
   logic     [NUM_WINDOWS-1:0] current_q;  // looked up since the last sweep
-  logic     [NUM_WINDOWS-1:0] current_prev_q;  // in the period before it
+  logic     [NUM_WINDOWS-1:0] current_prev_q;  // the period before
   logic     [NUM_WINDOWS-1:0] ahead_q;  // fetched ahead, not looked up yet
   logic     [NUM_WINDOWS-1:0] done_q;  // the command has moved past it
-  logic     [NUM_WINDOWS-1:0] end_once_q;  // first of two end reads
+  logic     [NUM_WINDOWS-1:0] again_q;  // entry asked for again
+  logic     [            2:0] last_read_q                                            [NUM_WINDOWS];
   logic     [NUM_WINDOWS-1:0] held_q;  // held for a task, never a victim
-  logic     [   HOLDER_W-1:0] holder_q                                           [NUM_WINDOWS];
+  logic     [   HOLDER_W-1:0] holder_q                                               [NUM_WINDOWS];
   logic                       ahead_room_q;
-  cmd_tag_t                   tag_q                                              [NUM_WINDOWS];
-  logic     [    WADDR_W-1:0] addr_q                                             [NUM_WINDOWS];
-  logic     [    QWORD_W-1:0] chain_q                                            [NUM_WINDOWS];
+  cmd_tag_t                   tag_q                                                  [NUM_WINDOWS];
+  logic     [    WADDR_W-1:0] addr_q                                                 [NUM_WINDOWS];
+  logic     [    QWORD_W-1:0] chain_q                                                [NUM_WINDOWS];
 
   logic                       live_q;
 
+  logic     [NUM_WINDOWS-1:0] lookup_tag_match;
   logic     [NUM_WINDOWS-1:0] lookup_page_match;  // same tag and list page
   logic     [NUM_WINDOWS-1:0] lookup_match;
   logic     [NUM_WINDOWS-1:0] before_match;  // window before the looked-up one
   logic     [NUM_WINDOWS-1:0] passed_q;
+  logic     [NUM_WINDOWS-1:0] left_q;  // other windows of the tag
   logic                       passed_read_q;
+  logic                       second_read;
   logic     [NUM_WINDOWS-1:0] prefetch_match;
   logic     [      WIN_W-1:0] prefetch_window;
   logic     [NUM_WINDOWS-1:0] follow_q;
@@ -112,11 +116,15 @@ module okn_prp_cache
   logic     [NUM_WINDOWS-1:0] victim_done;
   logic     [NUM_WINDOWS-1:0] victim_old;
   logic     [NUM_WINDOWS-1:0] victim_late;
+  logic     [NUM_WINDOWS-1:0] victim_last;
+  logic     [NUM_WINDOWS-1:0] victim_plain;  // neither fetched ahead nor asked again
   logic     [NUM_WINDOWS-1:0] victim_early;
   logic                       early_found;
   logic     [      WIN_W-1:0] early_window;
   logic     [      WIN_W-1:0] late_window;
   logic                       late_allowed;
+  logic     [      WIN_W-1:0] last_window;
+  logic                       last_allowed;
   logic                       victim_clash;
   logic                       victim_found;
   logic     [      WIN_W-1:0] victim_window;
@@ -161,13 +169,15 @@ module okn_prp_cache
 
   // LOOKUPS
   always_comb begin
+    lookup_tag_match  = '0;
     lookup_page_match = '0;
     lookup_match      = '0;
     before_match      = '0;
     prefetch_match    = '0;
     inval_match       = '0;
     for (int w = 0; w < NUM_WINDOWS; w++) begin
-      lookup_page_match[w] = valid_q[w] && (tag_q[w] == lookup_tag) &&
+      lookup_tag_match[w] = valid_q[w] && (tag_q[w] == lookup_tag);
+      lookup_page_match[w] = lookup_tag_match[w] &&
                              (addr_q[w][WADDR_W-1:6] == lookup_addr[WADDR_W-1:6]);
       lookup_match[w] = lookup_page_match[w] && (addr_q[w][5:0] == lookup_addr[5:0]);
       before_match[w] = lookup_page_match[w] && (lookup_addr[5:0] != '0) &&
@@ -225,7 +235,9 @@ module okn_prp_cache
   // periods, searched from a rotating start so that replacement runs round the cache. Windows
   // fetched ahead for commands that have not started yet are only taken by a data mover miss
   // when nothing else is left, because with many long commands queued their first windows
-  // would otherwise push each other out before use.
+  // would otherwise push each other out before use. A window whose entry the next chunk asks
+  // for again goes last. Its command is running, and a sweep would age it out as soon as every
+  // window is in use.
   //
   // The window a lookup hits is kept, as its request may be waiting for response room. The
   // choice is made from flops, with last cycle's match as the kept set, and an allocation that
@@ -244,8 +256,10 @@ module okn_prp_cache
     victim_free = ~valid_q & ~pending_q;
     victim_evictable = valid_q & ~pending_q & ~victim_keep_q & ~held_q;
     victim_done = victim_evictable & done_q;
-    victim_old = victim_evictable & ~current_q & ~current_prev_q & ~ahead_q;
+    victim_plain = victim_evictable & ~ahead_q & ~again_q;
+    victim_old = victim_plain & ~current_q & ~current_prev_q;
     victim_late = victim_evictable & ahead_q;
+    victim_last = victim_evictable & again_q & ~ahead_q;
     if (victim_free != '0) begin
       victim_early = victim_free;
     end else if (victim_done != '0) begin
@@ -258,14 +272,17 @@ module okn_prp_cache
   assign early_found = (victim_early != '0);
   assign early_window = first_from(victim_early, victim_start_q);
   assign late_window = first_from(victim_late, victim_start_q);
+  assign last_window = first_from(victim_last, victim_start_q);
 
   // A demand lookup misses, so it never clashes. A probe leaves the windows fetched ahead to
   // the queued commands they were fetched for.
   assign late_allowed = demand_wanted && !lookup_hold && !early_found && (victim_late != '0) &&
-                        ((victim_evictable & ~ahead_q) == '0);
+                        (victim_plain == '0);
+  assign last_allowed = demand_wanted && !early_found && !late_allowed && (victim_last != '0) &&
+                        (victim_plain == '0);
   assign victim_clash = lookup_valid && lookup_match[early_window];
-  assign victim_found = (early_found && !victim_clash) || late_allowed;
-  assign victim_window = early_found ? early_window : late_window;
+  assign victim_found = (early_found && !victim_clash) || late_allowed || last_allowed;
+  assign victim_window = early_found ? early_window : (late_allowed ? late_window : last_window);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -305,7 +322,7 @@ module okn_prp_cache
   assign alloc_ahead = !demand_wanted && (prefetch_wanted ? prefetch_ahead :
                                                             follow_ahead_q[follow_window]);
   // Only a lookup miss sweeps, so offers never age out the windows that commands are reading.
-  assign ages_sweep = demand_wanted && !early_found && ((victim_evictable & ~ahead_q) != '0);
+  assign ages_sweep = demand_wanted && !early_found && (victim_plain != '0);
 
   // AR ISSUE
   // The AR leaves from its own register. The register is loaded with the lowest window that
@@ -364,8 +381,9 @@ module okn_prp_cache
 
   // PASSED WINDOWS
   // A read in the next window of the same list page marks the window before it done a cycle
-  // later, so the mark stays off the lookup path. The window allocated in the read's cycle
-  // has a new key and is left out.
+  // later, so the mark stays off the lookup path, and a read anywhere clears the again marks
+  // of the tag's other windows. The window allocated in the read's cycle has a new key and is
+  // left out.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       passed_read_q <= 1'b0;
@@ -378,8 +396,18 @@ module okn_prp_cache
 
   always_ff @(posedge clk) begin
     passed_q <= before_match;
+    left_q   <= lookup_tag_match & ~lookup_match;
     if (alloc) begin
       passed_q[victim_window] <= 1'b0;
+      left_q[victim_window]   <= 1'b0;
+    end
+  end
+
+  assign second_read = again_q[lookup_window] && (last_read_q[lookup_window] == read_qword);
+
+  always_ff @(posedge clk) begin
+    if (lookup_valid && read_en) begin
+      last_read_q[lookup_window] <= read_qword;
     end
   end
 
@@ -398,7 +426,7 @@ module okn_prp_cache
       follow_ahead_q <= '0;
       ahead_q        <= '0;
       done_q         <= '0;
-      end_once_q     <= '0;
+      again_q        <= '0;
       held_q         <= '0;
       victim_start_q <= '0;
     end else if (ctrl_all_clear) begin
@@ -414,7 +442,7 @@ module okn_prp_cache
       follow_ahead_q <= '0;
       ahead_q        <= '0;
       done_q         <= '0;
-      end_once_q     <= '0;
+      again_q        <= '0;
       held_q         <= '0;
       victim_start_q <= '0;
     end else begin
@@ -454,18 +482,23 @@ module okn_prp_cache
       // A window is done once its command has moved past it. Reading its last entry is not
       // enough, because with a PRP1 offset the next chunk asks for that page again.
       if (passed_read_q) begin
-        done_q <= done_q | passed_q;
+        done_q  <= done_q | passed_q;
+        again_q <= again_q & ~left_q;
       end
       if (lookup_valid && lookup_hop) begin
         for (int w = 0; w < NUM_WINDOWS; w++) begin
           if (lookup_match[w]) done_q[w] <= 1'b1;
         end
       end
-      if (lookup_valid && read_en && read_last) begin
+
+      // AGAIN MARKS
+      // With a PRP1 offset, chunk k asks for page k + 1 last and chunk k + 1 asks for it first.
+      // The first read of such an entry sets the mark and the second clears it.
+      if (lookup_valid && read_en) begin
         for (int w = 0; w < NUM_WINDOWS; w++) begin
           if (lookup_match[w]) begin
-            if (!read_twice || end_once_q[w]) done_q[w] <= 1'b1;
-            end_once_q[w] <= 1'b1;
+            again_q[w] <= read_twice && !second_read;
+            if (read_last && (!read_twice || second_read)) done_q[w] <= 1'b1;
           end
         end
       end
@@ -487,19 +520,19 @@ module okn_prp_cache
       end
 
       if (alloc) begin
-        valid_q[victim_window]    <= 1'b1;
-        pending_q[victim_window]  <= 1'b1;
-        issue_q[victim_window]    <= 1'b1;
-        filled_q[victim_window]   <= 1'b0;
-        error_q[victim_window]    <= 1'b0;
-        stale_q[victim_window]    <= 1'b0;
-        current_q[victim_window]  <= 1'b1;
-        follow_q[victim_window]   <= 1'b0;
-        ahead_q[victim_window]    <= alloc_ahead;
-        done_q[victim_window]     <= 1'b0;
-        end_once_q[victim_window] <= 1'b0;
-        held_q[victim_window]     <= demand_alloc && lookup_hold;
-        victim_start_q            <= victim_window + 1'b1;
+        valid_q[victim_window]   <= 1'b1;
+        pending_q[victim_window] <= 1'b1;
+        issue_q[victim_window]   <= 1'b1;
+        filled_q[victim_window]  <= 1'b0;
+        error_q[victim_window]   <= 1'b0;
+        stale_q[victim_window]   <= 1'b0;
+        current_q[victim_window] <= 1'b1;
+        follow_q[victim_window]  <= 1'b0;
+        ahead_q[victim_window]   <= alloc_ahead;
+        done_q[victim_window]    <= 1'b0;
+        again_q[victim_window]   <= 1'b0;
+        held_q[victim_window]    <= demand_alloc && lookup_hold;
+        victim_start_q           <= victim_window + 1'b1;
       end
 
       if (ar_fire) begin

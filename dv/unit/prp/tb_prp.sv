@@ -1002,9 +1002,10 @@ module tb_prp;
   endtask
 
   // WINDOWS READ ONCE
-  // Reads of 16 KB at PRP1 offset 0x100 whose lists start on the last entry of a window, so
-  // chunk k + 1 asks again for the page that chunk k asked for last. Commands of another
-  // tenant fill the cache meanwhile. No window of a Read may be read from host memory twice.
+  // Reads at a PRP1 offset whose lists start or end on the last entry of a window, so chunk
+  // k + 1 asks again for the page that chunk k asked for last. Commands of another tenant fill
+  // the cache meanwhile. No window of a Read may be read from host memory twice, and every
+  // window left in the cache at the end must be done.
   typedef struct {
     longint unsigned due;
     cmd_tag_t        tag;
@@ -1060,30 +1061,34 @@ module tb_prp;
   endtask
 
   task automatic window_once();
-    localparam int unsigned READS = 24;
+    localparam int unsigned READS = 32;
     command_t        c;
     longint unsigned base;
     longint unsigned t;
     int unsigned     filler;
     int unsigned     twice;
     int unsigned     read_windows;
+    int unsigned     left_open;
     latency_min = 100;
     latency_max = 400;
     base = cycle + 20;
 
-    // Reads every 800 cycles, one in four ending on the last entry of a window that its last
-    // two chunks both ask for
+    // Reads every 800 cycles: 16 KB from the last entry of a window, two shapes whose last
+    // entry ends a window and is asked for by two chunks, and 128 KB from every place in a window
     for (int n = 0; n < READS; n++) begin
       int unsigned w;
       w = $urandom_range(0, 63);
-      if (n % 4 == 3) begin
-        build_command(c, cmd_tag_t'(10 + n), 64'h100, 16384 - 256, w * 8 + 5, -1, -1);
-      end else begin
-        build_command(c, cmd_tag_t'(10 + n), 64'h100, 16384, w * 8 + 7, -1, -1);
-      end
+      case (n % 4)
+        0: build_command(c, cmd_tag_t'(10 + n), 64'h100, 16384, w * 8 + 7, -1, -1);
+        1: build_command(c, cmd_tag_t'(10 + n), 64'h200, 15872, w * 8 + 5, -1, -1);
+        2: build_command(c, cmd_tag_t'(10 + n), 64'h100, 16128, w * 8 + 5, -1, -1);
+        default: begin
+          build_command(c, cmd_tag_t'(10 + n), 64'h100, 131072, w * 8 + (n / 4) % 8, -1, -1);
+        end
+      endcase
       t = base + 800 * longint'(n + 1);
       plan_command(c, t);
-      plan_chunks(c, t + longint'($urandom_range(40, 400)), 20, 600);
+      plan_chunks(c, t + longint'($urandom_range(40, 400)), 20, (c.length > 16384) ? 200 : 600);
     end
 
     // the other tenant's lists, anywhere in their pages, until the last Read has run
@@ -1144,8 +1149,23 @@ module tb_prp;
         end
       end
     end
-    $display("MEASURE prp_window_once reads=%0d windows=%0d read_twice=%0d others=%0d", READS,
-             read_windows, twice, filler);
+
+    // every list has finished, so no window may still wait for its command
+    left_open = 0;
+    for (int w = 0; w < 16; w++) begin
+      if (u_dut.u_cache.valid_q[w] && !u_dut.u_cache.done_q[w]) begin
+        left_open++;
+        check(1'b0, $sformatf(
+              "window %0d of tag %0d at %0h not done after its list finished",
+              w,
+              u_dut.u_cache.tag_q[w],
+              u_dut.u_cache.addr_q[w] << 6
+              ));
+      end
+    end
+    $display(
+        "MEASURE prp_window_once reads=%0d windows=%0d read_twice=%0d left_open=%0d others=%0d",
+        READS, read_windows, twice, left_open, filler);
     check(list_reads > 4 * 16, $sformatf("the other lists made only %0d list reads", list_reads));
   endtask
 
