@@ -376,13 +376,15 @@ Windows are replaced in this order:
 
 - free windows
 - done windows, which their command has moved past
-- old windows, not looked up since the sweep before last, round the cache
+- old windows, not allocated or looked up since the sweep before last,
+  round the cache
 - windows fetched ahead, by a data mover miss only
 - windows marked asked again, by a data mover miss or a probe
 
 The last two are taken only when nothing else is left, not even a window
-that a sweep could make old. A full offer queue drops the offer, and that
-command then misses once.
+that a sweep could make old. A done window is taken as done whatever its
+other marks. A full offer queue drops the offer, and that command then
+misses once.
 
 A window is done only once its command has moved past it, because a
 command can ask for a page twice. With a PRP1 offset, chunk k asks for
@@ -390,9 +392,9 @@ page k + 1 last and chunk k + 1 asks for it first, often a whole chunk of
 data later. Reading the last entry of a window therefore marks nothing. A
 window is marked done by:
 
-- a read of an entry in the next window of the same list page. The tag and
-  address of the window before it are registered, and the window that
-  matches them is marked in the next cycle.
+- a read of an entry in a later window of the same list page. The tag,
+  list page and window of the read are registered, and every window of
+  that tag and page below it is marked in the next cycle.
 - the list page hop through its chain entry. Requests of one command never
   go back in its list, so a window left through a hop is not asked for
   again.
@@ -404,30 +406,44 @@ multiple of 4096 and the offset plus the length modulo 4096 is at most
 4096. The last chunk then starts on the last page. Dispatch records this
 in the cursor. Without an offset every entry is asked for once.
 
-Between the two asks the window is marked asked again. The first read of
-an entry sets the mark, and a read of the same entry that finds the mark
-set is the second and clears it. The window keeps the entry it read last
-for this. A read by the same tag in another window clears the marks of the
-tag's other windows a cycle later, so a task that goes on elsewhere in its
-list leaves no mark behind. Allocation and invalidation clear the mark.
+Between the two asks the window is marked asked again. Only a read of an
+entry that two chunks ask for sets the mark, and a read of the same entry
+that finds the mark set is the second and clears it. The window keeps the
+entry it read last for this. A read by the same tag in another window
+clears the marks of the tag's other windows a cycle later. A mark set in
+that cycle by the read itself stays, which is the case of page k at the
+end of one window and page k + 1 at the start of the next, asked back to
+back. Allocation and invalidation clear the mark. Only the data mover's
+lookups read entries, so a probe neither sets nor clears marks, while the
+data mover's lookups for a task do.
 
 Allocation and every lookup mark a window current. The mark has two ages,
 and a sweep moves the newer into the older and clears the newer, so a
-window becomes old after two sweeps without a lookup. Only a lookup that
-misses and finds no free, done or old window sweeps, and it tries again in
-the next cycle. When every candidate has been looked up since the sweep
-before, the miss sweeps twice and every candidate is old at once. The
-window between the two asks of a page is protected by its own mark for
-this reason, not by its age.
+window becomes old after two sweeps without a lookup. A sweep is made by a
+lookup that misses and finds no free, done or old window, and by a timer
+every 16,384 cycles. A data mover miss tries again in the next cycle, and
+a probe after it is parked. When every candidate has been looked up since
+the sweep before, the miss sweeps twice and every candidate is old at
+once. The window between the two asks of a page is protected by its own
+mark for this reason, not by its age.
+
+A command that stops between its two asks, such as a Read ended by an FTL
+error, never makes the second. Each timer tick therefore drops the marks
+that were not set since the tick before, so a mark lasts between one and
+two intervals. One interval is longer than the gap between two chunks of
+one Write while all 64 groups take turns, about 9,600 cycles at the link
+rate.
 
 Prefetches and follows take only free, done or old windows and never
-sweep, so offers wait at the head of their queue rather than age out the
-windows in use. A probe of a firmware task sweeps like a data mover miss
-but never takes a window fetched ahead, because those hold the first
-windows of queued commands, and another tenant's Read would then miss at
-dispatch. The done marks keep sweeps rare. The windows of finished lists
-are done, and without the marks they would be taken only once old, with a
-sweep for nearly every miss.
+sweep, so they wait rather than age out the windows in use. An offer
+waits at the head of its queue, and a follow stays marked on its window
+and is tried again. A probe of a firmware task sweeps like a data mover
+miss but never takes a window fetched ahead, because those hold the first
+windows of queued commands, which would then miss on their first chunk.
+The done marks keep sweeps rare. The windows of finished lists are done,
+and without the marks they would be taken only once old, with a sweep for
+nearly every miss. ``ctrl_all_clear`` empties the marks, the registered
+read and the timer with the other window flags.
 
 A request takes four cycles when its entry is cached, and a list page hop
 adds two. These choices in the pipeline keep it at 575 MHz:
@@ -1243,15 +1259,15 @@ answered within 6 cycles, and the checker asserts that none misses.
 
 A fourth run (``prp_window_once``) checks that no list window is read
 twice for one command. It sends 32 Reads, one every 800 cycles, each chunk
-asking for its pages as the data mover does. They take turns among four
-shapes: 16 KB at PRP1 offset 100h with the list starting on the last entry
-of a window, 15,872 bytes at offset 200h and 16,128 bytes at offset 100h,
-both with three entries ending on the last entry of a window that two
-chunks ask for, and 128 KB at offset 100h with the list starting at each
-entry of a window in turn. Lists of 3 to 12 pages of other commands are
-dispatched every 150 to 400 cycles beside them and fill the cache. List
-reads take 100 to 400 cycles. At the end every window still in the cache
-must be done.
+asking for its pages as the data mover does, with both pages of a chunk
+asked back to back. They take turns among four shapes: 16 KB at PRP1
+offset 100h with the list starting on the last entry of a window, 15,872
+bytes at offset 200h and at offset 100h, both with three entries ending on
+the last entry of a window that two chunks ask for, and 128 KB at offset
+100h with the list starting at each entry of a window in turn. Lists of 3
+to 12 pages of other commands are dispatched every 150 to 400 cycles
+beside them and fill the cache. List reads take 100 to 400 cycles. At the
+end every window still in the cache must be done.
 
 .. list-table:: Measured in the PRP testbench (seeds 1 to 7)
    :header-rows: 1
@@ -1293,8 +1309,18 @@ Known limits
   instead of writing them, which the FTL's error status makes harmless.
 - A list whose last window was taken between the two asks of its last
   entry leaves the new copy marked asked again, because its read looks
-  like a first ask. The window is then taken last until its tag is
-  dispatched again.
+  like a first ask. The window is then taken last until the mark is
+  dropped at a timer tick.
+- When every window has been allocated or looked up since the sweep
+  before, a miss sweeps twice, and a window fetched by a hint and not yet
+  looked up can then be taken and read again. It happens when the lists in
+  progress and the tasks need more than the 16 windows, for example five
+  128 KB lists at offset 100h served a chunk each in turn beside tasks
+  that reload at random chunks of a 1 MB list.
+- Commands that stop between the two asks of a page keep their windows
+  marked for up to two timer intervals. Sixteen such Reads in a row leave
+  no window that an offer can take, and the next Read's first chunk then
+  misses unless a tick has dropped the marks.
 - A command that stops asking for pages before it looks up a window
   fetched ahead for it, such as a cancelled Read or a command with a bad
   list entry, leaves that window marked until its tag is dispatched again.

@@ -61,6 +61,7 @@ module okn_prp_cache
   localparam int unsigned ROW_AW = WIN_W + 1;
   localparam int unsigned QWORD_W = 64;
   localparam int unsigned AHEAD_LIMIT = NUM_WINDOWS / 2;
+  localparam int unsigned TICK_W = 14;  // timed sweep every 16,384 cycles
 
   // WINDOW STATE
   logic     [NUM_WINDOWS-1:0] valid_q;  // allocated to a tag and address
@@ -74,6 +75,7 @@ module okn_prp_cache
   logic     [NUM_WINDOWS-1:0] ahead_q;  // fetched ahead, not looked up yet
   logic     [NUM_WINDOWS-1:0] done_q;  // the command has moved past it
   logic     [NUM_WINDOWS-1:0] again_q;  // entry asked for again
+  logic     [NUM_WINDOWS-1:0] again_new_q;  // set since the last tick
   logic     [            2:0] last_read_q                                            [NUM_WINDOWS];
   logic     [NUM_WINDOWS-1:0] held_q;  // held for a task, never a victim
   logic     [   HOLDER_W-1:0] holder_q                                               [NUM_WINDOWS];
@@ -87,11 +89,13 @@ module okn_prp_cache
   logic     [NUM_WINDOWS-1:0] lookup_tag_match;
   logic     [NUM_WINDOWS-1:0] lookup_page_match;  // same tag and list page
   logic     [NUM_WINDOWS-1:0] lookup_match;
-  logic     [NUM_WINDOWS-1:0] before_match;  // window before the looked-up one
+  logic     [NUM_WINDOWS-1:0] behind_match;  // windows before the looked-up one
   logic     [NUM_WINDOWS-1:0] passed_q;
   logic     [NUM_WINDOWS-1:0] left_q;  // other windows of the tag
   logic                       passed_read_q;
-  logic                       second_read;
+  logic     [NUM_WINDOWS-1:0] second_read;
+  logic     [     TICK_W-1:0] tick_count_q;
+  logic                       tick;
   logic     [NUM_WINDOWS-1:0] prefetch_match;
   logic     [      WIN_W-1:0] prefetch_window;
   logic     [NUM_WINDOWS-1:0] follow_q;
@@ -172,7 +176,7 @@ module okn_prp_cache
     lookup_tag_match  = '0;
     lookup_page_match = '0;
     lookup_match      = '0;
-    before_match      = '0;
+    behind_match      = '0;
     prefetch_match    = '0;
     inval_match       = '0;
     for (int w = 0; w < NUM_WINDOWS; w++) begin
@@ -180,8 +184,7 @@ module okn_prp_cache
       lookup_page_match[w] = lookup_tag_match[w] &&
                              (addr_q[w][WADDR_W-1:6] == lookup_addr[WADDR_W-1:6]);
       lookup_match[w] = lookup_page_match[w] && (addr_q[w][5:0] == lookup_addr[5:0]);
-      before_match[w] = lookup_page_match[w] && (lookup_addr[5:0] != '0) &&
-                        (addr_q[w][5:0] == lookup_addr[5:0] - 6'd1);
+      behind_match[w] = lookup_page_match[w] && (addr_q[w][5:0] < lookup_addr[5:0]);
       prefetch_match[w] = valid_q[w] && (tag_q[w] == prefetch_tag) && (addr_q[w] == prefetch_addr);
       inval_match[w] = valid_q[w] && (tag_q[w] == inval_tag);
     end
@@ -322,7 +325,7 @@ module okn_prp_cache
   assign alloc_ahead = !demand_wanted && (prefetch_wanted ? prefetch_ahead :
                                                             follow_ahead_q[follow_window]);
   // Only a lookup miss sweeps, so offers never age out the windows that commands are reading.
-  assign ages_sweep = demand_wanted && !early_found && (victim_plain != '0);
+  assign ages_sweep = (demand_wanted && !early_found && (victim_plain != '0)) || tick;
 
   // AR ISSUE
   // The AR leaves from its own register. The register is loaded with the lowest window that
@@ -395,7 +398,7 @@ module okn_prp_cache
   end
 
   always_ff @(posedge clk) begin
-    passed_q <= before_match;
+    passed_q <= behind_match;
     left_q   <= lookup_tag_match & ~lookup_match;
     if (alloc) begin
       passed_q[victim_window] <= 1'b0;
@@ -403,13 +406,34 @@ module okn_prp_cache
     end
   end
 
-  assign second_read = again_q[lookup_window] && (last_read_q[lookup_window] == read_qword);
-
-  always_ff @(posedge clk) begin
-    if (lookup_valid && read_en) begin
-      last_read_q[lookup_window] <= read_qword;
+  always_comb begin
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      second_read[w] = again_q[w] && (last_read_q[w] == read_qword);
     end
   end
+
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      if (lookup_valid && read_en && lookup_match[w]) last_read_q[w] <= read_qword;
+    end
+  end
+
+  // TIMED SWEEP
+  // Windows also age without misses, and an again mark not renewed across two ticks is
+  // dropped, so a command that stops between the two asks does not keep its window for good.
+  // The interval is longer than the gap between two chunks of one Write while all 64 groups
+  // take turns (about 9,600 cycles at the link rate).
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_count_q <= '0;
+    end else if (ctrl_all_clear) begin
+      tick_count_q <= '0;
+    end else begin
+      tick_count_q <= tick_count_q + 1'b1;
+    end
+  end
+
+  assign tick = (tick_count_q == '1);
 
   // WINDOW FLAGS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -427,6 +451,7 @@ module okn_prp_cache
       ahead_q        <= '0;
       done_q         <= '0;
       again_q        <= '0;
+      again_new_q    <= '0;
       held_q         <= '0;
       victim_start_q <= '0;
     end else if (ctrl_all_clear) begin
@@ -443,6 +468,7 @@ module okn_prp_cache
       ahead_q        <= '0;
       done_q         <= '0;
       again_q        <= '0;
+      again_new_q    <= '0;
       held_q         <= '0;
       victim_start_q <= '0;
     end else begin
@@ -485,6 +511,10 @@ module okn_prp_cache
         done_q  <= done_q | passed_q;
         again_q <= again_q & ~left_q;
       end
+      if (tick) begin
+        again_q     <= again_q & again_new_q & ~({NUM_WINDOWS{passed_read_q}} & left_q);
+        again_new_q <= '0;
+      end
       if (lookup_valid && lookup_hop) begin
         for (int w = 0; w < NUM_WINDOWS; w++) begin
           if (lookup_match[w]) done_q[w] <= 1'b1;
@@ -497,8 +527,9 @@ module okn_prp_cache
       if (lookup_valid && read_en) begin
         for (int w = 0; w < NUM_WINDOWS; w++) begin
           if (lookup_match[w]) begin
-            again_q[w] <= read_twice && !second_read;
-            if (read_last && (!read_twice || second_read)) done_q[w] <= 1'b1;
+            again_q[w]     <= read_twice && !second_read[w];
+            again_new_q[w] <= read_twice && !second_read[w];
+            if (read_last && (!read_twice || second_read[w])) done_q[w] <= 1'b1;
           end
         end
       end

@@ -1081,7 +1081,7 @@ module tb_prp;
       case (n % 4)
         0: build_command(c, cmd_tag_t'(10 + n), 64'h100, 16384, w * 8 + 7, -1, -1);
         1: build_command(c, cmd_tag_t'(10 + n), 64'h200, 15872, w * 8 + 5, -1, -1);
-        2: build_command(c, cmd_tag_t'(10 + n), 64'h100, 16128, w * 8 + 5, -1, -1);
+        2: build_command(c, cmd_tag_t'(10 + n), 64'h100, 15872, w * 8 + 5, -1, -1);
         default: begin
           build_command(c, cmd_tag_t'(10 + n), 64'h100, 131072, w * 8 + (n / 4) % 8, -1, -1);
         end
