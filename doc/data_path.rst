@@ -379,7 +379,7 @@ Windows are replaced in this order:
 - old windows, not allocated or looked up since the sweep before last,
   round the cache
 - windows fetched ahead, by a data mover miss only
-- windows marked asked again, by a data mover miss or a probe
+- open windows, by a data mover miss or a probe
 
 The last two are taken only when nothing else is left, not even a window
 that a sweep could make old. A done window is taken as done whatever its
@@ -404,18 +404,20 @@ With a PRP1 offset every entry is asked for by two chunks, except the
 list's last entry, which is asked for twice only when the length is not a
 multiple of 4096 and the offset plus the length modulo 4096 is at most
 4096. The last chunk then starts on the last page. Dispatch records this
-in the cursor. Without an offset every entry is asked for once.
+in the cursor. Without an offset every entry is asked for once. The window
+keeps the entry it read last, and a read of that same entry is the second
+ask.
 
-Between the two asks the window is marked asked again. Only a read of an
-entry that two chunks ask for sets the mark, and a read of the same entry
-that finds the mark set is the second and clears it. The window keeps the
-entry it read last for this. A read by the same tag in another window
-clears the marks of the tag's other windows a cycle later. A mark set in
-that cycle by the read itself stays, which is the case of page k at the
-end of one window and page k + 1 at the start of the next, asked back to
-back. Allocation and invalidation clear the mark. Only the data mover's
-lookups read entries, so a probe neither sets nor clears marks, while the
-data mover's lookups for a task do.
+The window a command is reading is open. Every read of an entry opens its
+window, unless the read makes it done, and a read by the same tag in
+another window closes the tag's other windows a cycle later. A command
+therefore has at most one open window, the one it will ask for next, which
+with a PRP1 offset holds the page that the next chunk asks for again. An
+open set by a read in the cycle of such a close stays open, which is the
+case of page k at the end of one window and page k + 1 at the start of the
+next, asked back to back. Allocation, invalidation and the release of a
+task entry close a window. Only the data mover's lookups read entries, so
+a probe neither opens nor closes windows.
 
 Allocation and every lookup mark a window current. The mark has two ages,
 and a sweep moves the newer into the older and clears the newer, so a
@@ -424,15 +426,17 @@ lookup that misses and finds no free, done or old window, and by a timer
 every 16,384 cycles. A data mover miss tries again in the next cycle, and
 a probe after it is parked. When every candidate has been looked up since
 the sweep before, the miss sweeps twice and every candidate is old at
-once. The window between the two asks of a page is protected by its own
-mark for this reason, not by its age.
+once. The open windows are protected by their own mark for this reason,
+not by their age. The windows of a released task entry lose their newer
+current mark as well, so that a sweep makes them old before the windows of
+the lists in progress. A task's next probe marks them again.
 
-A command that stops between its two asks, such as a Read ended by an FTL
-error, never makes the second. Each timer tick therefore drops the marks
-that were not set since the tick before, so a mark lasts between one and
-two intervals. One interval is longer than the gap between two chunks of
-one Write while all 64 groups take turns, about 9,600 cycles at the link
-rate.
+A command that stops part way, such as a Read ended by an FTL error, never
+moves past its open window. Each timer tick therefore closes the windows
+that were not read since the tick before, so a window stays open between
+one and two intervals after its last read. One interval is longer than the
+gap between two chunks of one Write while all 64 groups take turns, about
+9,600 cycles at the link rate.
 
 Prefetches and follows take only free, done or old windows and never
 sweep, so they wait rather than age out the windows in use. An offer
@@ -1308,19 +1312,18 @@ Known limits
 - A cancelled Read drops chunks that were posted but not yet planned
   instead of writing them, which the FTL's error status makes harmless.
 - A list whose last window was taken between the two asks of its last
-  entry leaves the new copy marked asked again, because its read looks
-  like a first ask. The window is then taken last until the mark is
-  dropped at a timer tick.
+  entry leaves the new copy open, because its read looks like a first ask.
+  The window is then taken last until a timer tick closes it.
 - When every window has been allocated or looked up since the sweep
   before, a miss sweeps twice, and a window fetched by a hint and not yet
   looked up can then be taken and read again. It happens when the lists in
   progress and the tasks need more than the 16 windows, for example five
   128 KB lists at offset 100h served a chunk each in turn beside tasks
   that reload at random chunks of a 1 MB list.
-- Commands that stop between the two asks of a page keep their windows
-  marked for up to two timer intervals. Sixteen such Reads in a row leave
-  no window that an offer can take, and the next Read's first chunk then
-  misses unless a tick has dropped the marks.
+- Commands that stop part way keep their windows open for up to two timer
+  intervals. Sixteen such Reads in a row leave no window that an offer can
+  take, and the next Read's first chunk then misses unless a tick has
+  closed them.
 - A command that stops asking for pages before it looks up a window
   fetched ahead for it, such as a cancelled Read or a command with a bad
   list entry, leaves that window marked until its tag is dispatched again.

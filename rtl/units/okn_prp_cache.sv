@@ -74,15 +74,15 @@ module okn_prp_cache
   logic     [NUM_WINDOWS-1:0] current_prev_q;  // the period before
   logic     [NUM_WINDOWS-1:0] ahead_q;  // fetched ahead, not looked up yet
   logic     [NUM_WINDOWS-1:0] done_q;  // the command has moved past it
-  logic     [NUM_WINDOWS-1:0] again_q;  // entry asked for again
-  logic     [NUM_WINDOWS-1:0] again_new_q;  // set since the last tick
-  logic     [            2:0] last_read_q                                            [NUM_WINDOWS];
+  logic     [NUM_WINDOWS-1:0] open_q;  // read by its command, not passed
+  logic     [NUM_WINDOWS-1:0] open_new_q;  // read since the last tick
+  logic     [            2:0] last_read_q                                        [NUM_WINDOWS];
   logic     [NUM_WINDOWS-1:0] held_q;  // held for a task, never a victim
-  logic     [   HOLDER_W-1:0] holder_q                                               [NUM_WINDOWS];
+  logic     [   HOLDER_W-1:0] holder_q                                           [NUM_WINDOWS];
   logic                       ahead_room_q;
-  cmd_tag_t                   tag_q                                                  [NUM_WINDOWS];
-  logic     [    WADDR_W-1:0] addr_q                                                 [NUM_WINDOWS];
-  logic     [    QWORD_W-1:0] chain_q                                                [NUM_WINDOWS];
+  cmd_tag_t                   tag_q                                              [NUM_WINDOWS];
+  logic     [    WADDR_W-1:0] addr_q                                             [NUM_WINDOWS];
+  logic     [    QWORD_W-1:0] chain_q                                            [NUM_WINDOWS];
 
   logic                       live_q;
 
@@ -121,7 +121,7 @@ module okn_prp_cache
   logic     [NUM_WINDOWS-1:0] victim_old;
   logic     [NUM_WINDOWS-1:0] victim_late;
   logic     [NUM_WINDOWS-1:0] victim_last;
-  logic     [NUM_WINDOWS-1:0] victim_plain;  // neither fetched ahead nor asked again
+  logic     [NUM_WINDOWS-1:0] victim_plain;  // neither fetched ahead nor open
   logic     [NUM_WINDOWS-1:0] victim_early;
   logic                       early_found;
   logic     [      WIN_W-1:0] early_window;
@@ -238,9 +238,9 @@ module okn_prp_cache
   // periods, searched from a rotating start so that replacement runs round the cache. Windows
   // fetched ahead for commands that have not started yet are only taken by a data mover miss
   // when nothing else is left, because with many long commands queued their first windows
-  // would otherwise push each other out before use. A window whose entry the next chunk asks
-  // for again goes last. Its command is running, and a sweep would age it out as soon as every
-  // window is in use.
+  // would otherwise push each other out before use. The window a running command is reading
+  // goes last, because a sweep would age it out as soon as every window is in use, and with a
+  // PRP1 offset the next chunk asks for its last page again.
   //
   // The window a lookup hits is kept, as its request may be waiting for response room. The
   // choice is made from flops, with last cycle's match as the kept set, and an allocation that
@@ -259,10 +259,10 @@ module okn_prp_cache
     victim_free = ~valid_q & ~pending_q;
     victim_evictable = valid_q & ~pending_q & ~victim_keep_q & ~held_q;
     victim_done = victim_evictable & done_q;
-    victim_plain = victim_evictable & ~ahead_q & ~again_q;
+    victim_plain = victim_evictable & ~ahead_q & ~open_q;
     victim_old = victim_plain & ~current_q & ~current_prev_q;
     victim_late = victim_evictable & ahead_q;
-    victim_last = victim_evictable & again_q & ~ahead_q;
+    victim_last = victim_evictable & open_q & ~ahead_q;
     if (victim_free != '0) begin
       victim_early = victim_free;
     end else if (victim_done != '0) begin
@@ -384,7 +384,7 @@ module okn_prp_cache
 
   // PASSED WINDOWS
   // A read in the next window of the same list page marks the window before it done a cycle
-  // later, so the mark stays off the lookup path, and a read anywhere clears the again marks
+  // later, so the mark stays off the lookup path, and a read anywhere clears the open marks
   // of the tag's other windows. The window allocated in the read's cycle has a new key and is
   // left out.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -408,7 +408,7 @@ module okn_prp_cache
 
   always_comb begin
     for (int w = 0; w < NUM_WINDOWS; w++) begin
-      second_read[w] = again_q[w] && (last_read_q[w] == read_qword);
+      second_read[w] = open_q[w] && (last_read_q[w] == read_qword);
     end
   end
 
@@ -419,10 +419,10 @@ module okn_prp_cache
   end
 
   // TIMED SWEEP
-  // Windows also age without misses, and an again mark not renewed across two ticks is
-  // dropped, so a command that stops between the two asks does not keep its window for good.
-  // The interval is longer than the gap between two chunks of one Write while all 64 groups
-  // take turns (about 9,600 cycles at the link rate).
+  // Windows also age without misses, and an open mark not renewed across two ticks is dropped,
+  // so a command that stops part way does not keep its window for good. The interval is
+  // longer than the gap between two chunks of one Write while all 64 groups take turns (about
+  // 9,600 cycles at the link rate).
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tick_count_q <= '0;
@@ -450,8 +450,8 @@ module okn_prp_cache
       follow_ahead_q <= '0;
       ahead_q        <= '0;
       done_q         <= '0;
-      again_q        <= '0;
-      again_new_q    <= '0;
+      open_q         <= '0;
+      open_new_q     <= '0;
       held_q         <= '0;
       victim_start_q <= '0;
     end else if (ctrl_all_clear) begin
@@ -467,8 +467,8 @@ module okn_prp_cache
       follow_ahead_q <= '0;
       ahead_q        <= '0;
       done_q         <= '0;
-      again_q        <= '0;
-      again_new_q    <= '0;
+      open_q         <= '0;
+      open_new_q     <= '0;
       held_q         <= '0;
       victim_start_q <= '0;
     end else begin
@@ -508,12 +508,12 @@ module okn_prp_cache
       // A window is done once its command has moved past it. Reading its last entry is not
       // enough, because with a PRP1 offset the next chunk asks for that page again.
       if (passed_read_q) begin
-        done_q  <= done_q | passed_q;
-        again_q <= again_q & ~left_q;
+        done_q <= done_q | passed_q;
+        open_q <= open_q & ~left_q;
       end
       if (tick) begin
-        again_q     <= again_q & again_new_q & ~({NUM_WINDOWS{passed_read_q}} & left_q);
-        again_new_q <= '0;
+        open_q     <= open_q & open_new_q & ~({NUM_WINDOWS{passed_read_q}} & left_q);
+        open_new_q <= '0;
       end
       if (lookup_valid && lookup_hop) begin
         for (int w = 0; w < NUM_WINDOWS; w++) begin
@@ -521,16 +521,31 @@ module okn_prp_cache
         end
       end
 
-      // AGAIN MARKS
-      // With a PRP1 offset, chunk k asks for page k + 1 last and chunk k + 1 asks for it first.
-      // The first read of such an entry sets the mark and the second clears it.
+      // OPEN MARKS
+      // A read opens its window until the command moves past it. With a PRP1 offset, chunk k
+      // asks for page k + 1 last and chunk k + 1 asks for it first, so a read of the entry the
+      // window read last is the second ask, and only then does the list's last entry end it.
       if (lookup_valid && read_en) begin
         for (int w = 0; w < NUM_WINDOWS; w++) begin
           if (lookup_match[w]) begin
-            again_q[w]     <= read_twice && !second_read[w];
-            again_new_q[w] <= read_twice && !second_read[w];
-            if (read_last && (!read_twice || second_read[w])) done_q[w] <= 1'b1;
+            open_new_q[w] <= 1'b1;
+            if (read_last && (!read_twice || second_read[w])) begin
+              done_q[w] <= 1'b1;
+              open_q[w] <= 1'b0;
+            end else begin
+              open_q[w] <= 1'b1;
+            end
           end
+        end
+      end
+
+      // The windows of a released entry lose their open and newer current marks, even when its
+      // last lookup reads in the release cycle, so that a sweep makes them old before the
+      // windows of lists in progress. A task's next lookup marks them again.
+      for (int w = 0; w < NUM_WINDOWS; w++) begin
+        if (held_q[w] && hold_release[holder_q[w]]) begin
+          current_q[w] <= 1'b0;
+          open_q[w]    <= 1'b0;
         end
       end
 
@@ -561,7 +576,7 @@ module okn_prp_cache
         follow_q[victim_window]  <= 1'b0;
         ahead_q[victim_window]   <= alloc_ahead;
         done_q[victim_window]    <= 1'b0;
-        again_q[victim_window]   <= 1'b0;
+        open_q[victim_window]    <= 1'b0;
         held_q[victim_window]    <= demand_alloc && lookup_hold;
         victim_start_q           <= victim_window + 1'b1;
       end
