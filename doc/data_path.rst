@@ -415,8 +415,8 @@ therefore has at most one open window, the one it will ask for next, which
 with a PRP1 offset holds the page that the next chunk asks for again. An
 open set by a read in the cycle of such a close stays open, which is the
 case of page k at the end of one window and page k + 1 at the start of the
-next, asked back to back. Allocation, invalidation and the release of a
-task entry close a window. Only the data mover's lookups read entries, so
+next, asked back to back. Allocation, invalidation, the release of a
+task entry and the command's done close a window. Only the data mover's lookups read entries, so
 a probe neither opens nor closes windows.
 
 Allocation and every lookup mark a window current. The mark has two ages,
@@ -432,11 +432,12 @@ current mark as well, so that a sweep makes them old before the windows of
 the lists in progress. A task's next probe marks them again.
 
 A command that stops part way, such as a Read ended by an FTL error, never
-moves past its open window. Each timer tick therefore closes the windows
-that were not read since the tick before, so a window stays open between
-one and two intervals after its last read. One interval is longer than the
-gap between two chunks of one Write while all 64 groups take turns, about
-9,600 cycles at the link rate.
+moves past its open window. The data mover's done of every fast-path
+command (``dm_cpl_done``) therefore also reaches ``okn_prp``, on
+``dm_prp_done_valid`` and ``dm_prp_done_tag``. A cycle after it, every
+window of that tag is marked done and loses its open and ahead marks. A
+window stays open for as long as its command runs, however slowly its
+chunks come.
 
 Prefetches and follows take only free, done or old windows and never
 sweep, so they wait rather than age out the windows in use. An offer
@@ -447,7 +448,7 @@ windows of queued commands, which would then miss on their first chunk.
 The done marks keep sweeps rare. The windows of finished lists are done,
 and without the marks they would be taken only once old, with a sweep for
 nearly every miss. ``ctrl_all_clear`` empties the marks, the registered
-read and the timer with the other window flags.
+read and done and the timer with the other window flags.
 
 A request takes four cycles when its entry is cached, and a list page hop
 adds two. These choices in the pipeline keep it at 575 MHz:
@@ -1271,7 +1272,10 @@ the last entry of a window that two chunks ask for, and 128 KB at offset
 100h with the list starting at each entry of a window in turn. Lists of 3
 to 12 pages of other commands are dispatched every 150 to 400 cycles
 beside them and fill the cache. List reads take 100 to 400 cycles. At the
-end every window still in the cache must be done.
+end every window still in the cache must be done. The run then stops
+sixteen Reads after chunk 0 and sends their done, four times, and the Read
+that follows each group, asked for 5,000 cycles after its dispatch, must be
+answered within 6 cycles from a window its dispatch fetched.
 
 .. list-table:: Measured in the PRP testbench (seeds 1 to 7)
    :header-rows: 1
@@ -1313,20 +1317,21 @@ Known limits
   instead of writing them, which the FTL's error status makes harmless.
 - A list whose last window was taken between the two asks of its last
   entry leaves the new copy open, because its read looks like a first ask.
-  The window is then taken last until a timer tick closes it.
+  The command's done closes it.
 - When every window has been allocated or looked up since the sweep
   before, a miss sweeps twice, and a window fetched by a hint and not yet
-  looked up can then be taken and read again. It happens when the lists in
-  progress and the tasks need more than the 16 windows, for example five
-  128 KB lists at offset 100h served a chunk each in turn beside tasks
-  that reload at random chunks of a 1 MB list.
-- Commands that stop part way keep their windows open for up to two timer
-  intervals. Sixteen such Reads in a row leave no window that an offer can
-  take, and the next Read's first chunk then misses unless a tick has
-  closed them.
+  looked up can then be taken and fetched again, or missed on when its
+  list reaches it. Tasks that reload at random chunks leave windows that
+  are neither done nor held, so this happens beside such tasks even when
+  the lists alone fit. Five 128 KB lists at offset 100h served a chunk
+  each in turn beside tasks that reload every 0 to 400 cycles read 61
+  windows again in 20 rounds, and two such lists at a chunk every 40,000
+  cycles missed 5 times in 1.3 million cycles.
 - A command that stops asking for pages before it looks up a window
   fetched ahead for it, such as a cancelled Read or a command with a bad
-  list entry, leaves that window marked until its tag is dispatched again.
+  list entry, leaves that window marked until its done. A window that its
+  queued offers fetch after the done stays marked until its tag is
+  dispatched again.
 - A fast-path command whose dispatch offers still wait in the ahead queue
   when it finishes leaves them live if its tag is dispatched again by a
   fast-path command that sends no request before they reach the head.

@@ -756,6 +756,8 @@ module okn_top
       .prp_mbx_window_tag    (prp_mbx_window_tag),
       .dm_prp_task_done_valid(dm_mbx_task_done_valid),
       .dm_prp_task_done_tag  (dm_mbx_task_done.tag),
+      .dm_prp_done_valid     (dm_cpl_done_valid),
+      .dm_prp_done_tag       (dm_cpl_done.tag),
       .dm_prp_req_valid      (dm_prp_req_valid),
       .prp_dm_req_ready      (prp_dm_req_ready),
       .dm_prp_req            (dm_prp_req),

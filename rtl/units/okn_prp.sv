@@ -17,6 +17,8 @@ module okn_prp
     output cmd_tag_t       prp_mbx_window_tag,
     input  logic           dm_prp_task_done_valid,
     input  cmd_tag_t       dm_prp_task_done_tag,
+    input  logic           dm_prp_done_valid,       // a fast-path command's done
+    input  cmd_tag_t       dm_prp_done_tag,
     input  logic           dm_prp_req_valid,
     output logic           prp_dm_req_ready,
     input  prp_req_t       dm_prp_req,
@@ -855,6 +857,8 @@ module okn_prp
       .prefetch_follow (prefetch_pop_data.follow),
       .prefetch_ahead  (prefetch_pop_data.ahead),
       .ahead_room      (ahead_room),
+      .end_valid       (dm_prp_done_valid),
+      .end_tag         (dm_prp_done_tag),
       .inval_valid     (dispatch_valid_q),
       .inval_tag       (dispatch_tag),
       .prp_rd_req_valid(prp_rd_req_valid),

@@ -46,6 +46,8 @@ module okn_prp_cache
     input  logic                   prefetch_follow,  // fetch where the chain entry of addr points
     input  logic                   prefetch_ahead,   // first windows of a command not yet started
     output logic                   ahead_room,
+    input  logic                   end_valid,        // the data mover's done of a command
+    input  cmd_tag_t               end_tag,
     input  logic                   inval_valid,
     input  cmd_tag_t               inval_tag,
 
@@ -75,7 +77,6 @@ module okn_prp_cache
   logic     [NUM_WINDOWS-1:0] ahead_q;  // fetched ahead, not looked up yet
   logic     [NUM_WINDOWS-1:0] done_q;  // the command has moved past it
   logic     [NUM_WINDOWS-1:0] open_q;  // read by its command, not passed
-  logic     [NUM_WINDOWS-1:0] open_new_q;  // read since the last tick
   logic     [            2:0] last_read_q                                        [NUM_WINDOWS];
   logic     [NUM_WINDOWS-1:0] held_q;  // held for a task, never a victim
   logic     [   HOLDER_W-1:0] holder_q                                           [NUM_WINDOWS];
@@ -96,6 +97,9 @@ module okn_prp_cache
   logic     [NUM_WINDOWS-1:0] second_read;
   logic     [     TICK_W-1:0] tick_count_q;
   logic                       tick;
+  logic                       end_valid_q;
+  cmd_tag_t                   end_tag_q;
+  logic     [NUM_WINDOWS-1:0] end_match;
   logic     [NUM_WINDOWS-1:0] prefetch_match;
   logic     [      WIN_W-1:0] prefetch_window;
   logic     [NUM_WINDOWS-1:0] follow_q;
@@ -419,10 +423,8 @@ module okn_prp_cache
   end
 
   // TIMED SWEEP
-  // Windows also age without misses, and an open mark not renewed across two ticks is dropped,
-  // so a command that stops part way does not keep its window for good. The interval is
-  // longer than the gap between two chunks of one Write while all 64 groups take turns (about
-  // 9,600 cycles at the link rate).
+  // Windows also age without misses, so the windows of a command that stops part way become
+  // old even when nothing misses.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tick_count_q <= '0;
@@ -434,6 +436,29 @@ module okn_prp_cache
   end
 
   assign tick = (tick_count_q == '1);
+
+  // COMMAND ENDS
+  // The done of a command marks its windows done and closes them a cycle later. A command that
+  // stops part way ends this way too.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      end_valid_q <= 1'b0;
+    end else begin
+      end_valid_q <= end_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    end_tag_q <= end_tag;
+  end
+
+  always_comb begin
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      end_match[w] = end_valid_q && valid_q[w] && (tag_q[w] == end_tag_q);
+    end
+  end
 
   // WINDOW FLAGS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -451,7 +476,6 @@ module okn_prp_cache
       ahead_q        <= '0;
       done_q         <= '0;
       open_q         <= '0;
-      open_new_q     <= '0;
       held_q         <= '0;
       victim_start_q <= '0;
     end else if (ctrl_all_clear) begin
@@ -468,7 +492,6 @@ module okn_prp_cache
       ahead_q        <= '0;
       done_q         <= '0;
       open_q         <= '0;
-      open_new_q     <= '0;
       held_q         <= '0;
       victim_start_q <= '0;
     end else begin
@@ -511,9 +534,12 @@ module okn_prp_cache
         done_q <= done_q | passed_q;
         open_q <= open_q & ~left_q;
       end
-      if (tick) begin
-        open_q     <= open_q & open_new_q & ~({NUM_WINDOWS{passed_read_q}} & left_q);
-        open_new_q <= '0;
+      for (int w = 0; w < NUM_WINDOWS; w++) begin
+        if (end_match[w]) begin
+          done_q[w]  <= 1'b1;
+          open_q[w]  <= 1'b0;
+          ahead_q[w] <= 1'b0;
+        end
       end
       if (lookup_valid && lookup_hop) begin
         for (int w = 0; w < NUM_WINDOWS; w++) begin
@@ -528,7 +554,6 @@ module okn_prp_cache
       if (lookup_valid && read_en) begin
         for (int w = 0; w < NUM_WINDOWS; w++) begin
           if (lookup_match[w]) begin
-            open_new_q[w] <= 1'b1;
             if (read_last && (!read_twice || second_read[w])) begin
               done_q[w] <= 1'b1;
               open_q[w] <= 1'b0;

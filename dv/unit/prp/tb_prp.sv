@@ -33,6 +33,8 @@ module tb_prp;
   cmd_tag_t       prp_mbx_window_tag;
   logic           dm_prp_task_done_valid;
   cmd_tag_t       dm_prp_task_done_tag;
+  logic           dm_prp_done_valid;
+  cmd_tag_t       dm_prp_done_tag;
 
   okn_prp #(
       .NUM_CMD_TAGS(NUM_CMD_TAGS)
@@ -50,6 +52,8 @@ module tb_prp;
       .prp_mbx_window_tag    (prp_mbx_window_tag),
       .dm_prp_task_done_valid(dm_prp_task_done_valid),
       .dm_prp_task_done_tag  (dm_prp_task_done_tag),
+      .dm_prp_done_valid     (dm_prp_done_valid),
+      .dm_prp_done_tag       (dm_prp_done_tag),
       .dm_prp_req_valid    (dm_prp_req_valid),
       .prp_dm_req_ready    (prp_dm_req_ready),
       .dm_prp_req          (dm_prp_req),
@@ -1169,6 +1173,53 @@ module tb_prp;
     check(list_reads > 4 * 16, $sformatf("the other lists made only %0d list reads", list_reads));
   endtask
 
+  // COMMANDS THAT STOP
+  // Sixteen Reads stop after chunk 0, as an FTL error ends them, and their done follows. A Read
+  // whose first chunk comes 5,000 cycles after its dispatch must find its first window fetched.
+  task automatic ask_page(cmd_tag_t tag, int unsigned index);
+    dm_prp_req_valid = 1'b1;
+    dm_prp_req.tag   = tag;
+    dm_prp_req.index = page_idx_t'(index);
+    wait_accept();
+    dm_prp_req_valid = 1'b0;
+  endtask
+
+  task automatic stopped_reads();
+    command_t        c;
+    longint unsigned worst;
+    latency_min = 1150;
+    latency_max = 1150;
+    worst = 0;
+    for (int r = 0; r < 4; r++) begin
+      for (int n = 0; n < 16; n++) begin
+        build_command(c, cmd_tag_t'(200 + r * 17 + n), 64'h100, 16384, 0, -1, -1);
+        by_tag[c.tag] = c;
+        dispatch(c);
+        repeat (8) @(negedge clk);
+        ask_page(c.tag, 0);
+        ask_page(c.tag, 1);
+        while (expected_req.size() > 0) @(negedge clk);
+        dm_prp_done_valid = 1'b1;
+        dm_prp_done_tag   = c.tag;
+        @(negedge clk);
+        dm_prp_done_valid = 1'b0;
+      end
+      build_command(c, cmd_tag_t'(200 + r * 17 + 16), 64'h100, 16384, 0, -1, -1);
+      by_tag[c.tag] = c;
+      dispatch(c);
+      repeat (5000) @(negedge clk);
+      tag_wait.delete(c.tag);
+      for (int k = 0; k < 4; k++) begin
+        ask_page(c.tag, k);
+        ask_page(c.tag, k + 1);
+      end
+      while (expected_req.size() > 0) @(negedge clk);
+      if (tag_wait[c.tag] > worst) worst = tag_wait[c.tag];
+    end
+    $display("MEASURE prp_stopped_reads_next_wait cycles=%0d", worst);
+    check(worst <= 6, $sformatf("a Read after stopped Reads waited %0d cycles", worst));
+  endtask
+
   initial begin
     errors = 0;
     list_reads = 0;
@@ -1187,6 +1238,8 @@ module tb_prp;
     rd_prp_rsp_valid = 1'b0;
     mbx_prp_task_valid = 1'b0;
     dm_prp_task_done_valid = 1'b0;
+    dm_prp_done_valid = 1'b0;
+    dm_prp_done_tag = '0;
     window_answers = 0;
     answer_wait_max = 0;
     task_late_lookups = 0;
@@ -1214,6 +1267,7 @@ module tb_prp;
       ar_ready_pct = 100;
       rsp_ready_pct = 100;
       window_once();
+      stopped_reads();
     end else if ($test$plusargs("ahead_after_finish")) begin
       test_name = "prp_ahead_after_finish";
       dispatch_during_hops();
