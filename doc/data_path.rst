@@ -1216,7 +1216,7 @@ together need the whole buffer.
      - 31.38 bytes/cycle
      - 27.4
    * - Write stream, PRP1 offset 0 and 100h
-     - 27.62 bytes/cycle
+     - 27.60 bytes/cycle
      - 27.4
    * - demand misses in the PRP window cache
      - 0
@@ -1227,7 +1227,14 @@ together need the whole buffer.
      - 27.91 bytes/cycle, no list window read twice
      - 27.4
    * - the same with ten Reads
-     - 31.94 bytes/cycle, no list window read twice
+     - 31.92 bytes/cycle, no list window read twice
+     - 27.4
+   * - the ten Writes with each list from entry 100 of its page
+       (``+LIST_END_PAD=412``)
+     - 27.93 bytes/cycle, no list window read twice
+     - 27.4
+   * - the same with ten Reads
+     - 31.98 bytes/cycle, no list window read twice
      - 27.4
 
 The Write figure is close to what 64 read tags can carry. Each tag is busy
@@ -1299,12 +1306,20 @@ answered within 6 cycles from a window its dispatch fetched.
    * - longest fast-path wait, a 1 MB list asked one page every 41 cycles
        at 400 cycles of host latency, beside tasks waiting for their
        windows (``prp_tasks``, seed 7)
-     - 4 cycles
+     - 5 cycles
      - 6
    * - longest task wait for its windows at 300 cycles of host latency,
        pages in two windows behind a chain (``prp_tasks``, seed 7)
-     - 946 cycles
+     - 936 cycles
      - three list reads
+   * - list windows of the 32 Reads read twice, and windows not done at
+       the end (``prp_window_once``)
+     - 0 of 71, and 0
+     - none
+   * - longest wait of a Read asked 5,000 cycles after its dispatch, after
+       sixteen Reads stopped after chunk 0 (``prp_window_once``)
+     - 4 cycles
+     - 6
 
 Known limits
 ------------

@@ -1541,9 +1541,11 @@ combinational round trip through both pieces (``lookup_addr`` in,
 ``lookup_hit`` out, ``fetch_valid`` back in, ``lookup_slot`` out), and the
 port delays of that run (30 % of the period on each side) took 60 % of the
 period from it. Whole, at its layout sizes and under the unit port
-budget, ``okn_prp`` has 35,657 cells and meets 1739 ps before placement
-by 58.5 ps (``syn/run_flow.sh unit okn_prp pnr``), on a path from the
-``dm_prp_task_done_tag`` port to the window holds (``held_q``). A
+budget, ``okn_prp`` has 35,965 cells and meets 1739 ps before placement
+by 77.7 ps (``syn/run_flow.sh unit okn_prp pnr``), on the feedthrough from
+``ctrl_all_quiesce`` to ``prp_rd_req_valid``. Its worst register path
+(79.8 ps) runs from the ``dm_prp_task_done_tag`` port to the window holds
+(``held_q``). A
 parameter for the number of windows, with the release value of 16, would
 let the reduced sizes take 8 windows and bring the unit to about 24,000
 cells.
