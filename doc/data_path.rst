@@ -412,12 +412,12 @@ The window a command is reading is open. Every read of an entry opens its
 window, unless the read makes it done, and a read by the same tag in
 another window closes the tag's other windows a cycle later. A command
 therefore has at most one open window, the one it will ask for next, which
-with a PRP1 offset holds the page that the next chunk asks for again. An
-open set by a read in the cycle of such a close stays open, which is the
-case of page k at the end of one window and page k + 1 at the start of the
-next, asked back to back. Allocation, invalidation, the release of a
-task entry and the command's done close a window. Only the data mover's lookups read entries, so
-a probe neither opens nor closes windows.
+with a PRP1 offset holds the page that the next chunk asks for again. A
+window opened by a read in the cycle of such a close stays open, which is
+the case of page k at the end of one window and page k + 1 at the start of
+the next, asked back to back. Allocation, invalidation, the release of a task
+entry and the command's done close a window. Only the data mover's
+lookups read entries, so a probe neither opens nor closes windows.
 
 Allocation and every lookup mark a window current. The mark has two ages,
 and a sweep moves the newer into the older and clears the newer, so a

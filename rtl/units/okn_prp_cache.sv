@@ -328,7 +328,8 @@ module okn_prp_cache
   // and is replaced before the command starts.
   assign alloc_ahead = !demand_wanted && (prefetch_wanted ? prefetch_ahead :
                                                             follow_ahead_q[follow_window]);
-  // Only a lookup miss sweeps, so offers never age out the windows that commands are reading.
+  // A lookup miss or the timer sweeps, never an offer, so offers do not age out the windows
+  // that commands are reading.
   assign ages_sweep = (demand_wanted && !early_found && (victim_plain != '0)) || tick;
 
   // AR ISSUE
@@ -387,9 +388,9 @@ module okn_prp_cache
   assign fill_window = rsp_window;
 
   // PASSED WINDOWS
-  // A read in the next window of the same list page marks the window before it done a cycle
-  // later, so the mark stays off the lookup path, and a read anywhere clears the open marks
-  // of the tag's other windows. The window allocated in the read's cycle has a new key and is
+  // A read marks the windows of its tag below it on the same list page done a cycle later, so
+  // the mark stays off the lookup path, and a read anywhere clears the open marks of the tag's
+  // other windows. The window allocated in the read's cycle has a new key and is
   // left out.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
