@@ -18,6 +18,13 @@ module okn_prp_chk
     input cmd_tag_t prp_mbx_window_tag,
     input logic dm_prp_task_done_valid,
     input cmd_tag_t dm_prp_task_done_tag,
+    input logic dm_prp_done_valid,
+    input cmd_tag_t dm_prp_done_tag,
+    input logic parse_all_xfer_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input xfer_dispatch_t parse_all_xfer,  // only the tag is checked
+    /* verilator lint_on UNUSEDSIGNAL */
+    input cmd_tag_t dispatch_tag,
     input logic b_probe_q,
     input logic lookup_valid,
     input logic lookup_ready,
@@ -167,6 +174,28 @@ module okn_prp_chk
   // chain window that leads to them.
   a_held_windows_bounded :
   assert property (disable iff (in_reset || !checks_on_q) $countones(window_held) <= 6);
+
+  // COMMAND DONE
+  // The done of a command closes its windows for good, so no request of the tag may follow it
+  // before the tag is dispatched again.
+  logic [NUM_CMD_TAGS-1:0] ended_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_q <= '0;
+    end else if (ctrl_all_clear) begin
+      ended_q <= '0;
+    end else begin
+      if (dispatch_valid_q) ended_q[TAG_AW'(dispatch_tag)] <= 1'b0;
+      if (dm_prp_done_valid) ended_q[TAG_AW'(dm_prp_done_tag)] <= 1'b1;
+    end
+  end
+
+  a_no_request_after_done :
+  assert property (disable iff (in_reset || !checks_on_q)
+    dm_prp_req_valid && prp_dm_req_ready && ended_q[TAG_AW'(dm_prp_req.tag)] |->
+      (dispatch_valid_q && (dispatch_tag == dm_prp_req.tag)) ||
+      (parse_all_xfer_valid && (parse_all_xfer.tag == dm_prp_req.tag)));
 
   // LIST READS
   a_no_read_in_drain :
