@@ -375,22 +375,80 @@ cache to dispatch offers for good. Two rules see to it:
 Windows are replaced in this order:
 
 - free windows
-- done windows, where the command has read the window's last entry or
-  has taken the hop through its chain entry
-- windows not used since the last sweep of the use bits, round the cache
-- windows fetched ahead, by a demand miss only and when nothing else is left
+- done windows, which their command has moved past
+- old windows, not allocated or looked up since the sweep before last,
+  round the cache
+- windows fetched ahead, by a data mover miss only
+- open windows, by a data mover miss or a probe
 
-A full offer queue drops the offer, and that command then misses once.
+The last two are taken only when nothing else is left, not even a window
+that a sweep could make old. A done window is taken as done whatever its
+other marks. A full offer queue drops the offer, and that command then
+misses once.
 
-Requests of one command never go back in its list, so a window left
-through a hop is not asked for again. The page at the end of a window or
-of the list can be asked once more by the next chunk, as its first page,
-and misses if the window was taken in between. The read of a list's last
-entry therefore clears the window's use bit rather than marking it done,
-which puts the window behind free and done ones. Without either, the
-windows of finished lists force sweeps of the use bits, and a sweep makes
-every window not fetched ahead a candidate at once, the window a running
-command is reading included.
+A window is done only once its command has moved past it, because a
+command can ask for a page twice. With a PRP1 offset, chunk k asks for
+page k + 1 last and chunk k + 1 asks for it first, often a whole chunk of
+data later. Reading the last entry of a window therefore marks nothing. A
+window is marked done by:
+
+- a read of an entry in a later window of the same list page. The tag,
+  list page and window of the read are registered, and every window of
+  that tag and page below it is marked in the next cycle.
+- the list page hop through its chain entry. Requests of one command never
+  go back in its list, so a window left through a hop is not asked for
+  again.
+- the last read of the list's last entry.
+
+With a PRP1 offset every entry is asked for by two chunks, except the
+list's last entry, which is asked for twice only when the length is not a
+multiple of 4096 and the offset plus the length modulo 4096 is at most
+4096. The last chunk then starts on the last page. Dispatch records this
+in the cursor. Without an offset every entry is asked for once. The window
+keeps the entry it read last, and a read of that same entry is the second
+ask.
+
+The window a command is reading is open. Every read of an entry opens its
+window, unless the read makes it done, and a read by the same tag in
+another window closes the tag's other windows a cycle later. A command
+therefore has at most one open window, the one it will ask for next, which
+with a PRP1 offset holds the page that the next chunk asks for again. A
+window opened by a read in the cycle of such a close stays open, which is
+the case of page k at the end of one window and page k + 1 at the start of
+the next, asked back to back. Allocation, invalidation, the release of a task
+entry and the command's done close a window. Only the data mover's
+lookups read entries, so a probe neither opens nor closes windows.
+
+Allocation and every lookup mark a window current. The mark has two ages,
+and a sweep moves the newer into the older and clears the newer, so a
+window becomes old after two sweeps without a lookup. A sweep is made by a
+lookup that misses and finds no free, done or old window, and by a timer
+every 16,384 cycles. A data mover miss tries again in the next cycle, and
+a probe after it is parked. When every candidate has been looked up since
+the sweep before, the miss sweeps twice and every candidate is old at
+once. The open windows are protected by their own mark for this reason,
+not by their age. The windows of a released task entry lose their newer
+current mark as well, so that a sweep makes them old before the windows of
+the lists in progress. A task's next probe marks them again.
+
+A command that stops part way, such as a Read ended by an FTL error, never
+moves past its open window. The data mover's done of every fast-path
+command (``dm_cpl_done``) therefore also reaches ``okn_prp``, on
+``dm_prp_done_valid`` and ``dm_prp_done_tag``. A cycle after it, every
+window of that tag is marked done and loses its open and ahead marks. A
+window stays open for as long as its command runs, however slowly its
+chunks come.
+
+Prefetches and follows take only free, done or old windows and never
+sweep, so they wait rather than age out the windows in use. An offer
+waits at the head of its queue, and a follow stays marked on its window
+and is tried again. A probe of a firmware task sweeps like a data mover
+miss but never takes a window fetched ahead, because those hold the first
+windows of queued commands, which would then miss on their first chunk.
+The done marks keep sweeps rare. The windows of finished lists are done,
+and without the marks they would be taken only once old, with a sweep for
+nearly every miss. ``ctrl_all_clear`` empties the marks, the registered
+read and done and the timer with the other window flags.
 
 A request takes four cycles when its entry is cached, and a list page hop
 adds two. These choices in the pipeline keep it at 575 MHz:
@@ -543,11 +601,11 @@ Held windows
   A window held for an entry is never a victim. The hold is set when a
   probe's lookup hits the window or allocates it, for an entry or for a
   hop, and cleared when its entry is released, when the window is dropped,
-  and by ``ctrl_all_clear``. The chain window is held as well because an
-  ages sweep during its read would otherwise make it the next victim once
+  and by ``ctrl_all_clear``. The chain window is held as well because a
+  sweep during its read would otherwise make it the next victim once
   it fills, and the probe could lose it over and over. The window keeps its
-  other flags, so its ahead mark clears on the probe's lookup and its use
-  bit ages as usual. A window
+  other flags, so its ahead mark clears on the probe's lookup and its
+  current mark ages as usual. A window
   holds for one entry only, because windows are keyed by tag and a tag has
   at most one task in flight.
 
@@ -1158,7 +1216,7 @@ together need the whole buffer.
      - 31.38 bytes/cycle
      - 27.4
    * - Write stream, PRP1 offset 0 and 100h
-     - 27.62 bytes/cycle
+     - 27.60 bytes/cycle
      - 27.4
    * - demand misses in the PRP window cache
      - 0
@@ -1169,7 +1227,14 @@ together need the whole buffer.
      - 27.91 bytes/cycle, no list window read twice
      - 27.4
    * - the same with ten Reads
-     - 31.94 bytes/cycle, no list window read twice
+     - 31.92 bytes/cycle, no list window read twice
+     - 27.4
+   * - the ten Writes with each list from entry 100 of its page
+       (``+LIST_END_PAD=412``)
+     - 27.93 bytes/cycle, no list window read twice
+     - 27.4
+   * - the same with ten Reads
+     - 31.98 bytes/cycle, no list window read twice
      - 27.4
 
 The Write figure is close to what 64 read tags can carry. Each tag is busy
@@ -1204,6 +1269,21 @@ with two tasks waiting followed at once by new tasks, the page k + 1 test
 at the page end, and random tasks of long lists. Every task lookup must be
 answered within 6 cycles, and the checker asserts that none misses.
 
+A fourth run (``prp_window_once``) checks that no list window is read
+twice for one command. It sends 32 Reads, one every 800 cycles, each chunk
+asking for its pages as the data mover does, with both pages of a chunk
+asked back to back. They take turns among four shapes: 16 KB at PRP1
+offset 100h with the list starting on the last entry of a window, 15,872
+bytes at offset 200h and at offset 100h, both with three entries ending on
+the last entry of a window that two chunks ask for, and 128 KB at offset
+100h with the list starting at each entry of a window in turn. Lists of 3
+to 12 pages of other commands are dispatched every 150 to 400 cycles
+beside them and fill the cache. List reads take 100 to 400 cycles. At the
+end every window still in the cache must be done. The run then stops
+sixteen Reads after chunk 0 and sends their done, four times, and the Read
+that follows each group, asked for 5,000 cycles after its dispatch, must be
+answered within 6 cycles from a window its dispatch fetched.
+
 .. list-table:: Measured in the PRP testbench (seeds 1 to 7)
    :header-rows: 1
 
@@ -1226,12 +1306,20 @@ answered within 6 cycles, and the checker asserts that none misses.
    * - longest fast-path wait, a 1 MB list asked one page every 41 cycles
        at 400 cycles of host latency, beside tasks waiting for their
        windows (``prp_tasks``, seed 7)
-     - 4 cycles
+     - 5 cycles
      - 6
    * - longest task wait for its windows at 300 cycles of host latency,
        pages in two windows behind a chain (``prp_tasks``, seed 7)
-     - 946 cycles
+     - 936 cycles
      - three list reads
+   * - list windows of the 32 Reads read twice, and windows not done at
+       the end (``prp_window_once``)
+     - 0 of 71, and 0
+     - none
+   * - longest wait of a Read asked 5,000 cycles after its dispatch, after
+       sixteen Reads stopped after chunk 0 (``prp_window_once``)
+     - 4 cycles
+     - 6
 
 Known limits
 ------------
@@ -1242,9 +1330,23 @@ Known limits
   Nothing deadlocks.
 - A cancelled Read drops chunks that were posted but not yet planned
   instead of writing them, which the FTL's error status makes harmless.
+- A list whose last window was taken between the two asks of its last
+  entry leaves the new copy open, because its read looks like a first ask.
+  The command's done closes it.
+- When every window has been allocated or looked up since the sweep
+  before, a miss sweeps twice, and a window fetched by a hint and not yet
+  looked up can then be taken and fetched again, or missed on when its
+  list reaches it. Tasks that reload at random chunks leave windows that
+  are neither done nor held, so this happens beside such tasks even when
+  the lists alone fit. Five 128 KB lists at offset 100h served a chunk
+  each in turn beside tasks that reload every 0 to 400 cycles read 61
+  windows again in 20 rounds, and two such lists at a chunk every 40,000
+  cycles missed 5 times in 1.3 million cycles.
 - A command that stops asking for pages before it looks up a window
   fetched ahead for it, such as a cancelled Read or a command with a bad
-  list entry, leaves that window marked until its tag is dispatched again.
+  list entry, leaves that window marked until its done. A window that its
+  queued offers fetch after the done stays marked until its tag is
+  dispatched again.
 - A fast-path command whose dispatch offers still wait in the ahead queue
   when it finishes leaves them live if its tag is dispatched again by a
   fast-path command that sends no request before they reach the head.

@@ -17,6 +17,8 @@ module okn_prp
     output cmd_tag_t       prp_mbx_window_tag,
     input  logic           dm_prp_task_done_valid,
     input  cmd_tag_t       dm_prp_task_done_tag,
+    input  logic           dm_prp_done_valid,       // a fast-path command's done
+    input  cmd_tag_t       dm_prp_done_tag,
     input  logic           dm_prp_req_valid,
     output logic           prp_dm_req_ready,
     input  prp_req_t       dm_prp_req,
@@ -49,6 +51,7 @@ module okn_prp
     page_idx_t   npages;
     page_idx_t   first_idx;  // page index of the entry at ptr
     prp_status_e status;     // holds for every entry from ptr on
+    logic        end_twice;  // two chunks ask for the last page
   } cursor_t;
 
   typedef struct packed {
@@ -141,6 +144,7 @@ module okn_prp
     logic [QIDX_W-1:0] qword;          // the entry within its list page
     logic [QIDX_W-1:0] last_qword;     // the last entry this command uses on the page
     page_idx_t         pages_after;    // entries on later list pages
+    logic              end_twice;      // two chunks ask for the last entry
   } where_t;
 
   logic                                       b_valid_q;
@@ -204,6 +208,7 @@ module okn_prp
   logic        [                        63:0] read_data;
   logic                                       fetch_valid;
   logic                                       read_last;
+  logic                                       read_twice;
 
   // STAGE C AND RESPONSES
   logic                                       c_valid_q;
@@ -257,6 +262,15 @@ module okn_prp
     return count;
   endfunction
 
+  // With a PRP1 offset whose sum with the tail of the length stays within a page, the last
+  // chunk starts on the last page, and the chunk before it asks for that page as well.
+  function automatic logic end_asked_twice(logic [PAGE_SHIFT-1:0] offset,
+                                           logic [PAGE_SHIFT-1:0] rest);
+    logic [PAGE_SHIFT:0] low_sum;
+    low_sum = {1'b0, offset} + {1'b0, rest};
+    return (offset != '0) && (rest != '0) && (low_sum <= (PAGE_SHIFT + 1)'(PAGE_BYTES));
+  endfunction
+
   // A firmware task that reloads its command's PRP state is dispatched like a parse dispatch.
   // Parse owns the dispatch in its own cycle, and the task port is not ready then.
   assign dispatch_load = parse_all_xfer_valid || task_reload;
@@ -305,6 +319,8 @@ module okn_prp
         page_count(dispatch_fields.prp1[PAGE_SHIFT-1:0], dispatch_fields.length);
     dispatch_cursor.first_idx = page_idx_t'(1);
     dispatch_cursor.status = PRP_OK;
+    dispatch_cursor.end_twice = end_asked_twice(dispatch_fields.prp1[PAGE_SHIFT-1:0],
+                                                dispatch_fields.length[PAGE_SHIFT-1:0]);
   end
 
   // A firmware task offers no windows, because its probes fetch the windows it needs.
@@ -468,6 +484,7 @@ module okn_prp
     where.hop = where.chained && (qword >= {1'b0, LAST_QWORD});
     where.qword = qword[QIDX_W-1:0];
     where.pages_after = remaining - (page_idx_t'(LAST_QWORD) - page_idx_t'(first_q));
+    where.end_twice = cursor.end_twice;
 
     // index 0, PRP2 as the second page, and a list page known bad need no list entry
     where.direct = 1'b1;
@@ -507,6 +524,10 @@ module okn_prp
   assign read_en = b_done && !b_where_q.direct;
   assign b_hop_done = lookup_valid && b_where_q.hop && lookup_ready && !hop_write_q;
   assign read_last = b_where_q.qword == b_where_q.last_qword;
+
+  // With a PRP1 offset, chunk k asks for page k + 1 after page k, and chunk k + 1 asks for it
+  // again. Only the last page can be asked for once.
+  assign read_twice = (b_cursor_q.prp1[PAGE_SHIFT-1:0] != '0) && (!read_last || b_where_q.end_twice);
 
   // A probe never waits in stage B. It ends in the cycle of its lookup unless it takes a list
   // page hop, and a window that is not there is fetched while the probe parks.
@@ -819,6 +840,7 @@ module okn_prp
       .read_en         (read_en),
       .read_qword      (b_where_q.qword[2:0]),
       .read_last       (read_last),
+      .read_twice      (read_twice),
       .read_data       (read_data),
       .fetch_valid     (fetch_valid),
       .lookup_alloc    (lookup_alloc),
@@ -835,6 +857,8 @@ module okn_prp
       .prefetch_follow (prefetch_pop_data.follow),
       .prefetch_ahead  (prefetch_pop_data.ahead),
       .ahead_room      (ahead_room),
+      .end_valid       (dm_prp_done_valid),
+      .end_tag         (dm_prp_done_tag),
       .inval_valid     (dispatch_valid_q),
       .inval_tag       (dispatch_tag),
       .prp_rd_req_valid(prp_rd_req_valid),

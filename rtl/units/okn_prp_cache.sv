@@ -25,6 +25,7 @@ module okn_prp_cache
     input  logic                   read_en,
     input  logic     [        2:0] read_qword,
     input  logic                   read_last,     // the entry is the last of its list
+    input  logic                   read_twice,    // two chunks ask for the entry
     output logic     [       63:0] read_data,     // cycle after read_en
     input  logic                   fetch_valid,   // allocate the looked-up window on a miss
     output logic                   lookup_alloc,  // the miss allocated lookup_slot
@@ -45,6 +46,8 @@ module okn_prp_cache
     input  logic                   prefetch_follow,  // fetch where the chain entry of addr points
     input  logic                   prefetch_ahead,   // first windows of a command not yet started
     output logic                   ahead_room,
+    input  logic                   end_valid,        // the data mover's done of a command
+    input  cmd_tag_t               end_tag,
     input  logic                   inval_valid,
     input  cmd_tag_t               inval_tag,
 
@@ -60,7 +63,7 @@ module okn_prp_cache
   localparam int unsigned ROW_AW = WIN_W + 1;
   localparam int unsigned QWORD_W = 64;
   localparam int unsigned AHEAD_LIMIT = NUM_WINDOWS / 2;
-  localparam logic [2:0] LAST_QWORD_IN_WINDOW = 3'd7;
+  localparam int unsigned TICK_W = 14;  // timed sweep every 16,384 cycles
 
   // WINDOW STATE
   logic     [NUM_WINDOWS-1:0] valid_q;  // allocated to a tag and address
@@ -69,9 +72,12 @@ module okn_prp_cache
   logic     [NUM_WINDOWS-1:0] filled_q;
   logic     [NUM_WINDOWS-1:0] error_q;
   logic     [NUM_WINDOWS-1:0] stale_q;  // invalidated while its read is out
-  logic     [NUM_WINDOWS-1:0] used_q;
+  logic     [NUM_WINDOWS-1:0] current_q;  // looked up since the last sweep
+  logic     [NUM_WINDOWS-1:0] current_prev_q;  // the period before
   logic     [NUM_WINDOWS-1:0] ahead_q;  // fetched ahead, not looked up yet
-  logic     [NUM_WINDOWS-1:0] done_q;  // last entry read
+  logic     [NUM_WINDOWS-1:0] done_q;  // the command has moved past it
+  logic     [NUM_WINDOWS-1:0] open_q;  // read by its command, not passed
+  logic     [            2:0] last_read_q                                        [NUM_WINDOWS];
   logic     [NUM_WINDOWS-1:0] held_q;  // held for a task, never a victim
   logic     [   HOLDER_W-1:0] holder_q                                           [NUM_WINDOWS];
   logic                       ahead_room_q;
@@ -81,7 +87,19 @@ module okn_prp_cache
 
   logic                       live_q;
 
+  logic     [NUM_WINDOWS-1:0] lookup_tag_match;
+  logic     [NUM_WINDOWS-1:0] lookup_page_match;  // same tag and list page
   logic     [NUM_WINDOWS-1:0] lookup_match;
+  logic     [NUM_WINDOWS-1:0] behind_match;  // windows before the looked-up one
+  logic     [NUM_WINDOWS-1:0] passed_q;
+  logic     [NUM_WINDOWS-1:0] left_q;  // other windows of the tag
+  logic                       passed_read_q;
+  logic     [NUM_WINDOWS-1:0] second_read;
+  logic     [     TICK_W-1:0] tick_count_q;
+  logic                       tick;
+  logic                       end_valid_q;
+  cmd_tag_t                   end_tag_q;
+  logic     [NUM_WINDOWS-1:0] end_match;
   logic     [NUM_WINDOWS-1:0] prefetch_match;
   logic     [      WIN_W-1:0] prefetch_window;
   logic     [NUM_WINDOWS-1:0] follow_q;
@@ -106,16 +124,20 @@ module okn_prp_cache
   logic     [NUM_WINDOWS-1:0] victim_done;
   logic     [NUM_WINDOWS-1:0] victim_old;
   logic     [NUM_WINDOWS-1:0] victim_late;
+  logic     [NUM_WINDOWS-1:0] victim_last;
+  logic     [NUM_WINDOWS-1:0] victim_plain;  // neither fetched ahead nor open
   logic     [NUM_WINDOWS-1:0] victim_early;
   logic                       early_found;
   logic     [      WIN_W-1:0] early_window;
   logic     [      WIN_W-1:0] late_window;
   logic                       late_allowed;
+  logic     [      WIN_W-1:0] last_window;
+  logic                       last_allowed;
   logic                       victim_clash;
   logic                       victim_found;
   logic     [      WIN_W-1:0] victim_window;
   logic     [      WIN_W-1:0] victim_start_q;
-  logic                       ages_clear;
+  logic                       ages_sweep;
 
   logic                       demand_alloc;
   logic                       prefetch_alloc;
@@ -155,14 +177,20 @@ module okn_prp_cache
 
   // LOOKUPS
   always_comb begin
-    lookup_match   = '0;
-    prefetch_match = '0;
-    inval_match    = '0;
+    lookup_tag_match  = '0;
+    lookup_page_match = '0;
+    lookup_match      = '0;
+    behind_match      = '0;
+    prefetch_match    = '0;
+    inval_match       = '0;
     for (int w = 0; w < NUM_WINDOWS; w++) begin
-      lookup_match[w]   = valid_q[w] && (tag_q[w] == lookup_tag) && (addr_q[w] == lookup_addr);
-      prefetch_match[w] = valid_q[w] && (tag_q[w] == prefetch_tag) &&
-                          (addr_q[w] == prefetch_addr);
-      inval_match[w]    = valid_q[w] && (tag_q[w] == inval_tag);
+      lookup_tag_match[w] = valid_q[w] && (tag_q[w] == lookup_tag);
+      lookup_page_match[w] = lookup_tag_match[w] &&
+                             (addr_q[w][WADDR_W-1:6] == lookup_addr[WADDR_W-1:6]);
+      lookup_match[w] = lookup_page_match[w] && (addr_q[w][5:0] == lookup_addr[5:0]);
+      behind_match[w] = lookup_page_match[w] && (addr_q[w][5:0] < lookup_addr[5:0]);
+      prefetch_match[w] = valid_q[w] && (tag_q[w] == prefetch_tag) && (addr_q[w] == prefetch_addr);
+      inval_match[w] = valid_q[w] && (tag_q[w] == inval_tag);
     end
   end
 
@@ -210,11 +238,13 @@ module okn_prp_cache
   end
 
   // VICTIM CHOICE
-  // Free windows go first, then windows whose last entry was read, then windows not used since
-  // the last sweep of the use bits, searched from a rotating start so that replacement runs
-  // round the cache. Windows fetched ahead for commands that have not started yet are only
-  // taken by a demand miss when nothing else is left, because with many long commands queued
-  // their first windows would otherwise push each other out before use.
+  // Free windows go first, then done windows, then windows not looked up in the last two sweep
+  // periods, searched from a rotating start so that replacement runs round the cache. Windows
+  // fetched ahead for commands that have not started yet are only taken by a data mover miss
+  // when nothing else is left, because with many long commands queued their first windows
+  // would otherwise push each other out before use. The window a running command is reading
+  // goes last, because a sweep would age it out as soon as every window is in use, and with a
+  // PRP1 offset the next chunk asks for its last page again.
   //
   // The window a lookup hits is kept, as its request may be waiting for response room. The
   // choice is made from flops, with last cycle's match as the kept set, and an allocation that
@@ -233,8 +263,10 @@ module okn_prp_cache
     victim_free = ~valid_q & ~pending_q;
     victim_evictable = valid_q & ~pending_q & ~victim_keep_q & ~held_q;
     victim_done = victim_evictable & done_q;
-    victim_old = victim_evictable & ~used_q & ~ahead_q;
+    victim_plain = victim_evictable & ~ahead_q & ~open_q;
+    victim_old = victim_plain & ~current_q & ~current_prev_q;
     victim_late = victim_evictable & ahead_q;
+    victim_last = victim_evictable & open_q & ~ahead_q;
     if (victim_free != '0) begin
       victim_early = victim_free;
     end else if (victim_done != '0) begin
@@ -247,13 +279,17 @@ module okn_prp_cache
   assign early_found = (victim_early != '0);
   assign early_window = first_from(victim_early, victim_start_q);
   assign late_window = first_from(victim_late, victim_start_q);
+  assign last_window = first_from(victim_last, victim_start_q);
 
-  // a demand lookup misses, so it never clashes and may take a late window
-  assign late_allowed = demand_wanted && !early_found && (victim_late != '0) &&
-                        ((victim_evictable & ~ahead_q) == '0);
+  // A demand lookup misses, so it never clashes. A probe leaves the windows fetched ahead to
+  // the queued commands they were fetched for.
+  assign late_allowed = demand_wanted && !lookup_hold && !early_found && (victim_late != '0) &&
+                        (victim_plain == '0);
+  assign last_allowed = demand_wanted && !early_found && !late_allowed && (victim_last != '0) &&
+                        (victim_plain == '0);
   assign victim_clash = lookup_valid && lookup_match[early_window];
-  assign victim_found = (early_found && !victim_clash) || late_allowed;
-  assign victim_window = early_found ? early_window : late_window;
+  assign victim_found = (early_found && !victim_clash) || late_allowed || last_allowed;
+  assign victim_window = early_found ? early_window : (late_allowed ? late_window : last_window);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -292,8 +328,9 @@ module okn_prp_cache
   // and is replaced before the command starts.
   assign alloc_ahead = !demand_wanted && (prefetch_wanted ? prefetch_ahead :
                                                             follow_ahead_q[follow_window]);
-  assign ages_clear = !early_found && ((victim_evictable & ~ahead_q) != '0) &&
-                      (demand_wanted || prefetch_wanted || follow_wanted);
+  // A lookup miss or the timer sweeps, never an offer, so offers do not age out the windows
+  // that commands are reading.
+  assign ages_sweep = (demand_wanted && !early_found && (victim_plain != '0)) || tick;
 
   // AR ISSUE
   // The AR leaves from its own register. The register is loaded with the lowest window that
@@ -350,6 +387,80 @@ module okn_prp_cache
   assign fill_valid = rsp_fire && rd_prp_rsp.last;
   assign fill_window = rsp_window;
 
+  // PASSED WINDOWS
+  // A read marks the windows of its tag below it on the same list page done a cycle later, so
+  // the mark stays off the lookup path, and a read anywhere clears the open marks of the tag's
+  // other windows. The window allocated in the read's cycle has a new key and is
+  // left out.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_read_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      passed_read_q <= 1'b0;
+    end else begin
+      passed_read_q <= lookup_valid && read_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    passed_q <= behind_match;
+    left_q   <= lookup_tag_match & ~lookup_match;
+    if (alloc) begin
+      passed_q[victim_window] <= 1'b0;
+      left_q[victim_window]   <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      second_read[w] = open_q[w] && (last_read_q[w] == read_qword);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      if (lookup_valid && read_en && lookup_match[w]) last_read_q[w] <= read_qword;
+    end
+  end
+
+  // TIMED SWEEP
+  // Windows also age without misses, so the windows of a command that stops part way become
+  // old even when nothing misses.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_count_q <= '0;
+    end else if (ctrl_all_clear) begin
+      tick_count_q <= '0;
+    end else begin
+      tick_count_q <= tick_count_q + 1'b1;
+    end
+  end
+
+  assign tick = (tick_count_q == '1);
+
+  // COMMAND ENDS
+  // The done of a command marks its windows done and closes them a cycle later. A command that
+  // stops part way ends this way too.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      end_valid_q <= 1'b0;
+    end else begin
+      end_valid_q <= end_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    end_tag_q <= end_tag;
+  end
+
+  always_comb begin
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      end_match[w] = end_valid_q && valid_q[w] && (tag_q[w] == end_tag_q);
+    end
+  end
+
   // WINDOW FLAGS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -359,11 +470,13 @@ module okn_prp_cache
       filled_q       <= '0;
       error_q        <= '0;
       stale_q        <= '0;
-      used_q         <= '0;
+      current_q      <= '0;
+      current_prev_q <= '0;
       follow_q       <= '0;
       follow_ahead_q <= '0;
       ahead_q        <= '0;
       done_q         <= '0;
+      open_q         <= '0;
       held_q         <= '0;
       victim_start_q <= '0;
     end else if (ctrl_all_clear) begin
@@ -373,11 +486,13 @@ module okn_prp_cache
       filled_q       <= '0;
       error_q        <= '0;
       stale_q        <= '0;
-      used_q         <= '0;
+      current_q      <= '0;
+      current_prev_q <= '0;
       follow_q       <= '0;
       follow_ahead_q <= '0;
       ahead_q        <= '0;
       done_q         <= '0;
+      open_q         <= '0;
       held_q         <= '0;
       victim_start_q <= '0;
     end else begin
@@ -396,8 +511,9 @@ module okn_prp_cache
         follow_q[prefetch_window]       <= 1'b1;
         follow_ahead_q[prefetch_window] <= prefetch_ahead && ahead_q[prefetch_window];
       end
-      if (ages_clear) begin
-        used_q <= '0;
+      if (ages_sweep) begin
+        current_q      <= '0;
+        current_prev_q <= current_q;
       end
 
       // Any lookup clears the ahead mark, because a list that starts on the chain entry only
@@ -405,26 +521,57 @@ module okn_prp_cache
       if (lookup_valid) begin
         for (int w = 0; w < NUM_WINDOWS; w++) begin
           if (lookup_match[w]) begin
+            current_q[w]      <= 1'b1;
             ahead_q[w]        <= 1'b0;
             follow_ahead_q[w] <= 1'b0;
           end
         end
       end
+
+      // DONE MARKS
+      // A window is done once its command has moved past it. Reading its last entry is not
+      // enough, because with a PRP1 offset the next chunk asks for that page again.
+      if (passed_read_q) begin
+        done_q <= done_q | passed_q;
+        open_q <= open_q & ~left_q;
+      end
+      for (int w = 0; w < NUM_WINDOWS; w++) begin
+        if (end_match[w]) begin
+          done_q[w]  <= 1'b1;
+          open_q[w]  <= 1'b0;
+          ahead_q[w] <= 1'b0;
+        end
+      end
+      if (lookup_valid && lookup_hop) begin
+        for (int w = 0; w < NUM_WINDOWS; w++) begin
+          if (lookup_match[w]) done_q[w] <= 1'b1;
+        end
+      end
+
+      // OPEN MARKS
+      // A read opens its window until the command moves past it. With a PRP1 offset, chunk k
+      // asks for page k + 1 last and chunk k + 1 asks for it first, so a read of the entry the
+      // window read last is the second ask, and only then does the list's last entry end it.
       if (lookup_valid && read_en) begin
         for (int w = 0; w < NUM_WINDOWS; w++) begin
           if (lookup_match[w]) begin
-            used_q[w] <= !read_last;
-            if (read_qword == LAST_QWORD_IN_WINDOW) done_q[w] <= 1'b1;
+            if (read_last && (!read_twice || second_read[w])) begin
+              done_q[w] <= 1'b1;
+              open_q[w] <= 1'b0;
+            end else begin
+              open_q[w] <= 1'b1;
+            end
           end
         end
       end
 
-      // Requests of a command never go back past a hop, so the window is done. The last entry
-      // of a list only leaves its window unused, because the next chunk can ask for that page
-      // again.
-      if (lookup_valid && lookup_hop) begin
-        for (int w = 0; w < NUM_WINDOWS; w++) begin
-          if (lookup_match[w]) done_q[w] <= 1'b1;
+      // The windows of a released entry lose their open and newer current marks, even when its
+      // last lookup reads in the release cycle, so that a sweep makes them old before the
+      // windows of lists in progress. A task's next lookup marks them again.
+      for (int w = 0; w < NUM_WINDOWS; w++) begin
+        if (held_q[w] && hold_release[holder_q[w]]) begin
+          current_q[w] <= 1'b0;
+          open_q[w]    <= 1'b0;
         end
       end
 
@@ -451,10 +598,11 @@ module okn_prp_cache
         filled_q[victim_window]  <= 1'b0;
         error_q[victim_window]   <= 1'b0;
         stale_q[victim_window]   <= 1'b0;
-        used_q[victim_window]    <= 1'b1;
+        current_q[victim_window] <= 1'b1;
         follow_q[victim_window]  <= 1'b0;
         ahead_q[victim_window]   <= alloc_ahead;
         done_q[victim_window]    <= 1'b0;
+        open_q[victim_window]    <= 1'b0;
         held_q[victim_window]    <= demand_alloc && lookup_hold;
         victim_start_q           <= victim_window + 1'b1;
       end

@@ -33,6 +33,8 @@ module tb_prp;
   cmd_tag_t       prp_mbx_window_tag;
   logic           dm_prp_task_done_valid;
   cmd_tag_t       dm_prp_task_done_tag;
+  logic           dm_prp_done_valid;
+  cmd_tag_t       dm_prp_done_tag;
 
   okn_prp #(
       .NUM_CMD_TAGS(NUM_CMD_TAGS)
@@ -50,6 +52,8 @@ module tb_prp;
       .prp_mbx_window_tag    (prp_mbx_window_tag),
       .dm_prp_task_done_valid(dm_prp_task_done_valid),
       .dm_prp_task_done_tag  (dm_prp_task_done_tag),
+      .dm_prp_done_valid     (dm_prp_done_valid),
+      .dm_prp_done_tag       (dm_prp_done_tag),
       .dm_prp_req_valid    (dm_prp_req_valid),
       .prp_dm_req_ready    (prp_dm_req_ready),
       .dm_prp_req          (dm_prp_req),
@@ -1001,6 +1005,221 @@ module tb_prp;
     end
   endtask
 
+  // WINDOWS READ ONCE
+  // Reads at a PRP1 offset whose lists start or end on the last entry of a window, so chunk
+  // k + 1 asks again for the page that chunk k asked for last. Commands of another tenant fill
+  // the cache meanwhile. No window of a Read may be read from host memory twice, and every
+  // window left in the cache at the end must be done.
+  typedef struct {
+    longint unsigned due;
+    cmd_tag_t        tag;
+    int unsigned     index;
+  } planned_req_t;
+
+  int unsigned     window_reads  [longint unsigned];
+  planned_req_t    planned       [        $];
+  command_t        planned_cmds  [        $];
+  longint unsigned planned_starts[        $];
+  bit              dispatched    [cmd_tag_t];
+
+  always @(posedge clk) begin
+    if (rst_n && prp_rd_req_valid && rd_prp_req_ready) begin
+      window_reads[prp_rd_req.addr>>6] = window_reads.exists(prp_rd_req.addr >> 6) ?
+          window_reads[prp_rd_req.addr>>6] + 1 : 1;
+    end
+  end
+
+  // requests stay in due order, and a later request of the same due time goes behind
+  function automatic void plan_request(longint unsigned due, cmd_tag_t tag, int unsigned index);
+    planned_req_t r;
+    int unsigned  at;
+    r.due = due;
+    r.tag = tag;
+    r.index = index;
+    at = planned.size();
+    while (at > 0 && planned[at-1].due > due) at--;
+    planned.insert(at, r);
+  endfunction
+
+  // chunk k asks for page k, and for page k + 1 when it passes the page end
+  function automatic void plan_chunks(ref command_t c, input longint unsigned start,
+                                      input int unsigned gap_min, input int unsigned gap_max);
+    longint unsigned due;
+    int unsigned     chunks;
+    due = start;
+    chunks = (c.length + 4095) / 4096;
+    for (int unsigned k = 0; k < chunks; k++) begin
+      plan_request(due, c.tag, k);
+      if (task_two_pages(c, task_bytes(c, k))) plan_request(due, c.tag, k + 1);
+      due += longint'($urandom_range(gap_min, gap_max));
+    end
+  endfunction
+
+  task automatic plan_command(ref command_t c, input longint unsigned start);
+    int unsigned at;
+    by_tag[c.tag] = c;
+    at = planned_cmds.size();
+    while (at > 0 && planned_starts[at-1] > start) at--;
+    planned_cmds.insert(at, c);
+    planned_starts.insert(at, start);
+  endtask
+
+  task automatic window_once();
+    localparam int unsigned READS = 32;
+    command_t        c;
+    longint unsigned base;
+    longint unsigned t;
+    int unsigned     filler;
+    int unsigned     twice;
+    int unsigned     read_windows;
+    int unsigned     left_open;
+    latency_min = 100;
+    latency_max = 400;
+    base = cycle + 20;
+
+    // Reads every 800 cycles: 16 KB from the last entry of a window, two shapes whose last
+    // entry ends a window and is asked for by two chunks, and 128 KB from every place in a window
+    for (int n = 0; n < READS; n++) begin
+      int unsigned w;
+      w = $urandom_range(0, 63);
+      case (n % 4)
+        0: build_command(c, cmd_tag_t'(10 + n), 64'h100, 16384, w * 8 + 7, -1, -1);
+        1: build_command(c, cmd_tag_t'(10 + n), 64'h200, 15872, w * 8 + 5, -1, -1);
+        2: build_command(c, cmd_tag_t'(10 + n), 64'h100, 15872, w * 8 + 5, -1, -1);
+        default: begin
+          build_command(c, cmd_tag_t'(10 + n), 64'h100, 131072, w * 8 + (n / 4) % 8, -1, -1);
+        end
+      endcase
+      t = base + 800 * longint'(n + 1);
+      plan_command(c, t);
+      plan_chunks(c, t + longint'($urandom_range(40, 400)), 20, (c.length > 16384) ? 200 : 600);
+    end
+
+    // the other tenant's lists, anywhere in their pages, until the last Read has run
+    filler = 0;
+    t = base;
+    while (t < base + 800 * longint'(READS + 2)) begin
+      int unsigned offsets[3] = '{0, 256, 2048};
+      build_command(c, cmd_tag_t'(100 + filler), longint'(offsets[$urandom_range(0, 2)]),
+                    4096 * $urandom_range(3, 12), $urandom_range(0, 511), -1, -1);
+      plan_command(c, t);
+      plan_chunks(c, t + longint'($urandom_range(300, 700)), 5, 60);
+      filler++;
+      t += longint'($urandom_range(150, 400));
+    end
+
+    fork
+      begin
+        while (planned_cmds.size() > 0) begin
+          c = planned_cmds.pop_front();
+          t = planned_starts.pop_front();
+          while (cycle < t) @(negedge clk);
+          dispatch(c);
+          dispatched[c.tag] = 1'b1;
+        end
+      end
+      begin
+        while (planned.size() > 0) begin
+          planned_req_t r;
+          r = planned[0];
+          if (cycle >= r.due && dispatched.exists(r.tag) && expected_req.size() < 4) begin
+            void'(planned.pop_front());
+            dm_prp_req_valid = 1'b1;
+            dm_prp_req.tag   = r.tag;
+            dm_prp_req.index = page_idx_t'(r.index);
+            wait_accept();
+            dm_prp_req_valid = 1'b0;
+          end else begin
+            @(negedge clk);
+          end
+        end
+        while (expected_req.size() > 0) @(negedge clk);
+      end
+    join
+
+    twice = 0;
+    read_windows = 0;
+    for (int n = 0; n < READS; n++) begin
+      bit windows[longint unsigned];
+      c = by_tag[cmd_tag_t'(10+n)];
+      windows[c.prp2>>6] = 1'b1;
+      for (int i = 1; i < c.npages; i++) windows[c.entry_window[i]] = 1'b1;
+      foreach (windows[w]) begin
+        read_windows++;
+        if (window_reads.exists(w) && window_reads[w] > 1) begin
+          twice++;
+          check(1'b0, $sformatf(
+                "tag %0d list window %0h read %0d times", c.tag, w << 6, window_reads[w]));
+        end
+      end
+    end
+
+    // every list has finished, so no window may still wait for its command
+    left_open = 0;
+    for (int w = 0; w < 16; w++) begin
+      if (u_dut.u_cache.valid_q[w] && !u_dut.u_cache.done_q[w]) begin
+        left_open++;
+        check(1'b0, $sformatf(
+              "window %0d of tag %0d at %0h not done after its list finished",
+              w,
+              u_dut.u_cache.tag_q[w],
+              u_dut.u_cache.addr_q[w] << 6
+              ));
+      end
+    end
+    $display(
+        "MEASURE prp_window_once reads=%0d windows=%0d read_twice=%0d left_open=%0d others=%0d",
+        READS, read_windows, twice, left_open, filler);
+    check(list_reads > 4 * 16, $sformatf("the other lists made only %0d list reads", list_reads));
+  endtask
+
+  // COMMANDS THAT STOP
+  // Sixteen Reads stop after chunk 0, as an FTL error ends them, and their done follows. A Read
+  // whose first chunk comes 5,000 cycles after its dispatch must find its first window fetched.
+  task automatic ask_page(cmd_tag_t tag, int unsigned index);
+    dm_prp_req_valid = 1'b1;
+    dm_prp_req.tag   = tag;
+    dm_prp_req.index = page_idx_t'(index);
+    wait_accept();
+    dm_prp_req_valid = 1'b0;
+  endtask
+
+  task automatic stopped_reads();
+    command_t        c;
+    longint unsigned worst;
+    latency_min = 1150;
+    latency_max = 1150;
+    worst = 0;
+    for (int r = 0; r < 4; r++) begin
+      for (int n = 0; n < 16; n++) begin
+        build_command(c, cmd_tag_t'(200 + r * 17 + n), 64'h100, 16384, 0, -1, -1);
+        by_tag[c.tag] = c;
+        dispatch(c);
+        repeat (8) @(negedge clk);
+        ask_page(c.tag, 0);
+        ask_page(c.tag, 1);
+        while (expected_req.size() > 0) @(negedge clk);
+        dm_prp_done_valid = 1'b1;
+        dm_prp_done_tag   = c.tag;
+        @(negedge clk);
+        dm_prp_done_valid = 1'b0;
+      end
+      build_command(c, cmd_tag_t'(200 + r * 17 + 16), 64'h100, 16384, 0, -1, -1);
+      by_tag[c.tag] = c;
+      dispatch(c);
+      repeat (5000) @(negedge clk);
+      tag_wait.delete(c.tag);
+      for (int k = 0; k < 4; k++) begin
+        ask_page(c.tag, k);
+        ask_page(c.tag, k + 1);
+      end
+      while (expected_req.size() > 0) @(negedge clk);
+      if (tag_wait[c.tag] > worst) worst = tag_wait[c.tag];
+    end
+    $display("MEASURE prp_stopped_reads_next_wait cycles=%0d", worst);
+    check(worst <= 6, $sformatf("a Read after stopped Reads waited %0d cycles", worst));
+  endtask
+
   initial begin
     errors = 0;
     list_reads = 0;
@@ -1019,6 +1238,8 @@ module tb_prp;
     rd_prp_rsp_valid = 1'b0;
     mbx_prp_task_valid = 1'b0;
     dm_prp_task_done_valid = 1'b0;
+    dm_prp_done_valid = 1'b0;
+    dm_prp_done_tag = '0;
     window_answers = 0;
     answer_wait_max = 0;
     task_late_lookups = 0;
@@ -1041,6 +1262,12 @@ module tb_prp;
       task_random(40);
       $display("MEASURE prp_tasks answers=%0d late_lookups=%0d", window_answers,
                task_late_lookups);
+    end else if ($test$plusargs("window_once")) begin
+      test_name = "prp_window_once";
+      ar_ready_pct = 100;
+      rsp_ready_pct = 100;
+      window_once();
+      stopped_reads();
     end else if ($test$plusargs("ahead_after_finish")) begin
       test_name = "prp_ahead_after_finish";
       dispatch_during_hops();
