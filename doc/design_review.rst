@@ -1063,8 +1063,6 @@ after the completion. The points below were reported.
      - ``a_no_wr_post_after_cpl`` in the data mover unit and top-level
        runs
 
-     - unit_prp_tasks (946 cycles at a 300-cycle host latency)
-
 List windows of queued chained lists
 ------------------------------------
 
@@ -1320,3 +1318,137 @@ reset event and the invalid doorbell hold. The points below were reported.
      - low
      - Both are stated from the decode cycle.
      - review of the text
+
+List windows passed, the regulator lead bound and covered CQEs
+--------------------------------------------------------------
+
+A PRP list window is now marked done only once its command has moved past
+it, the window a command is reading is marked open and taken last, and a
+command's done closes its windows (Data path, PRP lists). Before, a window
+was done when a lookup read its last entry, so with a PRP1 offset the next
+chunk could miss on the same entry after the window was taken, and a Read
+waited a host round trip at the head of the Read ring. The rule was
+reviewed before its RTL, and each version of it again. The reviewer drove
+``okn_prp`` as the data mover does from a scratch bench, with lists at
+every entry of a window, offsets 0 and 100h, chains, task streams that
+reload at random chunks, stopped Reads and slow lists, and counted list
+windows read twice for one command. The points below were reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PW-01
+     - The last page was said to be asked by two chunks when the PRP1
+       offset is not zero and the offset plus the length modulo 4096 is
+       between 1 and 4096. A 16 KB or 128 KB transfer at offset 100h asks
+       its last page once, so its last window was never marked done, and
+       beside a task stream the windows of the task's list were read
+       again. At offset 200h a 15,872-byte transfer asks it twice although
+       the sum modulo 4096 is 0.
+     - medium
+     - The condition is the data mover's own test: offset not zero,
+       length not a multiple of 4096, and offset plus the length modulo
+       4096 at most 4096.
+     - unit_prp_window_once (16 KB and 128 KB at 100h, 15,872 bytes at
+       100h and 200h, every window done at the end)
+   * - PW-02
+     - With every window current, one miss sweeps twice and every
+       candidate is old at once. Three 128 KB lists at offset 100h served
+       a chunk each in turn beside tasks that reload at random chunks:
+       chunk 5 of one list reads page 6 last, a probe sweeps twice, a
+       prefetch takes the window, and chunk 6 misses on page 6 for a host
+       round trip.
+     - high
+     - The window each command is reading is marked open and is taken
+       last, after windows fetched ahead. A window fetched by a hint and
+       not yet looked up can still be taken after a double sweep (Data
+       path, Known limits).
+     - unit_prp_window_once (both pages of a chunk back to back, a full
+       cache). Open for interleaved lists beside tasks that reload
+   * - PW-03
+     - Offers never sweep. After sixteen Reads stopped by an FTL error
+       after chunk 0, each leaving a window neither done nor old, a Read's
+       dispatch offer cannot be placed, and its first request misses
+       (about 1,160 cycles against 4) once its FTL posts chunk 0. At the
+       top the Read took 7,927 cycles against 6,770 alone.
+     - medium
+     - The data mover's done of a fast-path command marks every window
+       of its tag done and drops its marks, so a stopped command's windows
+       go at once.
+     - unit_prp_window_once (sixteen stopped Reads and their done, then a
+       Read asked 5,000 cycles after dispatch, within 6 cycles)
+   * - PW-04
+     - The window-once case used 16,128 bytes, which is not a whole
+       number of blocks and cannot reach the data path.
+     - low
+     - 15,872 bytes at 100h and 200h.
+     - unit_prp_window_once
+   * - PW-05
+     - The text called old the windows not looked up (allocation also
+       marks), said any miss retries in the next cycle (a probe parks),
+       gave follows a queue, had a Read miss at dispatch, and did not say
+       what the controller clear does to the new state.
+     - low
+     - Sentences corrected.
+     - review of the text
+   * - PW-06
+     - The asked-again mark did not say which reads set it, which tier a
+       window both done and marked is in, or what happens when the
+       delayed clear from the read of page k at the end of a window meets
+       the set from the read of page k + 1 at the start of the next, one
+       cycle later (one chunk in eight at an offset).
+     - medium
+     - Only entries that two chunks ask for set the mark, done wins, a set
+       in the cycle of the delayed clear stays, and probes neither set nor
+       clear.
+     - unit_prp_window_once (both pages of a chunk back to back)
+   * - PW-07
+     - Two 128 KB lists at 100h at a chunk every 8,000 cycles (six
+       windows) beside tasks that reload at random chunks of a 1 MB list:
+       each task leaves its probe window and two hint windows current and
+       not done, the timer makes the lists' hint windows old, and 87 of
+       them are taken and read again (28 once a task's release closes and
+       ages its windows). The known limit says this needs more than 16
+       windows.
+     - medium
+     - Partly. The release of a task entry closes its windows, and the
+       known limit names the condition. A hint window not yet looked up
+       can still be taken after a double sweep (Data path, Known limits).
+     - open (slow lists beside reloading tasks)
+   * - PW-08
+     - The protecting mark (the open window) ends at a timer tick 16,385
+       to 32,768 cycles after the last read, sized for Writes at the link
+       rate. A Read's next chunk waits for the FTL and a Write's for a
+       released slot, neither bounded. With the lists of PW-07 at a chunk
+       every 40,000 cycles, 113 windows are read again, among them the
+       window a list read last, taken by a probe after the tick, when the
+       next chunk asks the same entry.
+     - medium
+     - The data mover's done of a fast-path command marks the tag's
+       windows done and clears its marks, so a window stays open for as
+       long as its command runs. The timer only ages. A checker assertion
+       holds that no request of a tag follows its done until the tag is
+       dispatched again.
+     - unit_prp_window_once (stopped Reads and their done). Open at the
+       top level for slow lists beside reloading tasks
+
+The lead bound of the regulators (Rate regulators in the interface
+specification) and the wider charge sums were reviewed before their RTL
+against parameters at zero and at their maximum, a byte increment raised
+while 1 MB commands are admitted and not charged, charges and releases
+after a clamp, the counter wrap, controller reset and 63 groups holding
+every admission cycle. The reviewer checked ``okn_gcra`` against an exact
+model on 2.2 million vectors and the regulator against a byte model that
+includes the bound, and found no fault. The same was done for the covered
+CQE rule of the interrupt unit, with CQEs one to eight cycles around their
+vector's message, masking and unmasking in that window, thresholds 0 and
+1, times 0 and 1, two vectors and controller reset, and no fault was
+found. Both are covered by top_byte_tat_lead, top_msix_covered_cqe and
+the lead bound and charge sum cases of unit_gcra and unit_regulator and
+the covered CQE cases of unit_intr.
