@@ -1026,16 +1026,19 @@ Tests
      - 32 CQEs, each behind every byte of its data on its AWID
    * - ``top_fw_ft01_read_stream``
      - SQ 2 (group 1) sends 24 Reads, one every 800 cycles, alternating
-       4 KB from PRP1 alone and 16 KB from PRP1 offset 0x100 with a list at
-       the start of its page. The stream runs alone, then again from the
-       first task of a 128 KB Get Log Page from PRP1 offset 0x100 whose list
-       fills entries 480 to 511 of its page. One worker serves it as 32
-       tasks in order on two slots (FW_SLOT_LIMIT 2, ``slot_pair``), 200 to
-       600 cycles apart. Host memory is in fixed mode at 1,150 cycles with B
-       responses after 40 cycles, and the FTL answers at once
-     - 32 tasks of which 1 reloads, at least 12 Reads beside the tasks, and
-       no Read of SQ 2 more than 1,150 cycles over the worst time alone of
-       a Read of its size and PRP shape
+       4 KB from PRP1 alone and 16 KB from PRP1 offset 0x100 with a list
+       from a random entry of its page, every second one from the last
+       entry of an eight-entry window. The stream runs alone, then again
+       with the same list positions from the first task of a 128 KB Get Log
+       Page from PRP1 offset 0 whose list starts at a random entry from 480
+       to 511 of its page. One worker serves it as 32 tasks in order on two
+       slots (FW_SLOT_LIMIT 2, ``slot_pair``, ``pair_refill``), each slot
+       filled through the window before its task. Host memory is in fixed
+       mode at 1,150 cycles with B responses after 40 cycles, and the FTL
+       answers at once
+     - 32 tasks, at least 12 Reads beside the tasks, no Read of SQ 2 more
+       than 575 cycles over the worst time alone of a Read of its size, and
+       no command reading one of its 64-byte list windows twice
    * - ``top_fw_h2d_write_backlog``
      - SQ 1 (group 0) keeps four 128 KB Writes queued, SQs 2 and 3 (groups
        1 and 2) two each, and SQ 4 (group 3) sends one 4 KB Write at a
@@ -1079,14 +1082,13 @@ reads are counted per owner from the AR address, because the test knows
 which command owns each data page.
 
 - ``top_fw_ft01_read_stream`` checks that the tasks of a firmware command
-  do not hold another tenant's Reads. The specification gives no figure
-  for another tenant's Read, so every Read is held to the worst time alone
-  of a Read of its size and PRP shape plus one host round trip (1,150
-  cycles in fixed mode), and the test fails on any Read past that. The
-  Reads more than half a round trip over are counted and printed as a
-  figure of their own, which does not fail the test. For each task the log
-  gives how many reads of the command's list pages the host saw between
-  its post and its done event.
+  do not hold another tenant's Reads. Every Read is held to the worst time
+  alone of a Read of its size plus half a host round trip (575 cycles in
+  fixed mode), and the test fails on any Read past that. The host memory
+  model logs the address and cycle of every PRP list read, and each read
+  is given to the command that held that list page at the time. A command
+  that reads one of its own 64-byte list windows twice fails the test, in
+  the run alone as well as beside the tasks.
 - ``top_fw_h2d_write_backlog`` follows the turn rule of the Write path for
   tasks. Firmware runs one command at a time, so a task never finds another
   task waiting, and its turn comes after at most one turn of each group
@@ -1195,16 +1197,15 @@ run.
      - Measured
      - Verdict
    * - ``top_fw_ft01_read_stream``
-     - Read of SQ 2 over the worst time alone of its size and PRP shape
-       (3,277 cycles for 4 KB and 3,947 for 16 KB on seed 1)
-     - 1,150 cycles
-     - 129, 128 and 126 cycles at worst on seeds 1 to 3
+     - Read of SQ 2 over the worst time alone of its size
+     - 575 cycles
+     - 1 cycle on seed 1, 0 on seeds 2 to 8
      - pass
    * - same
-     - Reads of SQ 2 more than 575 cycles over their worst time alone
-     - none (figure only)
-     - none on seeds 1 to 3
-     - met
+     - list windows read twice by one command
+     - none
+     - none on seeds 1 to 8
+     - pass
    * - ``top_fw_h2d_write_backlog``
      - worst task from post to done event
      - worst 4 KB Write of group 3 in the phase
@@ -1245,10 +1246,15 @@ takes them. With host-to-device tasks on the list of group 0, a task of a
 16 KB command took 67,739 cycles from post to done against 5,580 for the
 4 KB Write. Tasks now have a member of their own in the Write round robin.
 
-In ``top_fw_ft01_read_stream`` the worst Read is a 4 KB Read whose chunk
-reaches the Read ring just after a task's chunk, which goes in ahead of the
-FTL's posts. It waits for the 128 write beats of that chunk, and that is
-the 126 to 129 cycles measured.
+With slots filled once, so that tasks follow each other at once, the worst
+Read of ``top_fw_ft01_read_stream`` is a 4 KB Read whose chunk reaches the
+Read ring just after a task's chunk, which goes in ahead of the FTL's
+posts. It waits for the 128 write beats of that chunk, which is the 126 to
+129 cycles measured with ``+FT01_REFILL=0`` on seeds 1 to 4. Before the
+list windows were marked done only once a command has moved past them, a
+16 KB Read whose list starts at the last entry of a window had that window
+read a second time. The test failed on seeds 1 to 8 of that RTL, with Reads
+1,022 to 1,038 cycles over their worst alone on six seeds.
 
 In ``top_fw_slot_limit_tasks`` the media port keeps its share, but the Read
 rate does not. A device-to-host task goes ahead of the FTL's Read posts

@@ -128,7 +128,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | 128 KB Writes, PRP1 offsets 0 and 0x100 | at least 27.4 bytes/cycle | 27.60 | `make test` (top_bw_write) |
 | ten 128 KB Writes, then ten Reads, rung together on one SQ, PRP1 offset 0x100, PRP list from entry 510 of its page | at least 27.4 bytes/cycle | 27.91 (Writes), 31.92 (Reads) | `make test` (top_bw_list_page_end) |
 | FTL Read rate while firmware runs data tasks at its slot limit | at least 8/9 of the rate alone | 0.95 of it (30.33 against 31.89 bytes/cycle) | `make test` (top_fw_slot_limit_ftl) |
-| Read of another tenant beside a 128 KB Get Log Page served as 32 tasks | no Read held one host round trip (1,150 cycles) past its worst time alone, none half of one | worst 128 cycles past it, in the CI build on seed 1, and 121 to 130 over seeds 1 to 8 and six variants of the conditions (below) | `make test` (top_fw_ft01_read_stream) |
+| Read of another tenant beside a 128 KB Get Log Page served as 32 tasks | no Read held one host round trip (1,150 cycles) past its worst time alone, none half of one | worst 1 cycle past it on seed 1, 0 or 1 over seeds 1 to 8, and 129 at most over seeds 1 to 4 of six variants of the conditions (below). No command read one of its list windows twice | `make test` (top_fw_ft01_read_stream) |
 | host-to-device task behind a group 0 Write backlog | no longer than the worst 4 KB Write of another group | 2,639 against 3,388 cycles; group 0 share 0.31 of the host data reads with tasks | `make test` (top_fw_h2d_write_backlog) |
 | whole block at release sizes, slow corner before placement | 1739 ps | missed by 81.9 ps on 143 endpoints, all on paths from FTL inputs of the block; 775,898 cells (known issue) | `make synth` |
 | admitted rate, three backlogged dual contracts, behind the real arbiter | within 0.5% of sustained | 1.00000, 1.00000, 1.00000 of contract over 20,000 commands each | `make test` (reg_arb_rate) |
@@ -150,17 +150,26 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 In the FT-01 row, host memory answers in a fixed 1,150 cycles with B after
 40, and the FTL answers at once. SQ 2 gets 24 Reads, one every 800 cycles,
 alternating 4 KB from PRP1 alone and 16 KB from PRP1 offset 0x100 with a
-PRP list. The stream runs alone and then beside a forwarded 128 KB Get Log
-Page (PRP1 offset 0x100, list entries 480 to 511 of its page), which
-firmware serves as 32 device-to-host tasks of 4 KB, one at a time and 200
-to 600 cycles apart, on two slots in turn. Each Read beside it is compared
-with the worst time of a Read of the same size and PRP shape in the stream
-alone. The test takes its list position, task gap, B latency, FTL latency,
-first Read size and slot refill from plusargs. Seeds 1 to 8 of the stated
-conditions gave 121 to 130 cycles, and so did a list from entry 481 that
-chains, tasks back to back, a 16 KB Read first, FTL latencies of 0 to 300
-cycles and B after 1,150 cycles (seeds 1 to 4 or 1 to 2 each). With tasks
-that refill their slot through the window, Reads waited 0 or 1 cycle.
+PRP list. Each 16 KB Read's list starts at a random entry of its page, and
+every second one at the last entry of an eight-entry window. The stream
+runs alone, and then again with the same list positions beside a forwarded
+128 KB Get Log Page (PRP1 offset 0, list from a random entry between 480
+and 511 of its page, so it chains when it starts past 481). Firmware
+serves it as 32 device-to-host tasks of 4 KB, one after another on two
+slots in turn, and fills each slot through the slot window before its
+task. Each Read beside the tasks is compared with the worst time alone of
+a Read of its size, and the test also fails if a command reads one of its
+64-byte list windows from host memory twice. The test takes its list
+positions, the Get Log Page's offset and list entry, task gap, B latency,
+FTL latency, first Read size and slot refill from plusargs. On seeds 1 to
+4 each, the Get Log Page at offset 0x100 gave 0 to 2 cycles and every
+16 KB list at a window end 0 or 1. Slots filled once, so that tasks follow
+each other at once, gave 127 or 128 cycles, also with the Get Log Page at
+offset 0x100 or its list from entry 511, and the earlier conditions (lists
+at the start of their page, the Get Log Page at 0x100 from entry 480, tasks
+200 to 600 cycles apart) gave 126 to 129. There the worst Read waits behind
+the 128 write beats of a task's chunk that went into the Read ring just
+ahead of it. No run read a list window twice.
 
 Timing at the slow corner is in `doc/implementation.rst`. The unit SDC
 keeps 35 % of the period on each side of a unit port and gives a
@@ -249,13 +258,16 @@ failure of the same test fails the run. Every missed target and missing feature 
 - The Read ring of the data mover is served in order for every tenant and
   for firmware tasks. A 16 KB Read whose first list window is still being
   read holds the ring head for up to a host round trip (530 to 1,090 cycles
-  seen), and every Read behind it waits, whatever its tenant. FT-01 passes
-  because its other traffic is one tenant's stream. Reads held 845 to
-  1,242 cycles past their time alone have been seen beside a Get Log Page
-  served as tasks, and the present FT-01 test, built to those conditions,
-  does not reproduce them (130 cycles at most over seeds 1 to 8 and six
-  variants of the conditions). Whether this ring is their cause is not
-  shown.
+  seen), and every Read behind it waits, whatever its tenant. No bound is
+  stated for it.
+- The PRP list cache has 16 windows. When the lists of running commands
+  and firmware tasks that reload at random chunks need more, a miss can
+  take a window fetched ahead for a list and not yet read, and that list
+  then reads it again, at a host round trip, and holds the Read ring or its
+  Write turn meanwhile. In a scratch bench of `okn_prp` from the design
+  review, not in the suite, five 128 KB lists at offset 0x100 served a
+  chunk each in turn beside such tasks read 61 windows again in 20 rounds
+  (`doc/data_path.rst`, Known limits).
 - A held Write post record stops the records behind it for up to four
   cycles after an FTL completion of its tag, and for as long as that
   completion waits for its ready. A dropped fast-path Read chunk signals
