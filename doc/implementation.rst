@@ -1413,8 +1413,9 @@ sizes wherever a unit was past about 30,000 cells at the reduced sizes:
 - ``okn_regulator`` keeps its four ``okn_gcra`` stages (25,201 cells) and
   its verdict stage (14,501) at any number of groups. At NUM_GROUPS 2 it
   had 55,150 cells against 53,799 at NUM_GROUPS 8.
-- ``okn_prp`` has 33,653 cells, of which the PRP list cache takes 20,291
-  at any number of tags. The cache has 16 windows, a constant of
+- ``okn_prp`` has 35,965 cells at its layout sizes, most of them in the
+  PRP list cache at any number of tags (20,291 of 33,653 before the list
+  window marks were added). The cache has 16 windows, a constant of
   ``okn_prp``. Synthesized alone with 8 windows, from a trial row that was
   not kept, it has 10,600 cells.
 
@@ -1422,7 +1423,8 @@ No parameter brings ``okn_data_mover`` or ``okn_regulator`` under about
 30,000 cells, so both are laid out in pieces. ``okn_prp`` is laid out whole
 at the reduced sizes, like ``okn_fw_mailbox`` at a similar size, because
 its only large part is the list cache and that cut fails timing (see
-below).
+below). At 35,965 cells it is past the 30,000 that route in about an hour
+on this machine, and it has no layout on the present RTL.
 
 Pieces
 ~~~~~~
