@@ -1258,12 +1258,10 @@ port of the block:
      - -137.5
      - 9
 
-A seventh run (8e9c1c8) has the port budget changes of every unit but the
-last ones of ``okn_prp``, ``okn_queue_arb`` and ``okn_regulator_verdict``,
-none of which lies on the paths below. It has 775,898 cells and 330 macros,
-its synthesis took 59 min on two cores of a loaded machine, and it misses
-1739 ps before placement by 81.9 ps on 143 endpoints (3,998.3 ps in all).
-Every failing path starts at an FTL input of the block:
+The present RTL (55e6a20, ``make synth``) has 825,972 cells and 330
+macros, its synthesis took 21 min on a machine running other builds, and
+it misses 1739 ps before placement by 82.9 ps on 111 endpoints (3,191.9 ps
+in all). Every failing path starts at ``ftl_buf_req_valid``:
 
 .. list-table::
    :header-rows: 1
@@ -1276,22 +1274,22 @@ Every failing path starts at an FTL input of the block:
        ``okn_stage_buf`` and the slot grant to the Write records of
        ``okn_data_mover`` (``rec_pending_q``)
      - 81
-     - -81.9
+     - -82.9
      - 19
-   * - ``ftl_nvme_cmd_ready`` to the FTL queue RAM of ``okn_parse``
-     - 32
-     - -37.2
-     - 16
    * - ``ftl_buf_req_valid`` through the media port arbitration to the read
        data register of ``okn_fw_mailbox``
      - 30
      - -27.6
      - 16
 
-The first and third rows are the media port feedthroughs that
-``okn_stage_buf`` still has alone (Under the port budget), followed by
-logic of the unit behind them. The second is the write enable of the FTL
-queue RAM, which depends on the FTL ready in the same cycle.
+Both are the media port feedthroughs that ``okn_stage_buf`` still has
+alone (Under the port budget), followed by logic of the unit behind them.
+An earlier run (8e9c1c8, 775,898 cells, before the last changes of
+``okn_prp``, ``okn_queue_arb``, ``okn_regulator_verdict``, the regulator
+lead bound and the PRP list window marks) also missed on 32 endpoints
+from ``ftl_nvme_cmd_ready`` to the write enable of the FTL queue RAM of
+``okn_parse``, by 37.2 ps. ``okn_parse`` has not changed since, and that
+path has no failing endpoint in this run.
 
 The paths of an earlier whole-block run that these units no longer show
 are gone since the second timing attempts. This includes the path from
