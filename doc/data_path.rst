@@ -1305,9 +1305,9 @@ answered within 6 cycles from a window its dispatch fetched.
      - 21
    * - longest fast-path wait, a 1 MB list asked one page every 41 cycles
        at 400 cycles of host latency, beside tasks waiting for their
-       windows (``prp_tasks``, seed 7)
-     - 5 cycles
-     - 6
+       windows (``prp_tasks``)
+     - 7 cycles on seeds 1 and 2, 4 or 5 on seeds 3 to 7
+     - 8
    * - longest task wait for its windows at 300 cycles of host latency,
        pages in two windows behind a chain (``prp_tasks``, seed 7)
      - 936 cycles
