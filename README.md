@@ -288,6 +288,11 @@ failure of the same test fails the run. Every missed target and missing feature 
   line, and a listed failure is known only when all of them match its
   entry. The other unit suites report assertion failures as a count, and
   `scripts/coverage.sh` keeps its own verdict.
+- In the `okn_intr` unit testbench, CQE events that its random part asks
+  for in back-to-back cycles come out as one event (2,689 events for 3,734
+  asked on seed 5), so it drives fewer back-to-back CQEs than it appears
+  to. Its checks count the events at the port, and the covered-CQE cases
+  use a task of their own that drives one event a cycle.
 - The gate-level Read runs at one I/O queue and 16 command tags only.
 - The fakeregfile macros are the only two-port memories in the PDK, so
   narrow two-port RAMs take several 64-bit macros each.
