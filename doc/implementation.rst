@@ -1881,7 +1881,7 @@ then written.
 The same testbench runs on the RTL with Verilator at the same sizes (the
 ``OKN_GATE_RTL`` define sets them with ``defparam``). We checked that it
 can fail on a copy of the RTL whose CQE phase tag was inverted, where it
-reported phase 0.
+reported phase 0. Both rows below are of the present RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1896,13 +1896,13 @@ reported phase 0.
      - 5
      - 6th
      - 7th
-     - 81
+     - 83
      - pass
    * - netlist, Icarus (``make gate``)
      - 5
      - 6th
      - 7th
-     - 81
+     - 83
      - pass
 
 Reset check
