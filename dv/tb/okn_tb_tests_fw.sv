@@ -128,8 +128,8 @@ task automatic fw_end(input int timeout);
   fw_stats();
 endtask
 
-task automatic fw_wait_done(input int first_q, input int last_q, input int count,
-                            input int timeout, output longint unsigned done_cycle);
+task automatic fw_wait_done(input int first_q, input int last_q, input int count, input int timeout,
+                            output longint unsigned done_cycle);
   longint unsigned start;
   int done;
   start = cycle;
@@ -205,8 +205,8 @@ task automatic test_fw_task_errors();
   fw_bring_up();
 
   // SLVERR on the data write into the PRP2 page
-  fw_data_cmd(FW_OPC_IDENTIFY, PAGE_BYTES, 'h100, .exp_status(xfer_error), .ring(1'b0),
-              .cid(cid), .key(key));
+  fw_data_cmd(FW_OPC_IDENTIFY, PAGE_BYTES, 'h100, .exp_status(xfer_error), .ring(1'b0), .cid(cid),
+              .key(key));
   u_mem.add_error(u_drv.cmd_page[longint'(key)*512+1], PAGE_BYTES, 1'b1, AXI_RESP_SLVERR, -1);
   u_ref.ref_task_expect(cid, 0, 1);
   u_drv.ring_sq(0);
@@ -344,18 +344,18 @@ task automatic fw_load();
 endtask
 
 // Twelve 128 KB Reads on four SQs, timed from the first doorbell to the last CQE.
-task automatic fw_read_phase(input int round, output real bytes_per_cycle,
-                             output real media_share);
+task automatic fw_read_phase(input int round, output real bytes_per_cycle, output real media_share);
   longint unsigned start;
   longint unsigned done_cycle;
   int done_before;
   done_before = 0;
   for (int q = 1; q <= 4; q++) done_before += u_drv.sq_done[q];
-  fw_media_wait  = 0;
+  fw_media_wait = 0;
   fw_media_taken = 0;
   fw_media_watch = 1'b1;
   start = cycle;
-  for (int i = 0; i < 12; i++) io(1 + i % 4, OPC_READ, 131072, 0, NS_SMALL, 64'(round * 8192 + i * 256));
+  for (int i = 0; i < 12; i++)
+    io(1 + i % 4, OPC_READ, 131072, 0, NS_SMALL, 64'(round * 8192 + i * 256));
   fw_wait_done(1, 4, done_before + 12, 400000, done_cycle);
   fw_media_watch = 1'b0;
   bytes_per_cycle = 12.0 * 131072.0 / real'(done_cycle - start);
@@ -367,10 +367,10 @@ task automatic test_fw_slot_limit_ftl();
   real busy_rate;
   real alone_media;
   real busy_media;
-  int tasks_before;
-  int zeros_before;
-  int zeros_during;
-  bit ok;
+  int  tasks_before;
+  int  zeros_before;
+  int  zeros_during;
+  bit  ok;
   // five workers against four slots, so one of them always meets the limit
   fw_bring_up(FW_SLOTS, FW_SLOTS + 1);
   for (int q = 2; q <= 4; q++) u_drv.create_io_queue(q, 64);
@@ -387,7 +387,7 @@ task automatic test_fw_slot_limit_ftl();
   zeros_before = u_fw.alloc_zero_at_limit;
   fw_read_phase(1, busy_rate, busy_media);
   zeros_during = u_fw.alloc_zero_at_limit - zeros_before;
-  fw_load_on = 1'b0;
+  fw_load_on   = 1'b0;
   while (fw_load_running) @(posedge clk);
 
   $display(
@@ -423,7 +423,8 @@ task automatic test_fw_dr07();
   checks_before = u_mem.ord_passed;
   reads = 0;
   for (int i = 0; i < 16; i++) begin
-    if (i % 2 == 0) fw_data_cmd(FW_OPC_IDENTIFY, PAGE_BYTES, 4 * int'($urandom % 1024), .cid(cid), .key(key));
+    if (i % 2 == 0)
+      fw_data_cmd(FW_OPC_IDENTIFY, PAGE_BYTES, 4 * int'($urandom % 1024), .cid(cid), .key(key));
     else fw_data_cmd(FW_OPC_GET_LOG_PAGE, 8192, 4 * int'($urandom % 1024), .cid(cid), .key(key));
     io(1, OPC_READ, 8192, 4 * int'($urandom % 1024), NS_SMALL, 64'(i * 16));
     reads++;

@@ -684,8 +684,7 @@ module tb_intr;
       if (msg_count[v] != sent_before) fail("threshold 3 time 50: message ahead of its time");
       set_coalescing(v, 3, 0);
       wait_messages(v, sent_before + 1, 20, waited);
-      if (msg_count[v] != sent_before + 1)
-        fail("time lowered to 0 with CQEs counted: no message");
+      if (msg_count[v] != sent_before + 1) fail("time lowered to 0 with CQEs counted: no message");
       repeat (200) @(posedge clk);
       if (msg_count[v] != sent_before + 1) fail("time lowered to 0: a second message");
     end
@@ -728,8 +727,8 @@ module tb_intr;
         fail($sformatf("opening a pending vector (%0d) wrote no message", how));
       repeat (700) @(posedge clk);
       if (msg_count[v] != sent_before + 1)
-        fail($sformatf("threshold 1 time 1: a second message after opening (%0d) with no CQE",
-                       how));
+        fail($sformatf("threshold 1 time 1: a second message after opening (%0d) with no CQE", how
+             ));
     end
 
     mbx_intr_tick = 100;
@@ -755,8 +754,12 @@ module tb_intr;
         wait_messages(v, sent_before + 2, 400, waited);
         if (msg_count[v] != sent_before + 2 || cycle - start < 2 * 100
             || cycle - start > 3 * 100 + 8)
-          fail($sformatf("threshold 3 time 3: CQE %0d cycles after opening (%0d) signalled after %0d cycles",
-                         delay, how, cycle - start));
+          fail($sformatf(
+               "threshold 3 time 3: CQE %0d cycles after opening (%0d) signalled after %0d cycles",
+               delay,
+               how,
+               cycle - start
+               ));
         repeat (20) @(posedge clk);
       end
     end

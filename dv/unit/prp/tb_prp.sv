@@ -39,12 +39,12 @@ module tb_prp;
   okn_prp #(
       .NUM_CMD_TAGS(NUM_CMD_TAGS)
   ) u_dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .ctrl_all_quiesce    (ctrl_all_quiesce),
-      .ctrl_all_clear      (ctrl_all_clear),
-      .parse_all_xfer_valid(parse_all_xfer_valid),
-      .parse_all_xfer      (parse_all_xfer),
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ctrl_all_quiesce      (ctrl_all_quiesce),
+      .ctrl_all_clear        (ctrl_all_clear),
+      .parse_all_xfer_valid  (parse_all_xfer_valid),
+      .parse_all_xfer        (parse_all_xfer),
       .mbx_prp_task_valid    (mbx_prp_task_valid),
       .prp_mbx_task_ready    (prp_mbx_task_ready),
       .mbx_prp_task          (mbx_prp_task),
@@ -54,18 +54,18 @@ module tb_prp;
       .dm_prp_task_done_tag  (dm_prp_task_done_tag),
       .dm_prp_done_valid     (dm_prp_done_valid),
       .dm_prp_done_tag       (dm_prp_done_tag),
-      .dm_prp_req_valid    (dm_prp_req_valid),
-      .prp_dm_req_ready    (prp_dm_req_ready),
-      .dm_prp_req          (dm_prp_req),
-      .prp_dm_rsp_valid    (prp_dm_rsp_valid),
-      .dm_prp_rsp_ready    (dm_prp_rsp_ready),
-      .prp_dm_rsp          (prp_dm_rsp),
-      .prp_rd_req_valid    (prp_rd_req_valid),
-      .rd_prp_req_ready    (rd_prp_req_ready),
-      .prp_rd_req          (prp_rd_req),
-      .rd_prp_rsp_valid    (rd_prp_rsp_valid),
-      .prp_rd_rsp_ready    (prp_rd_rsp_ready),
-      .rd_prp_rsp          (rd_prp_rsp)
+      .dm_prp_req_valid      (dm_prp_req_valid),
+      .prp_dm_req_ready      (prp_dm_req_ready),
+      .dm_prp_req            (dm_prp_req),
+      .prp_dm_rsp_valid      (prp_dm_rsp_valid),
+      .dm_prp_rsp_ready      (dm_prp_rsp_ready),
+      .prp_dm_rsp            (prp_dm_rsp),
+      .prp_rd_req_valid      (prp_rd_req_valid),
+      .rd_prp_req_ready      (rd_prp_req_ready),
+      .prp_rd_req            (prp_rd_req),
+      .rd_prp_rsp_valid      (rd_prp_rsp_valid),
+      .prp_rd_rsp_ready      (prp_rd_rsp_ready),
+      .rd_prp_rsp            (rd_prp_rsp)
   );
 
   // CLOCK AND WATCHDOG
@@ -524,7 +524,7 @@ module tb_prp;
     worst = 0;
     for (int k = 0; k < COMMANDS; k++) begin
       max_wait = 0;
-      c = by_tag[cmd_tag_t'(920 + k)];
+      c = by_tag[cmd_tag_t'(920+k)];
       for (int i = 0; i < c.npages; i++) begin
         dm_prp_req_valid = 1'b1;
         dm_prp_req.tag   = c.tag;
@@ -537,8 +537,8 @@ module tb_prp;
       if (max_wait > worst) worst = max_wait;
     end
     $display("MEASURE prp_queued_chain_max_wait cycles=%0d commands=%0d", worst, COMMANDS);
-    check(worst <= 6, $sformatf("a queued chained list stalled the data mover for %0d cycles",
-                                worst));
+    check(worst <= 6, $sformatf("a queued chained list stalled the data mover for %0d cycles", worst
+          ));
   endtask
 
   // Back-to-back requests for entries of the two windows prefetched at dispatch are answered
@@ -691,7 +691,7 @@ module tb_prp;
     run_requests(8);
 
     for (int k = 0; k < 4; k++) begin
-      active.push_back(by_tag[cmd_tag_t'(400 + k)]);
+      active.push_back(by_tag[cmd_tag_t'(400+k)]);
       next_index.push_back(0);
     end
     run_requests(8);
@@ -700,7 +700,7 @@ module tb_prp;
   // FIRMWARE TASKS
   // A task goes to okn_prp before the data mover and asks for its pages only after its
   // windows are reported present, so every one of its lookups must hit.
-  longint unsigned window_cycle[cmd_tag_t];
+  longint unsigned window_cycle      [cmd_tag_t];
   int unsigned     window_answers;
   int unsigned     task_late_lookups;
 
@@ -753,8 +753,8 @@ module tb_prp;
     longint unsigned start;
     start = cycle;
     while (!window_cycle.exists(c.tag) && cycle - start < bound) @(negedge clk);
-    check(window_cycle.exists(c.tag), $sformatf("%s: tag %0d windows not reported in %0d cycles",
-                                                what, c.tag, bound));
+    check(window_cycle.exists(c.tag), $sformatf(
+          "%s: tag %0d windows not reported in %0d cycles", what, c.tag, bound));
   endtask
 
   // The data mover's lookups of a task: page k, and page k + 1 when the task passes the page end.
@@ -766,7 +766,7 @@ module tb_prp;
     for (int i = 0; i < 2; i++) begin
       if (i == 0 || task_two_pages(c, bytes)) begin
         dm_prp_req_valid = 1'b1;
-        dm_prp_req.tag = c.tag;
+        dm_prp_req.tag   = c.tag;
         dm_prp_req.index = page_idx_t'(k + i);
         wait_accept();
         dm_prp_req_valid = 1'b0;
@@ -774,8 +774,8 @@ module tb_prp;
     end
     while (expected_req.size() > 0) @(negedge clk);
     if (tag_wait[c.tag] > 6) task_late_lookups++;
-    check(tag_wait[c.tag] <= 6, $sformatf("%s: tag %0d chunk %0d lookup waited %0d cycles", what,
-                                          c.tag, k, tag_wait[c.tag]));
+    check(tag_wait[c.tag] <= 6, $sformatf(
+          "%s: tag %0d chunk %0d lookup waited %0d cycles", what, c.tag, k, tag_wait[c.tag]));
   endtask
 
   task automatic task_done(ref command_t c);
@@ -788,7 +788,8 @@ module tb_prp;
 
   longint unsigned answer_wait_max;
 
-  task automatic run_task(ref command_t c, input int unsigned k, input bit reload, input string what);
+  task automatic run_task(ref command_t c, input int unsigned k, input bit reload,
+                          input string what);
     longint unsigned sent;
     send_task(c, k, reload);
     sent = cycle;
@@ -957,8 +958,8 @@ module tb_prp;
     ctrl_all_clear   = 1'b0;
     ctrl_all_quiesce = 1'b0;
     discard_all      = 1'b0;
-    latency_min = 20;
-    latency_max = 300;
+    latency_min      = 20;
+    latency_max      = 300;
     begin
       build_command(e, 10'd672, 0, 4096 * 100, 9, -1, -1);
       build_command(f, 10'd673, 0, 4096 * 100, 9, -1, -1);
@@ -992,7 +993,7 @@ module tb_prp;
       if (n % 4 == 0) length = 1 << 20;
       build_command(c, tag, longint'($urandom_range(0, 1023)) * 4, length,
                     (n % 3 == 0) ? $urandom_range(505, 511) : $urandom_range(0, 511), -1, -1);
-      tasks = $urandom_range(1, 6);
+      tasks  = $urandom_range(1, 6);
       last_k = -1;
       for (int t = 0; t < tasks; t++) begin
         int unsigned k;
@@ -1260,8 +1261,7 @@ module tb_prp;
       task_list_error();
       task_clear();
       task_random(40);
-      $display("MEASURE prp_tasks answers=%0d late_lookups=%0d", window_answers,
-               task_late_lookups);
+      $display("MEASURE prp_tasks answers=%0d late_lookups=%0d", window_answers, task_late_lookups);
     end else if ($test$plusargs("window_once")) begin
       test_name = "prp_window_once";
       ar_ready_pct = 100;
