@@ -307,13 +307,13 @@ failure of the same test fails the run. Every missed target and missing feature 
   list read, or two behind an uncached chain, in the PRP unit test, but
   made `okn_prp` miss 1739 ps by 10 ps when synthesized alone, so it is
   not in the block.
-- With a task on every firmware slot, the FTL's 128 KB Reads run at 0.66
-  of their rate alone on seed 1 in the CI build and 0.63 in the build
-  without coverage (top_fw_slot_limit_tasks, against 8/9).
-  A device-to-host task goes into the Read ring ahead of the FTL's posts,
-  and host-to-device task data takes the staging buffer's host port as
-  Write data does. The specification states a share for the media port
-  only, which holds (0.99). One count of FTL Read chunks shared by the
+- With a task on every firmware slot, the FTL's 128 KB Reads run at 0.73
+  of their rate alone on seed 1, in the CI build and without coverage, and
+  at 0.73 and 0.72 on seeds 2 and 3 (top_fw_slot_limit_tasks, against
+  8/9). A device-to-host task goes into the Read ring ahead of the FTL's
+  posts, and host-to-device task data takes the staging buffer's host port
+  as Write data does. The specification states a share for the media port
+  only, which holds (0.98). One count of FTL Read chunks shared by the
   tasks of both directions (a task start for every eight FTL chunks while
   the FTL waits) raised the figure to 0.87 in a trial build, but Reads
   beside the FT-01 test of that time then waited 638 and 633 cycles past
