@@ -1199,7 +1199,8 @@ run.
    * - ``top_fw_ft01_read_stream``
      - Read of SQ 2 over the worst time alone of its size
      - 575 cycles
-     - 1 cycle on seed 1, 0 on seeds 2 to 8
+     - 0 cycles on seed 1 in the CI build, and 1 on seed 1 and 0 on
+       seeds 2 to 8 without coverage (``make seeds``)
      - pass
    * - same
      - list windows read twice by one command

@@ -128,7 +128,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | 128 KB Writes, PRP1 offsets 0 and 0x100 | at least 27.4 bytes/cycle | 27.60 | `make test` (top_bw_write) |
 | ten 128 KB Writes, then ten Reads, rung together on one SQ, PRP1 offset 0x100, PRP list from entry 510 of its page | at least 27.4 bytes/cycle | 27.91 (Writes), 31.92 (Reads) | `make test` (top_bw_list_page_end) |
 | FTL Read rate while firmware runs data tasks at its slot limit | at least 8/9 of the rate alone | 0.95 of it (30.33 against 31.89 bytes/cycle) | `make test` (top_fw_slot_limit_ftl) |
-| Read of another tenant beside a 128 KB Get Log Page served as 32 tasks | no Read held one host round trip (1,150 cycles) past its worst time alone, none half of one | worst 1 cycle past it on seed 1, 0 or 1 over seeds 1 to 8, and 129 at most over seeds 1 to 4 of six variants of the conditions (below). No command read one of its list windows twice | `make test` (top_fw_ft01_read_stream) |
+| Read of another tenant beside a 128 KB Get Log Page served as 32 tasks | no Read held one host round trip (1,150 cycles) past its worst time alone, none half of one | worst 0 cycles past it in the CI build on seed 1, 0 or 1 over seeds 1 to 8, and 129 at most over seeds 1 to 4 of six variants of the conditions (below). No command read one of its list windows twice | `make test` (top_fw_ft01_read_stream), `make seeds` |
 | host-to-device task behind a group 0 Write backlog | no longer than the worst 4 KB Write of another group | 2,639 against 3,388 cycles; group 0 share 0.31 of the host data reads with tasks | `make test` (top_fw_h2d_write_backlog) |
 | whole block at release sizes, slow corner before placement | 1739 ps | missed by 82.9 ps on 111 endpoints, all on paths from the FTL buffer request valid; 825,972 cells (known issue) | `make synth` |
 | admitted rate, three backlogged dual contracts, behind the real arbiter | within 0.5% of sustained | 1.00000, 1.00000, 1.00000 of contract over 20,000 commands each | `make test` (reg_arb_rate) |
@@ -143,7 +143,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | byte contracts, mixed lengths | byte bound plus one 1 MB transfer per queue | within it | `make test` (reg_arb_bytes) |
 | group idle past 2^39 cycles | conforms | first admission 4 cycles after the doorbell, then at contract | `make test` (reg_arb_idle) |
 | top-level tests over seeds | pass | on the present RTL, seed 1 of the CI build passes every test but the listed ones. Seeds 2 and 3 pass every test but top_single_queue_contract_144 (2.14% off) and top_fw_slot_limit_tasks (0.73 and 0.72 of the rate alone), which miss as on seed 1 (known issues) | `make test` (seed 1), `make seeds SEEDS="2 3"` |
-| line and branch coverage of rtl/units and rtl/common | 90% each | 99.4% lines, 99.1% branches, 12 of 12 cover points | `make coverage` |
+| line and branch coverage of rtl/units and rtl/common | 90% each | 99.4% lines, 99.2% branches, 12 of 12 cover points | `make coverage` |
 | formal proofs at two queues and eight tags | pass | 10 of 10 tasks pass (bounded, depth 11 to 16, the CQ room proof with controller reset included; the tag free list proved unbounded) | `make formal` |
 | one-line RTL mutants | 30, at most two waived | 26 killed, 3 proved equivalent by eqy, 1 waived with its reason (`dv/mutants/waivers.tsv`) | `make mutants` |
 
