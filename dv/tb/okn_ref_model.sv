@@ -722,6 +722,11 @@ module okn_ref_model
     foreach (task_live[tag]) task_live[tag].after_reset = 1'b1;
   endtask
 
+  // A TASK_POST that firmware began for a command it held before the reset event met the reset.
+  task automatic ref_task_met_reset(input int tag);
+    if (task_live.exists(tag)) task_live[tag].after_reset = 1'b1;
+  endtask
+
   task automatic ref_task_done(input int tag, input int slot, input bit to_host, input int result);
     fw_task_t t;
     string where;

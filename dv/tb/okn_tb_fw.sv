@@ -797,6 +797,8 @@ module okn_tb_fw
       task_log.push_back(entry);
       okn_tb_top.u_ref.ref_task_posted(job.tag, job.cid, slot, job.to_host, job.xfer, offset,
                                        length, job.prp1, job.prp2, slot_dwords);
+      // The block takes a post that meets a controller reset and discards it after the clear.
+      if (job.epoch != reset_epoch) okn_tb_top.u_ref.ref_task_met_reset(job.tag);
     end
     mbx_busy = 1'b0;
     data_busy = 1'b0;
