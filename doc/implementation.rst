@@ -1422,7 +1422,7 @@ No parameter brings ``okn_data_mover`` or ``okn_regulator`` under about
 at the reduced sizes, like ``okn_fw_mailbox`` at a similar size, because
 its only large part is the list cache and that cut fails timing (see
 below). At 35,965 cells it is past the 30,000 that route in about an hour
-on this machine, and it has no layout on the present RTL.
+on this machine, and its layout took 50 min with six cores.
 
 Pieces
 ~~~~~~
@@ -1637,6 +1637,16 @@ exercised by a run.
      - 79.2 x 79.2
      - 30.0 %
      - 23 min
+   * - ``okn_prp``
+     - NUM_CMD_TAGS 64
+     - 9378a5e
+     - 3a71b21
+     - 861
+     - 37,335
+     - 9
+     - 154.9 x 154.9
+     - 30.0 %
+     - 50 min
 
 .. list-table::
    :header-rows: 1
@@ -1689,13 +1699,23 @@ exercised by a run.
      - 283.3
      - 10.0
      - pass
+   * - ``okn_prp``
+     - 0
+     - 0
+     - -19.1
+     - 33.6
+     - 116.3
+     - 7.9
+     - fail
 
 Rows with the SDC of acc9d94 were laid out from a checkout of the RTL
 commit they give, with the SDC and flow scripts of acc9d94 added where
 that commit did not have them, and with ``NUM_CORES=2``. The ``okn_intr``
 row is of ``make unitpnr UNIT=okn_intr`` on d7556b8, and the ``okn_gcra``
 row of ``make unitpnr UNIT=okn_gcra`` on 9cbc52e. Their SDC and flow
-scripts are those of acc9d94, with the flow's default ``NUM_CORES=3``.
+scripts are those of acc9d94, with the flow's default ``NUM_CORES=3``. The
+``okn_prp`` row is of ``NUM_CORES=6 make unitpnr UNIT=okn_prp`` on
+9378a5e.
 
 - ``okn_gcra`` routed with no violation left. Its worst setup path at WC
   runs from ``in_count`` through the first product tree levels into
@@ -1727,10 +1747,18 @@ scripts are those of acc9d94, with the flow's default ``NUM_CORES=3``.
 - ``okn_intr`` routed with no violation left. Its worst setup path at WC
   runs from ``cpl_intr_cqe_valid`` to the table RAM read data (11.0 ps).
   The peak memory was 5.8 GB, in detailed routing.
+- ``okn_prp`` routed with no violation left and meets hold at both
+  corners and setup at BC, but misses setup at WC by 19.1 ps (856.3 ps in
+  all). The failing paths start at ``filled_q`` and end at the window
+  keys (``addr_q``) of the list cache, through 25 cells. Read from the
+  RTL, not traced cell by cell, that logic is the pick of the window whose
+  chain is followed, the compare of the followed address with every window
+  and the allocation decision. The peak memory was 15.7 GB, in
+  detailed routing. This is the first layout of the unit, and no second
+  attempt was made.
 
 The RTL of ``okn_sqe_fetch`` (ae8500d), ``okn_dm_to_dev``,
-``okn_dm_to_host`` and ``okn_cpl`` (ef3ef8e) and ``okn_prp`` (0f0ab43)
-was not laid out. At most two layouts ran
+``okn_dm_to_host`` and ``okn_cpl`` (ef3ef8e) was not laid out. At most two layouts ran
 at once and the smaller units went first, so no run of these was started.
 ``okn_ctrl_fsm`` was not laid out again, because its RTL has not changed
 since its clean layout.

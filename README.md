@@ -228,7 +228,12 @@ failure of the same test fails the run. Every missed target and missing feature 
   (30, -27.6 ps).
 - Four of the 14 units of `okn_top` and one piece are laid out clean under
   this SDC on the present RTL, and `make pnr` has not been run as a whole.
-  The others have no finished layout on the present RTL:
+  The others have no clean layout on the present RTL:
+  - `okn_prp` is routed with no DRC violation and meets hold at both
+    corners and setup at BC, but misses setup at WC by 19.1 ps (856.3 ps
+    in all) on paths in the list cache from the filled flags to the window
+    keys (`make unitpnr UNIT=okn_prp`, its first layout, 37,335 cells,
+    15.7 GB).
   - The `okn_data_mover` piece was stopped in its first detailed routing
     pass at 13.8 GB, with its router growing by about 2 GB a minute, at
     -122.2 ps of WC setup slack after global routing (621 endpoints, the
@@ -236,7 +241,7 @@ failure of the same test fails the run. Every missed target and missing feature 
   - `okn_dm_land` was stopped in its repair after global routing, at -72.9
     to -98 ps on about 412 endpoints, the worst at a pair RAM write enable.
   - `okn_sqe_fetch`, `okn_dm_to_dev`, `okn_dm_to_host`, `okn_cpl`,
-    `okn_prp`, `okn_axi_wr_mux`, `okn_fw_mailbox`, `okn_queue_arb`,
+    `okn_axi_wr_mux`, `okn_fw_mailbox`, `okn_queue_arb`,
     `okn_parse`, `okn_stage_buf` and the other pieces of `okn_regulator`
     have not been laid out on the present RTL. Earlier layouts of
     `okn_stage_buf`, `okn_sqe_fetch`, `okn_parse` and `okn_cpl` stopped in
