@@ -142,7 +142,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | same, one command per 144 cycles | within 0.5% of contract | 2.14% off over 400 commands | `make test` (top_single_queue_contract_144, known issue) |
 | byte contracts, mixed lengths | byte bound plus one 1 MB transfer per queue | within it | `make test` (reg_arb_bytes) |
 | group idle past 2^39 cycles | conforms | first admission 4 cycles after the doorbell, then at contract | `make test` (reg_arb_idle) |
-| top-level tests over seeds | pass | on the present RTL, seed 1 of the CI build passes every test but the listed ones. Seeds 2 and 3 pass every test but top_single_queue_contract_144 (2.14% off) and top_fw_slot_limit_tasks (0.73 and 0.72 of the rate alone), which miss as on seed 1 (known issues) | `make test` (seed 1), `make seeds SEEDS="2 3"` |
+| top-level tests over seeds | pass | on the present RTL, seed 1 of the CI build passes every test but the listed ones. Seeds 2 to 5 pass every test but top_single_queue_contract_144 (2.14% off) and top_fw_slot_limit_tasks (0.72 to 0.73 of the rate alone), which miss as on seed 1 (known issues), and top_mix_stress passes on seeds 1 to 8 | `make test` (seed 1), `make seeds` |
 | line and branch coverage of rtl/units and rtl/common | 90% each | 99.4% lines, 99.2% branches, 12 of 12 cover points | `make coverage` |
 | formal proofs at two queues and eight tags | pass | 10 of 10 tasks pass (bounded, depth 11 to 16, the CQ room proof with controller reset included; the tag free list proved unbounded) | `make formal` |
 | one-line RTL mutants | 30, at most two waived | 26 killed, 3 proved equivalent by eqy, 1 waived with its reason (`dv/mutants/waivers.tsv`) | `make mutants` |
