@@ -1754,8 +1754,15 @@ scripts are those of acc9d94, with the flow's default ``NUM_CORES=3``. The
   RTL, not traced cell by cell, that logic is the pick of the window whose
   chain is followed, the compare of the followed address with every window
   and the allocation decision. The peak memory was 15.7 GB, in
-  detailed routing. This is the first layout of the unit, and no second
-  attempt was made.
+  detailed routing. A second attempt registered the pick of the followed
+  window, took prefetch offers from a registered queue head and applied a
+  task release last in the window flag update. Its layout (same target
+  and sizes) cut the failing endpoints to 51 and the total to 266.0 ps,
+  but missed by 28.0 ps on paths from the ``dm_prp_task_done_tag`` port
+  through the task release compare of ``okn_prp_task`` into the window
+  hold, open and current flags, with 6.4 ps more on paths from the stage B
+  cursor of ``okn_prp`` to the window keys. That change is not in the
+  block, and the miss stays at the first layout's 19.1 ps.
 
 The RTL of ``okn_sqe_fetch`` (ae8500d), ``okn_dm_to_dev``,
 ``okn_dm_to_host`` and ``okn_cpl`` (ef3ef8e) was not laid out. At most two layouts ran

@@ -232,8 +232,10 @@ failure of the same test fails the run. Every missed target and missing feature 
   - `okn_prp` is routed with no DRC violation and meets hold at both
     corners and setup at BC, but misses setup at WC by 19.1 ps (856.3 ps
     in all) on paths in the list cache from the filled flags to the window
-    keys (`make unitpnr UNIT=okn_prp`, its first layout, 37,335 cells,
-    15.7 GB).
+    keys (`make unitpnr UNIT=okn_prp`, 37,335 cells, 15.7 GB). A second
+    attempt that registered the pick of the followed window and the head
+    of the prefetch queue missed by 28.0 ps on the task release paths
+    instead, and is not in the block (`doc/implementation.rst`).
   - The `okn_data_mover` piece was stopped in its first detailed routing
     pass at 13.8 GB, with its router growing by about 2 GB a minute, at
     -122.2 ps of WC setup slack after global routing (621 endpoints, the
