@@ -433,6 +433,14 @@ Setting CC.EN
   supported, the admin pair is loaded from AQA, ASQ and ACQ and CSTS.RDY is
   set. Otherwise CSTS.CFS is set and RDY stays clear.
 
+  Only a CC write that changes CC.EN from 0 to 1 starts this. A CC write
+  that leaves CC.EN at 0 while the controller is disabled (after ``rst_n``,
+  or once a controller reset has finished) checks nothing and loads nothing,
+  whatever its other fields. CSTS.RDY and CSTS.CFS stay
+  clear, firmware gets no controller enabled event, and doorbells are still
+  ignored. A CC.SHN of 01b or 10b in such a write still starts a shutdown,
+  as described under Enable, shutdown and reset.
+
 Doorbells
   A doorbell write is checked against the queue it names. If the queue does
   not exist (an offset beyond the last queue included) or is not enabled, the write is ignored and firmware gets an
