@@ -539,6 +539,50 @@ module tb_ctrl_fsm;
     if (cause_mask[2]) expect_event(EVT_FATAL, 24'(FATAL_MSIX_WRITE), event_start, what);
   endtask
 
+  // CC WRITES WITH EN CLEAR
+  // While disabled, a CC write that leaves EN at 0 starts nothing, whatever its other fields.
+  // SHN is kept at 00b because a shutdown request is taken in any state.
+  task automatic cc_en_clear_and_check(input string what);
+    int unsigned        qcfg_start;
+    int unsigned        event_start;
+    int unsigned        clear_start;
+    logic               wrr_before;
+    logic        [31:0] values      [$];
+    while (ctrl_mbx_event_valid) @(negedge clk);
+    qcfg_start = qcfg_seen.size();
+    event_start = event_seen.size();
+    clear_start = clear_seen.size();
+    wrr_before = ctrl_arb_wrr;
+    values = '{
+        32'h0000_0000,
+        CC_GOOD_RR & ~CC_EN,
+        CC_GOOD_WRR & ~CC_EN,
+        32'h0046_1800,
+        $urandom & ~(CC_EN | CC_SHN_NORMAL | CC_SHN_ABRUPT)
+    };
+    foreach (values[i]) begin
+      write_cc(values[i]);
+      idle_cycles(SETTLE_CYCLES);
+      if (ctrl_bar_csts != '0 || ctrl_all_run || ctrl_all_quiesce || nvme_ftl_abort_req
+          || ctrl_arb_wrr != wrr_before) begin
+        fail($sformatf(
+             "%s: CC %h with EN clear gave CSTS %h run %0d quiesce %0d abort %0d wrr %0d",
+             what,
+             values[i],
+             ctrl_bar_csts,
+             ctrl_all_run,
+             ctrl_all_quiesce,
+             nvme_ftl_abort_req,
+             ctrl_arb_wrr
+             ));
+      end
+      if (qcfg_seen.size() != qcfg_start || clear_seen.size() != clear_start) begin
+        fail($sformatf("%s: CC %h with EN clear gave a broadcast or clear", what, values[i]));
+      end
+      expect_no_event(event_start, $sformatf("%s: CC %h with EN clear", what, values[i]));
+    end
+  endtask
+
   function automatic void random_order4(output int unsigned order[4]);
     order = '{0, 1, 2, 3};
     for (int i = 3; i > 0; i--) begin
@@ -636,6 +680,9 @@ module tb_ctrl_fsm;
     @(negedge clk);
     check_reset_state("after rst_n");
 
+    // CC writes with EN clear right after rst_n
+    cc_en_clear_and_check("after rst_n");
+
     // firmware commands are dropped while disabled
     check_mbx_forwarding(3, 1'b0, "disabled");
 
@@ -666,6 +713,9 @@ module tb_ctrl_fsm;
     pulse(mbx_ctrl_reset_ack);
     random_order4(order4);
     drain_and_check(order4, 1'b0, "stale firmware acknowledge");
+
+    // CC writes with EN clear once a drain has finished
+    cc_en_clear_and_check("after a drain");
 
     // FTL acknowledge left high from the last drain must fall before it counts
     enable_and_check(CC_GOOD_WRR, "enable wrr");
