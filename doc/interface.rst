@@ -433,13 +433,19 @@ Setting CC.EN
   supported, the admin pair is loaded from AQA, ASQ and ACQ and CSTS.RDY is
   set. Otherwise CSTS.CFS is set and RDY stays clear.
 
-  Only a CC write that changes CC.EN from 0 to 1 starts this. A CC write
-  that leaves CC.EN at 0 while the controller is disabled (after ``rst_n``,
-  or once a controller reset has finished) checks nothing and loads nothing,
-  whatever its other fields. CSTS.RDY and CSTS.CFS stay
-  clear, firmware gets no controller enabled event, and doorbells are still
-  ignored. A CC.SHN of 01b or 10b in such a write still starts a shutdown,
-  as described under Enable, shutdown and reset.
+  Only a CC write that changes CC.EN from 0 to 1 starts this. The
+  controller is disabled after ``rst_n``, and from the cycle in which CSTS
+  reads RDY 0 and CFS 0 at the end of a controller reset. A CC write that
+  leaves CC.EN at 0 while the controller is disabled checks nothing and
+  loads nothing, whatever its other fields. CSTS.RDY and CSTS.CFS keep their
+  values, firmware gets no controller enabled event, and a doorbell is still
+  ignored with an invalid doorbell register event. CC.SHN is taken as in any
+  other state (see Enable, shutdown and reset).
+
+  CSTS.CFS can already be set when CC.EN is set, by an MSI-X write error
+  while the controller was disabled. The enable then loads the admin pair
+  and sets RDY as usual, but nothing is admitted until a controller reset
+  clears CFS.
 
 Doorbells
   A doorbell write is checked against the queue it names. If the queue does
@@ -1107,11 +1113,21 @@ A shutdown does not stop tasks. They run and report done as usual, and
 firmware acknowledges the shutdown once the tasks of the commands it
 completes are done.
 
-Writing CC.SHN with 01b or 10b stops admission, sets CSTS.SHST to 01b and
-sends firmware the shutdown event at once. SHST becomes 10b when no
+A CC write after which CC.SHN is not 00b starts a shutdown, unless one is
+already in force. The shutdown stops admission, sets CSTS.SHST to 01b and
+sends firmware the shutdown event, marked abrupt for 10b. The reserved
+value 11b is taken as a normal shutdown. CC.SHN is read after the byte
+strobes of the write are merged, so a write to the low byte of CC alone
+starts a shutdown when CC.SHN still holds 01b. SHST becomes 10b when no
 fast-path command is in flight, every write has its response, and firmware
 has acknowledged (CTRL_ACK[1]). Firmware's acknowledge covers the commands
 it holds, and an outstanding Asynchronous Event Request may stay.
+
+A shutdown stays in force, through SHST 10b, until the clear of a controller
+reset or a CC write that sets CC.EN while the controller is disabled. Both
+return SHST to 00b. A CC.SHN write while a shutdown is in force changes
+nothing and sends no event, so an abrupt shutdown written after a normal one
+is not reported.
 
 Where requests meet
 -------------------
@@ -1163,6 +1179,14 @@ Where requests meet
        sees reset values
    * - a BAR0 access in the cycle after CC.EN changes
      - accepted; CSTS reads the state before the sequence has progressed
+   * - a CC write that starts a shutdown during a controller reset
+     - with the write taking effect in cycle t and the clear in cycle C
+       (the first cycle in which CSTS reads RDY 0 and CFS 0), a shutdown
+       started with t at most C - 2 ends at the clear. SHST returns to 00b,
+       firmware's acknowledge is ignored, and the shutdown event can still
+       reach firmware after the clear. With t equal to C - 1 the shutdown
+       starts after the clear, unless one is already in force, which the
+       clear then ends. From C on the write is taken as while disabled
    * - firmware's stop and an admission of the same SQ in one cycle
      - the admission goes ahead and is counted in Q_INFLIGHT
    * - a queue command and the CC write that sets CC.EN
