@@ -392,6 +392,13 @@ Tests
      - nine urgent SQ CREATEs; the ninth SQ is served after urgent SQ 2 on a
        shared CQ, takes no tags of its own while SQ 10 holds every shared tag,
        and its commands complete
+   * - ``top_cc_write_disabled``
+     - CC writes of 0 and of a supported CC with CC.EN at 0, after ``rst_n``
+       and after a controller reset, each followed by an SQ 0 tail doorbell;
+       CSTS stays clear, no host read and no enabled event, one invalid
+       doorbell register event each, and the enables after them work. A
+       CC.SHN of 01b while disabled gives SHST 01b, the shutdown event and
+       SHST 10b after the acknowledge
    * - ``top_lat_*``, ``top_bw_*``
      - the latency and bandwidth targets, host memory in fixed mode
 

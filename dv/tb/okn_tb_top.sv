@@ -353,6 +353,7 @@ module okn_tb_top;
   `include "okn_tb_tests_defects.sv"
   `include "okn_tb_tests_reset_cpl.sv"
   `include "okn_tb_tests_cover.sv"
+  `include "okn_tb_tests_cc.sv"
 
   // TEST SELECTION
   initial begin

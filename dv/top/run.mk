@@ -55,10 +55,15 @@ TOP_TESTS += $(TOP_TESTS_RESET_CPL)
 TOP_TESTS_COVER := msix_covered_cqe byte_tat_lead
 TOP_TESTS += $(TOP_TESTS_COVER)
 
+# CC writes that leave CC.EN at 0 while the controller is disabled
+TOP_TESTS_CC := cc_write_disabled
+TOP_TESTS += $(TOP_TESTS_CC)
+
 TB_INCS := dv/tb/okn_tb_tests.sv dv/tb/okn_tb_tests_model.sv dv/tb/okn_tb_tests_review.sv \
 	dv/tb/okn_tb_tests_reuse.sv dv/tb/okn_tb_tests_fw.sv dv/tb/okn_tb_tests_closure.sv \
 	dv/tb/okn_tb_tests_mix.sv dv/tb/okn_tb_tests_qtags.sv \
-	dv/tb/okn_tb_tests_defects.sv dv/tb/okn_tb_tests_reset_cpl.sv dv/tb/okn_tb_tests_cover.sv
+	dv/tb/okn_tb_tests_defects.sv dv/tb/okn_tb_tests_reset_cpl.sv dv/tb/okn_tb_tests_cover.sv \
+	dv/tb/okn_tb_tests_cc.sv
 
 TB_SRCS := dv/tb/okn_ref_model.sv dv/tb/okn_tb_host_mem.sv dv/tb/okn_tb_host_drv.sv \
 	dv/tb/okn_tb_ftl.sv dv/tb/okn_tb_fw.sv dv/tb/okn_tb_top.sv
