@@ -4,6 +4,7 @@ module tb_ctrl_fsm;
 
   localparam longint WATCHDOG_CYCLES = 400_000;
   localparam int unsigned SETTLE_CYCLES = 6;
+  localparam int CLEAR_CYCLE = 2;  // after the last drain condition
 
   // CC, CSTS and event fields as the register tables give them
   localparam logic [31:0] CC_EN = 32'h0000_0001;
@@ -11,6 +12,7 @@ module tb_ctrl_fsm;
   localparam logic [31:0] CC_GOOD_WRR = 32'h0046_0801;
   localparam logic [31:0] CC_SHN_NORMAL = 32'h0000_4000;
   localparam logic [31:0] CC_SHN_ABRUPT = 32'h0000_8000;
+  localparam logic [31:0] CC_SHN_RESERVED = 32'h0000_C000;
 
   logic                     clk;
   logic                     rst_n;
@@ -583,6 +585,147 @@ module tb_ctrl_fsm;
     end
   endtask
 
+  // STATUS AND EVENT COUNTS
+  task automatic expect_status(input logic [1:0] shst, input logic cfs, input logic rdy,
+                               input logic run, input string what);
+    if (ctrl_bar_csts != {28'd0, shst, cfs, rdy} || ctrl_all_run != run) begin
+      fail($sformatf(
+           "%s: CSTS %h run %0d, expected SHST %0d CFS %0d RDY %0d run %0d",
+           what,
+           ctrl_bar_csts,
+           ctrl_all_run,
+           shst,
+           cfs,
+           rdy,
+           run
+           ));
+    end
+  endtask
+
+  function automatic int unsigned count_events(input event_kind_e kind, input int unsigned start);
+    int unsigned count;
+    count = 0;
+    for (int i = start; i < event_seen.size(); i++) begin
+      if (event_seen[i].event_value.kind == kind) count++;
+    end
+    return count;
+  endfunction
+
+  // SHUTDOWN WHILE DISABLED
+  // Only an enable ends it, and a second CC.SHN write meanwhile is dropped.
+  task automatic disabled_shutdown_and_check(input string what);
+    int unsigned event_start;
+    while (ctrl_mbx_event_valid) @(negedge clk);
+    event_start = event_seen.size();
+    write_cc(CC_SHN_NORMAL);
+    idle_cycles(2);
+    expect_status(2'b01, 1'b0, 1'b0, 1'b0, $sformatf("%s, SHN 01b", what));
+    expect_event(EVT_SHUTDOWN, 24'd0, event_start, what);
+    pulse(mbx_ctrl_shutdown_ack);
+    idle_cycles(SETTLE_CYCLES);
+    expect_status(2'b10, 1'b0, 1'b0, 1'b0, $sformatf("%s, acknowledged", what));
+
+    event_start = event_seen.size();
+    write_cc(CC_SHN_ABRUPT);
+    idle_cycles(20);
+    expect_status(2'b10, 1'b0, 1'b0, 1'b0, $sformatf("%s, SHN 10b after 01b", what));
+    expect_no_event(event_start, $sformatf("%s, SHN 10b after 01b", what));
+
+    enable_and_check(CC_GOOD_RR, $sformatf("%s, enable", what));
+    expect_status(2'b00, 1'b0, 1'b1, 1'b1, $sformatf("%s, enable", what));
+  endtask
+
+  // FATAL WHILE DISABLED
+  // CFS outlives the enable, so the admin pair loads and RDY sets while run stays low.
+  task automatic fatal_before_enable_and_check(input string what);
+    int unsigned qcfg_start;
+    int unsigned event_start;
+    int unsigned order[4];
+    fatal_and_check(4, what);
+    write_cc(CC_GOOD_RR & ~CC_EN);
+    idle_cycles(SETTLE_CYCLES);
+    expect_status(2'b00, 1'b1, 1'b0, 1'b0, $sformatf("%s, CC with EN clear", what));
+
+    qcfg_start  = qcfg_seen.size();
+    event_start = event_seen.size();
+    write_cc(CC_GOOD_RR);
+    idle_cycles(SETTLE_CYCLES);
+    expect_status(2'b00, 1'b1, 1'b1, 1'b0, $sformatf("%s, enable", what));
+    if (qcfg_seen.size() != qcfg_start + 2) begin
+      fail($sformatf("%s: %0d broadcasts at enable", what, qcfg_seen.size() - qcfg_start));
+    end
+    expect_event(EVT_ENABLED, 24'd0, event_start, what);
+    idle_cycles(20);
+    expect_status(2'b00, 1'b1, 1'b1, 1'b0, $sformatf("%s, enabled", what));
+
+    random_order4(order);
+    drain_and_check(order, 1'b1, $sformatf("%s, drain", what));
+  endtask
+
+  // CC.SHN AROUND THE CLEAR
+  // The firmware acknowledge is the last drain condition and goes in cycle 0, which puts the
+  // clear in CLEAR_CYCLE (C). The unit sees a CC write one cycle after it takes effect at the
+  // BAR0 slave, so a write taking effect in C + offset is driven in C + offset + 1.
+  task automatic shutdown_at_clear_and_check(input int offset, input logic in_force,
+                                             input logic [31:0] shn, input string what);
+    logic              starts;
+    logic              ready_before;
+    logic        [1:0] csts_at_clear;
+    logic              clear_at_clear;
+    int unsigned       event_start;
+
+    if (in_force) begin
+      shutdown_and_check(CC_SHN_NORMAL, '{0, 1, 2}, what);
+      arb_ctrl_inflight = '0;
+      mbx_ctrl_fw_held  = '0;
+    end
+    starts = (offset == 0) || (offset == -1 && !in_force);
+
+    // drain held on the firmware acknowledge alone
+    write_cc(bar_ctrl_cc & ~(CC_EN | CC_SHN_RESERVED));
+    drain_start_cycle = cycle;
+    idle_cycles(2);
+    ftl_nvme_abort_ack = 1'b1;
+    idle_cycles(4);
+    event_start = event_seen.size();
+
+    for (int k = 0; k <= CLEAR_CYCLE + 1; k++) begin
+      @(negedge clk);
+      mbx_ctrl_reset_ack = (k == 0);
+      bar_ctrl_cc_write  = (k == CLEAR_CYCLE + offset + 1);
+      if (bar_ctrl_cc_write) bar_ctrl_cc = shn;
+      #1;
+      if (k == CLEAR_CYCLE - 1) ready_before = csts_rdy();
+      if (k == CLEAR_CYCLE) begin
+        csts_at_clear  = ctrl_bar_csts[1:0];
+        clear_at_clear = ctrl_all_clear;
+      end
+    end
+    @(negedge clk);
+    bar_ctrl_cc_write  = 1'b0;
+    ftl_nvme_abort_ack = 1'b0;
+    if (!ready_before || csts_at_clear != 2'b00 || !clear_at_clear) begin
+      fail($sformatf("%s: clear not in cycle %0d", what, CLEAR_CYCLE));
+    end
+    idle_cycles(SETTLE_CYCLES);
+    expect_status(starts ? 2'b01 : 2'b00, 1'b0, 1'b0, 1'b0, $sformatf("%s, after the clear", what));
+
+    if (!in_force || offset == 0) begin
+      expect_event(EVT_SHUTDOWN, 24'(shn == CC_SHN_ABRUPT), event_start, what);
+    end else begin
+      idle_cycles(20);
+      if (count_events(EVT_SHUTDOWN, event_start) != 0) begin
+        fail($sformatf("%s: shutdown event while one was in force", what));
+      end
+    end
+
+    pulse(mbx_ctrl_shutdown_ack);
+    idle_cycles(SETTLE_CYCLES);
+    expect_status(starts ? 2'b10 : 2'b00, 1'b0, 1'b0, 1'b0, $sformatf("%s, acknowledged", what));
+    enable_and_check(CC_GOOD_RR, $sformatf("%s, enable", what));
+    expect_status(2'b00, 1'b0, 1'b1, 1'b1, $sformatf("%s, enable", what));
+  endtask
+
   function automatic void random_order4(output int unsigned order[4]);
     order = '{0, 1, 2, 3};
     for (int i = 3; i > 0; i--) begin
@@ -644,11 +787,13 @@ module tb_ctrl_fsm;
     int unsigned order3[3];
     int unsigned event_start;
     logic [31:0] bad_cc[$];
+    logic [31:0] shn_values[3];
 
     errors = 0;
+    shn_values = '{CC_SHN_NORMAL, CC_SHN_ABRUPT, CC_SHN_RESERVED};
 
     // A falling edge at time 1 resets every flop before the first clock edge.
-    rst_n  = 1'b1;
+    rst_n = 1'b1;
     #1 rst_n = 1'b0;
     bar_ctrl_cc = '0;
     bar_ctrl_cc_write = 1'b0;
@@ -771,8 +916,8 @@ module tb_ctrl_fsm;
       drain_and_check(order4, 1'b0, "drain after fatal");
     end
 
-    // shutdown, normal and abrupt, in every order of its conditions
-    for (int perm = 0; perm < 12; perm++) begin
+    // shutdown, normal, abrupt and reserved, in every order of its conditions
+    for (int perm = 0; perm < 18; perm++) begin
       int unsigned pool [$];
       int unsigned rest;
       pool = '{0, 1, 2};
@@ -785,7 +930,7 @@ module tb_ctrl_fsm;
         pool.delete(pick);
       end
       enable_and_check(CC_GOOD_RR, "enable before shutdown");
-      shutdown_and_check(perm < 6 ? CC_SHN_NORMAL : CC_SHN_ABRUPT, order3, "shutdown");
+      shutdown_and_check(shn_values[perm/6], order3, $sformatf("shutdown %h", shn_values[perm/6]));
       random_order4(order4);
       arb_ctrl_inflight = '0;
       mbx_ctrl_fw_held  = '0;
@@ -900,6 +1045,25 @@ module tb_ctrl_fsm;
       if (clear_seen.size() != clear_start + 1) fail("drain did not end after a fresh acknowledge");
       ftl_nvme_abort_ack = 1'b0;
     end
+
+    // CC.SHN and CFS while disabled, from rst_n
+    @(negedge clk);
+    rst_n = 1'b0;
+    bar_ctrl_cc = '0;
+    idle_cycles(2);
+    rst_n = 1'b1;
+    @(negedge clk);
+    check_reset_state("after rst_n before the disabled shutdown");
+    disabled_shutdown_and_check("shutdown while disabled");
+    random_order4(order4);
+    drain_and_check(order4, 1'b0, "drain after the disabled shutdown");
+    fatal_before_enable_and_check("MSI-X write error while disabled");
+
+    // CC.SHN written around the clear of a controller reset
+    shutdown_at_clear_and_check(-2, 1'b0, CC_SHN_NORMAL, "SHN taking effect at C - 2");
+    shutdown_at_clear_and_check(-1, 1'b0, CC_SHN_ABRUPT, "SHN taking effect at C - 1");
+    shutdown_at_clear_and_check(-1, 1'b1, CC_SHN_ABRUPT, "SHN at C - 1 with a shutdown in force");
+    shutdown_at_clear_and_check(0, 1'b0, CC_SHN_RESERVED, "SHN taking effect at C");
 
     idle_cycles(20);
     if (errors == 0) begin
