@@ -1452,3 +1452,79 @@ vector's message, masking and unmasking in that window, thresholds 0 and
 found. Both are covered by top_byte_tat_lead, top_msix_covered_cqe and
 the lead bound and charge sum cases of unit_gcra and unit_regulator and
 the covered CQE cases of unit_intr.
+
+CC writes while disabled and shutdown requests
+----------------------------------------------
+
+The interface specification now states that only a CC write that sets
+CC.EN starts the enable, and that a CC write leaving CC.EN at 0 while the
+controller is disabled starts nothing. No test had written CC with CC.EN
+at 0 while disabled, so a fault that let any CC write start the enable
+passed every test. The new text was reviewed against ``okn_ctrl_fsm`` and
+``okn_bar_regs`` with a scratch bench of the two units and a scratch
+top-level run. The EN rule held. The points below concern the shutdown
+and CFS sentences around it, which were then corrected to state what the
+RTL does. No RTL was changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CS-01
+     - A CC write with CC.SHN 10b after a normal shutdown has reached SHST
+       10b starts nothing and sends no event, where the text said that
+       writing CC.SHN starts a shutdown in any case.
+     - low
+     - Text corrected. A CC.SHN write while a shutdown is in force is
+       ignored, so an abrupt shutdown after a normal one is not reported
+       (listed in the README).
+     - unit_ctrl_fsm
+   * - CS-02
+     - The interface text did not say when SHST returns to 00b. An enable
+       from disabled and the clear of a controller reset both end a
+       shutdown.
+     - low
+     - Stated under Enable, shutdown and reset.
+     - unit_ctrl_fsm
+   * - CS-03
+     - A shutdown written during a controller reset, two or more cycles
+       before the clear, ends at the clear. Its event still reaches
+       firmware and the acknowledge is ignored, so a host waiting for SHST
+       10b waits. A write in the cycle before the clear starts after it.
+     - medium
+     - Outcome stated as a Where requests meet row. Not changed in the RTL
+       (listed in the README).
+     - unit_ctrl_fsm (writes at C - 2, C - 1 and C)
+   * - CS-04
+     - CC.SHN 11b (reserved) starts a normal shutdown, where the text named
+       01b and 10b only.
+     - low
+     - Stated.
+     - unit_ctrl_fsm
+   * - CS-05
+     - An MSI-X write error while disabled sets CFS. A later CC write with
+       CC.EN at 0 leaves CFS set, and an enable then sets RDY with CFS set
+       and admits nothing, where the text said CFS stays clear.
+     - low
+     - Text corrected to say RDY and CFS keep their values, and what an
+       enable does with CFS set.
+     - unit_ctrl_fsm
+   * - CS-06
+     - CC.SHN is read from CC after the byte strobes are merged, so a
+       write of the low byte alone starts a shutdown when CC.SHN still
+       holds 01b from before a controller reset.
+     - low
+     - Stated.
+     - unit_bar_regs (merged CC value). Not run at the top level
+   * - CS-07
+     - In the corrected row for CS-03, a shutdown acknowledged before the
+       clear reaches SHST 10b during the reset, so "the acknowledge is
+       ignored" held only from the clear on.
+     - low
+     - Row corrected.
+     - scratch run only, not in the suite

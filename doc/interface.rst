@@ -1182,11 +1182,12 @@ Where requests meet
    * - a CC write that starts a shutdown during a controller reset
      - with the write taking effect in cycle t and the clear in cycle C
        (the first cycle in which CSTS reads RDY 0 and CFS 0), a shutdown
-       started with t at most C - 2 ends at the clear. SHST returns to 00b,
-       firmware's acknowledge is ignored, and the shutdown event can still
-       reach firmware after the clear. With t equal to C - 1 the shutdown
-       starts after the clear, unless one is already in force, which the
-       clear then ends. From C on the write is taken as while disabled
+       started with t at most C - 2 ends at the clear. It can reach SHST
+       10b before the clear, SHST reads 00b from C + 1, an acknowledge from
+       C on is ignored, and the shutdown event can still reach firmware
+       after the clear. With t equal to C - 1 the shutdown starts after the
+       clear, unless one is already in force, which the clear then ends.
+       From C on the write is taken as while disabled
    * - firmware's stop and an admission of the same SQ in one cycle
      - the admission goes ahead and is counted in Q_INFLIGHT
    * - a queue command and the CC write that sets CC.EN
