@@ -1123,11 +1123,24 @@ fast-path command is in flight, every write has its response, and firmware
 has acknowledged (CTRL_ACK[1]). Firmware's acknowledge covers the commands
 it holds, and an outstanding Asynchronous Event Request may stay.
 
-A shutdown stays in force, through SHST 10b, until the clear of a controller
-reset or a CC write that sets CC.EN while the controller is disabled. Both
-return SHST to 00b. A CC.SHN write while a shutdown is in force changes
-nothing and sends no event, so an abrupt shutdown written after a normal one
-is not reported.
+A shutdown stays in force, through SHST 10b, until a CC write sets CC.EN
+while the controller is disabled, which returns SHST to 00b. A shutdown that
+is already in force when CC.EN is cleared also ends at the clear of that
+controller reset. One started during the reset, by the CC write that clears
+CC.EN or by a later one, is not ended by the clear. It reaches SHST 10b as
+above, whether firmware's shutdown acknowledge comes before or after its
+reset acknowledge and the clear, and keeps it after the clear. An enable
+written during the reset takes effect at the clear and does not end such a
+shutdown, so the controller becomes ready with the shutdown in force and
+admits nothing, as after a CC write that sets CC.EN and CC.SHN together.
+
+The shutdown event of a shutdown started during a controller reset is sent
+to firmware only after the clear, because the clear empties the mailbox
+event FIFO. Firmware's shutdown acknowledge is taken whenever a shutdown is
+in force, also before firmware has seen its event.
+
+A CC.SHN write while a shutdown is in force changes nothing and sends no
+event, so an abrupt shutdown written after a normal one is not reported.
 
 Where requests meet
 -------------------
@@ -1182,12 +1195,14 @@ Where requests meet
    * - a CC write that starts a shutdown during a controller reset
      - with the write taking effect in cycle t and the clear in cycle C
        (the first cycle in which CSTS reads RDY 0 and CFS 0), a shutdown
-       started with t at most C - 2 ends at the clear. It can reach SHST
-       10b before the clear, SHST reads 00b from C + 1, an acknowledge from
-       C on is ignored, and the shutdown event can still reach firmware
-       after the clear. With t equal to C - 1 the shutdown starts after the
-       clear, unless one is already in force, which the clear then ends.
-       From C on the write is taken as while disabled
+       started with t at most C - 1 stays in force after the clear, and its
+       event reaches the mailbox after C. SHST reaches 10b once firmware
+       has acknowledged and nothing is in flight, with the shutdown
+       acknowledge before or after the reset acknowledge. If a shutdown is
+       already in force when CC.EN is cleared, a write with t at most C - 1
+       changes nothing, and that shutdown ends at the clear. SHST then reads
+       00b from C + 1, and an acknowledge from C on is ignored. From C on
+       the write is taken as while disabled
    * - firmware's stop and an admission of the same SQ in one cycle
      - the admission goes ahead and is counted in Q_INFLIGHT
    * - a queue command and the CC write that sets CC.EN

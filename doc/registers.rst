@@ -123,7 +123,8 @@ The drain ends in the cycle after all of these hold together:
 
 RDY and CFS keep their values through the drain and fall together as it
 ends, so a host that waits for RDY to clear sees the reset finished and CFS
-already clear. CLEAR then pulses ``ctrl_all_clear`` and clears SHST. If CC.EN
+already clear. CLEAR then pulses ``ctrl_all_clear`` and clears SHST, unless
+the shutdown was started during this reset (see below). If CC.EN
 is set by then, the enable check runs on the CC value of that cycle and the
 admin pair is loaded right after the clear, never in the same cycle.
 
@@ -133,8 +134,13 @@ because CC.SHN can be written at any time. A CC write with SHN not zero
 while no shutdown is running sets SHST to 01b, drops run and sends the
 shutdown event. SHST becomes 10b once a shutdown acknowledge has been seen,
 ``wr_ctrl_idle`` holds and ``arb_ctrl_inflight`` equals
-``mbx_ctrl_fw_held``. A shutdown stays in force until the next CLEAR or an
-enable from DISABLED.
+``mbx_ctrl_fw_held``. A shutdown stays in force until an enable from
+DISABLED, and one that is in force when CC.EN is cleared also ends at the
+next CLEAR. A flop marks a shutdown requested in DRAIN or by the write that
+moves the controller to DRAIN. It is kept through DRAIN, and a marked
+shutdown survives CLEAR. The shutdown event is not offered to its own event FIFO
+in DRAIN or CLEAR, because ``ctrl_all_clear`` empties the mailbox event FIFO
+and the event of a shutdown that outlives the clear must reach firmware.
 
 Queue commands from the mailbox go out on the same broadcast register. They
 wait while the admin pair is loaded, are forwarded in READY and are taken
