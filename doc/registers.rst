@@ -420,7 +420,11 @@ consistent.
        during the admin load, SQ CREATEs refused on the busy bit, a CREATE
        of the admin SQ waiting behind its load and refused, events under backpressure and against a
        stopped mailbox (FIFO full, kinds held in pending bits), outputs during
-       ``rst_n``, ``rst_n`` inside a drain
+       ``rst_n``, ``rst_n`` inside a drain, CC.SHN written around the clear
+       and during a controller reset (with the CC.EN clear or in the drain,
+       acknowledged before the reset acknowledge or after the clear, with an
+       enable in the drain and a second reset), its event only after the
+       clear, and a shutdown in force when CC.EN is cleared
    * - ``fw_mailbox``
      - reset values, 350 random setting writes with read-back and output
        checks, ignored writes, forwarded tag order and FW_HELD, completion

@@ -120,6 +120,7 @@ module tb_ctrl_fsm;
   typedef struct {
     longint    cycle;
     fw_event_t event_value;
+    logic      in_reset;     // taken while quiesce or clear was high
   } event_seen_t;
 
   qcfg_seen_t  qcfg_seen            [$];
@@ -138,7 +139,7 @@ module tb_ctrl_fsm;
     if (rst_n) begin
       if (ctrl_all_qcfg_valid) qcfg_seen.push_back('{cycle, ctrl_all_qcfg});
       if (ctrl_mbx_event_valid && mbx_ctrl_event_ready) begin
-        event_seen.push_back('{cycle, ctrl_mbx_event});
+        event_seen.push_back('{cycle, ctrl_mbx_event, ctrl_all_quiesce || ctrl_all_clear});
       end
       if (mbx_ctrl_qcfg_valid && ctrl_mbx_qcfg_ready) mbx_taken.push_back(mbx_ctrl_qcfg);
 
@@ -602,14 +603,27 @@ module tb_ctrl_fsm;
     end
   endtask
 
-  function automatic int unsigned count_events(input event_kind_e kind, input int unsigned start);
+  // Counts shutdown events from start and fails any taken in a drain or clear cycle
+  task automatic check_shutdown_events(input int unsigned start, input int unsigned expected,
+                                       input string what);
     int unsigned count;
     count = 0;
     for (int i = start; i < event_seen.size(); i++) begin
-      if (event_seen[i].event_value.kind == kind) count++;
+      if (event_seen[i].event_value.kind == EVT_SHUTDOWN) begin
+        count++;
+        if (event_seen[i].in_reset) begin
+          fail($sformatf(
+               "%s: shutdown event taken in cycle %0d, during the drain or clear",
+               what,
+               event_seen[i].cycle
+               ));
+        end
+      end
     end
-    return count;
-  endfunction
+    if (count != expected) begin
+      fail($sformatf("%s: %0d shutdown events, expected %0d", what, count, expected));
+    end
+  endtask
 
   // SHUTDOWN WHILE DISABLED
   // Only an enable ends it, and a second CC.SHN write meanwhile is dropped.
@@ -672,6 +686,7 @@ module tb_ctrl_fsm;
     logic              ready_before;
     logic        [1:0] csts_at_clear;
     logic              clear_at_clear;
+    logic        [1:0] shst_after_clear;
     int unsigned       event_start;
 
     if (in_force) begin
@@ -679,7 +694,11 @@ module tb_ctrl_fsm;
       arb_ctrl_inflight = '0;
       mbx_ctrl_fw_held  = '0;
     end
-    starts = (offset == 0) || (offset == -1 && !in_force);
+
+    // A shutdown in force ends at the clear and a write before C changes nothing. Without one,
+    // a write up to C - 1 starts a shutdown that outlives the clear, and one from C on starts it
+    // as while disabled.
+    starts = !in_force || (offset >= 0);
 
     // drain held on the firmware acknowledge alone
     write_cc(bar_ctrl_cc & ~(CC_EN | CC_SHN_RESERVED));
@@ -700,6 +719,7 @@ module tb_ctrl_fsm;
         csts_at_clear  = ctrl_bar_csts[1:0];
         clear_at_clear = ctrl_all_clear;
       end
+      if (k == CLEAR_CYCLE + 1) shst_after_clear = csts_shst();
     end
     @(negedge clk);
     bar_ctrl_cc_write  = 1'b0;
@@ -707,16 +727,28 @@ module tb_ctrl_fsm;
     if (!ready_before || csts_at_clear != 2'b00 || !clear_at_clear) begin
       fail($sformatf("%s: clear not in cycle %0d", what, CLEAR_CYCLE));
     end
+    if (in_force && shst_after_clear != 2'b00) begin
+      fail($sformatf(
+           "%s: SHST %0d in C + 1, shutdown in force not ended by the clear", what, shst_after_clear
+           ));
+    end
+    if (!in_force && offset == -2 && shst_after_clear != 2'b01) begin
+      fail($sformatf(
+           "%s: SHST %0d in C + 1, shutdown started in the reset ended by the clear",
+           what,
+           shst_after_clear
+           ));
+    end
     idle_cycles(SETTLE_CYCLES);
     expect_status(starts ? 2'b01 : 2'b00, 1'b0, 1'b0, 1'b0, $sformatf("%s, after the clear", what));
 
-    if (!in_force || offset == 0) begin
+    if (starts) begin
       expect_event(EVT_SHUTDOWN, 24'(shn == CC_SHN_ABRUPT), event_start, what);
+      idle_cycles(20);
+      check_shutdown_events(event_start, 1, what);
     end else begin
       idle_cycles(20);
-      if (count_events(EVT_SHUTDOWN, event_start) != 0) begin
-        fail($sformatf("%s: shutdown event while one was in force", what));
-      end
+      check_shutdown_events(event_start, 0, what);
     end
 
     pulse(mbx_ctrl_shutdown_ack);
@@ -724,6 +756,199 @@ module tb_ctrl_fsm;
     expect_status(starts ? 2'b10 : 2'b00, 1'b0, 1'b0, 1'b0, $sformatf("%s, acknowledged", what));
     enable_and_check(CC_GOOD_RR, $sformatf("%s, enable", what));
     expect_status(2'b00, 1'b0, 1'b1, 1'b1, $sformatf("%s, enable", what));
+  endtask
+
+  // Returns the cycle of the next clear and leaves the caller in the cycle after it
+  task automatic wait_clear(output longint clear_cycle, input string what);
+    int wait_cycles;
+    wait_cycles = 0;
+    #1;
+    while (!ctrl_all_clear && wait_cycles < 50) begin
+      @(negedge clk);
+      #1;
+      wait_cycles++;
+    end
+    if (!ctrl_all_clear) fail($sformatf("%s: no clear", what));
+    clear_cycle = cycle;
+    @(negedge clk);
+    #1;
+  endtask
+
+  // SHUTDOWN STARTED IN A CONTROLLER RESET
+  // The mailbox takes every event, so an early shutdown event shows up in the drain. With
+  // reenable, CC.EN is written again during the drain and the controller must become ready with
+  // the shutdown in force, and a second reset without CC.SHN ends it.
+  task automatic shutdown_in_reset_and_check(input logic [31:0] shn, input logic with_reset_write,
+                                             input logic ack_before_reset_ack, input logic reenable,
+                                             input string what);
+    int unsigned event_start;
+    int unsigned qcfg_start;
+    int unsigned ready_percent_before;
+    longint      clear_cycle;
+    logic        abrupt;
+
+    abrupt = (shn == CC_SHN_ABRUPT);
+    ready_percent_before = event_ready_percent;
+    event_ready_percent = 100;
+    while (ctrl_mbx_event_valid) @(negedge clk);
+    event_start = event_seen.size();
+    expect_status(2'b00, 1'b0, 1'b1, 1'b1, $sformatf("%s, before", what));
+
+    // reset with the drain held on every condition
+    rd_ctrl_idle = 1'b0;
+    wr_ctrl_idle = 1'b0;
+    arb_ctrl_inflight = 11'd5;
+    mbx_ctrl_fw_held = 11'd2;
+    if (with_reset_write) begin
+      write_cc((CC_GOOD_RR & ~CC_EN) | shn);
+      drain_start_cycle = cycle;
+    end else begin
+      write_cc(CC_GOOD_RR & ~CC_EN);
+      drain_start_cycle = cycle;
+      idle_cycles($urandom_range(1, 6));
+      write_cc((CC_GOOD_RR & ~CC_EN) | shn);
+    end
+    idle_cycles(2);
+    expect_status(2'b01, 1'b0, 1'b1, 1'b0, $sformatf("%s, SHN in the reset", what));
+    if (!ctrl_all_quiesce) fail($sformatf("%s: quiesce low after CC.EN cleared", what));
+    expect_event(EVT_CTRL_RESET, 24'd0, event_start, what);
+    if (reenable) write_cc(CC_GOOD_RR);
+    qcfg_start = qcfg_seen.size();
+
+    // shutdown acknowledge ahead of the reset acknowledge, with SHST 10b still in the drain
+    if (ack_before_reset_ack) begin
+      idle_cycles($urandom_range(1, 6));
+      pulse(mbx_ctrl_shutdown_ack);
+      idle_cycles(SETTLE_CYCLES);
+      expect_status(2'b01, 1'b0, 1'b1, 1'b0, $sformatf("%s, acknowledged with writes open", what));
+      wr_ctrl_idle = 1'b1;
+      arb_ctrl_inflight = 11'd2;
+      idle_cycles(SETTLE_CYCLES);
+      expect_status(2'b10, 1'b0, 1'b1, 1'b0, $sformatf("%s, acknowledged in the drain", what));
+    end
+
+    // end of the drain
+    idle_cycles($urandom_range(1, 6));
+    rd_ctrl_idle = 1'b1;
+    wr_ctrl_idle = 1'b1;
+    arb_ctrl_inflight = '0;
+    mbx_ctrl_fw_held = '0;
+    ftl_nvme_abort_ack = 1'b1;
+    idle_cycles($urandom_range(1, 6));
+    if (!ctrl_all_quiesce) fail($sformatf("%s: drain ended early", what));
+    pulse(mbx_ctrl_reset_ack);
+    wait_clear(clear_cycle, what);
+    ftl_nvme_abort_ack = 1'b0;
+    expect_status(ack_before_reset_ack ? 2'b10 : 2'b01, 1'b0, 1'b0, 1'b0, $sformatf(
+                  "%s, C + 1", what));
+
+    // shutdown acknowledge after the clear
+    if (reenable) begin
+      idle_cycles(SETTLE_CYCLES);
+      expect_status(2'b01, 1'b0, 1'b1, 1'b0, $sformatf("%s, ready in shutdown", what));
+      if (qcfg_seen.size() != qcfg_start + 2 || qcfg_seen[qcfg_start].cycle <= clear_cycle
+          || qcfg_seen[qcfg_start].cfg != admin_cq_expected()
+          || qcfg_seen[qcfg_start+1].cfg != admin_sq_expected()) begin
+        fail($sformatf("%s: admin load after the clear wrong", what));
+      end
+      expect_event(EVT_ENABLED, 24'd0, event_start, what);
+    end
+    if (!ack_before_reset_ack) begin
+      idle_cycles($urandom_range(1, 6));
+      expect_status(2'b01, 1'b0, reenable, 1'b0, $sformatf("%s, after the clear", what));
+      pulse(mbx_ctrl_shutdown_ack);
+      idle_cycles(SETTLE_CYCLES);
+    end
+    expect_status(2'b10, 1'b0, reenable, 1'b0, $sformatf("%s, acknowledged", what));
+
+    // exactly one event, after the clear
+    expect_event(EVT_SHUTDOWN, 24'(abrupt), event_start, what);
+    idle_cycles(20);
+    check_shutdown_events(event_start, 1, what);
+    for (int i = event_start; i < event_seen.size(); i++) begin
+      if (event_seen[i].event_value.kind == EVT_SHUTDOWN && event_seen[i].cycle <= clear_cycle) begin
+        fail($sformatf(
+             "%s: shutdown event in cycle %0d, clear in %0d", what, event_seen[i].cycle, clear_cycle
+             ));
+      end
+    end
+
+    // A second reset ends the shutdown at its clear, because the mark of the first has gone.
+    if (reenable) begin
+      event_start = event_seen.size();
+      write_cc(CC_GOOD_RR & ~CC_EN);
+      drain_start_cycle = cycle;
+      idle_cycles(2);
+      expect_status(2'b10, 1'b0, 1'b1, 1'b0, $sformatf("%s, second reset", what));
+      ftl_nvme_abort_ack = 1'b1;
+      pulse(mbx_ctrl_reset_ack);
+      wait_clear(clear_cycle, $sformatf("%s, second reset", what));
+      ftl_nvme_abort_ack = 1'b0;
+      expect_status(2'b00, 1'b0, 1'b0, 1'b0, $sformatf("%s, second reset C + 1", what));
+      pulse(mbx_ctrl_shutdown_ack);
+      idle_cycles(20);
+      expect_status(2'b00, 1'b0, 1'b0, 1'b0, $sformatf(
+                    "%s, acknowledged after the second clear", what));
+      check_shutdown_events(event_start, 0, $sformatf("%s, second reset", what));
+    end
+
+    // enable from disabled
+    enable_and_check(CC_GOOD_RR, $sformatf("%s, enable", what));
+    expect_status(2'b00, 1'b0, 1'b1, 1'b1, $sformatf("%s, enable", what));
+    event_ready_percent = ready_percent_before;
+  endtask
+
+  // SHUTDOWN IN FORCE AT A CONTROLLER RESET
+  // The write clearing CC.EN keeps CC.SHN at 01b and an abrupt one follows in the drain. Neither
+  // starts a shutdown, and the one in force ends at the clear without its acknowledge.
+  task automatic shutdown_in_force_reset_and_check(input string what);
+    int unsigned event_start;
+    int unsigned ready_percent_before;
+    longint      clear_cycle;
+
+    ready_percent_before = event_ready_percent;
+    event_ready_percent  = 100;
+    while (ctrl_mbx_event_valid) @(negedge clk);
+    event_start = event_seen.size();
+    write_cc(CC_GOOD_RR | CC_SHN_NORMAL);
+    idle_cycles(2);
+    expect_status(2'b01, 1'b0, 1'b1, 1'b0, $sformatf("%s, SHN while ready", what));
+    expect_event(EVT_SHUTDOWN, 24'd0, event_start, what);
+    idle_cycles(2);
+
+    event_start = event_seen.size();
+    rd_ctrl_idle = 1'b0;
+    wr_ctrl_idle = 1'b0;
+    arb_ctrl_inflight = 11'd4;
+    mbx_ctrl_fw_held = 11'd1;
+    write_cc((CC_GOOD_RR & ~CC_EN) | CC_SHN_NORMAL);
+    drain_start_cycle = cycle;
+    idle_cycles($urandom_range(1, 6));
+    write_cc((CC_GOOD_RR & ~CC_EN) | CC_SHN_ABRUPT);
+    idle_cycles(2);
+    expect_status(2'b01, 1'b0, 1'b1, 1'b0, $sformatf("%s, in the drain", what));
+    expect_event(EVT_CTRL_RESET, 24'd0, event_start, what);
+
+    rd_ctrl_idle = 1'b1;
+    wr_ctrl_idle = 1'b1;
+    arb_ctrl_inflight = '0;
+    mbx_ctrl_fw_held = '0;
+    ftl_nvme_abort_ack = 1'b1;
+    idle_cycles($urandom_range(1, 6));
+    pulse(mbx_ctrl_reset_ack);
+    wait_clear(clear_cycle, what);
+    ftl_nvme_abort_ack = 1'b0;
+    expect_status(2'b00, 1'b0, 1'b0, 1'b0, $sformatf("%s, C + 1", what));
+
+    // late acknowledge ignored
+    pulse(mbx_ctrl_shutdown_ack);
+    idle_cycles(20);
+    expect_status(2'b00, 1'b0, 1'b0, 1'b0, $sformatf("%s, acknowledged after the clear", what));
+    check_shutdown_events(event_start, 0, what);
+
+    enable_and_check(CC_GOOD_RR, $sformatf("%s, enable", what));
+    expect_status(2'b00, 1'b0, 1'b1, 1'b1, $sformatf("%s, enable", what));
+    event_ready_percent = ready_percent_before;
   endtask
 
   function automatic void random_order4(output int unsigned order[4]);
@@ -1064,6 +1289,19 @@ module tb_ctrl_fsm;
     shutdown_at_clear_and_check(-1, 1'b0, CC_SHN_ABRUPT, "SHN taking effect at C - 1");
     shutdown_at_clear_and_check(-1, 1'b1, CC_SHN_ABRUPT, "SHN at C - 1 with a shutdown in force");
     shutdown_at_clear_and_check(0, 1'b0, CC_SHN_RESERVED, "SHN taking effect at C");
+
+    // CC.SHN written during a controller reset
+    shutdown_in_reset_and_check(CC_SHN_NORMAL, 1'b1, 1'b1, 1'b0,
+                                "SHN with the EN clear, shutdown acknowledge first");
+    shutdown_in_reset_and_check(CC_SHN_NORMAL, 1'b1, 1'b0, 1'b0,
+                                "SHN with the EN clear, shutdown acknowledge after the clear");
+    shutdown_in_reset_and_check(CC_SHN_NORMAL, 1'b0, 1'b1, 1'b0,
+                                "SHN in the drain, shutdown acknowledge first");
+    shutdown_in_reset_and_check(CC_SHN_NORMAL, 1'b0, 1'b0, 1'b0,
+                                "SHN in the drain, shutdown acknowledge after the clear");
+    shutdown_in_reset_and_check(CC_SHN_ABRUPT, 1'b1, 1'b0, 1'b0, "abrupt SHN with the EN clear");
+    shutdown_in_reset_and_check(CC_SHN_NORMAL, 1'b0, 1'b0, 1'b1, "SHN in the drain, then CC.EN");
+    shutdown_in_force_reset_and_check("shutdown in force at CC.EN clear");
 
     idle_cycles(20);
     if (errors == 0) begin
