@@ -137,10 +137,11 @@ shutdown event. SHST becomes 10b once a shutdown acknowledge has been seen,
 ``mbx_ctrl_fw_held``. A shutdown stays in force until an enable from
 DISABLED, and one that is in force when CC.EN is cleared also ends at the
 next CLEAR. A flop marks a shutdown requested in DRAIN or by the write that
-moves the controller to DRAIN. It is kept through DRAIN, and a marked
-shutdown survives CLEAR. The shutdown event is not offered to its own event FIFO
-in DRAIN or CLEAR, because ``ctrl_all_clear`` empties the mailbox event FIFO
-and the event of a shutdown that outlives the clear must reach firmware.
+moves the controller to DRAIN. The mark is kept through DRAIN and dropped
+after CLEAR, and a marked shutdown survives CLEAR. The shutdown event is not
+offered to the unit's event FIFO in DRAIN or CLEAR, because
+``ctrl_all_clear`` empties the mailbox event FIFO, and the event of a
+shutdown that outlives the clear must reach firmware.
 
 Queue commands from the mailbox go out on the same broadcast register. They
 wait while the admin pair is loaded, are forwarded in READY and are taken

@@ -272,13 +272,9 @@ failure of the same test fails the run. Every missed target and missing feature 
   review, not in the suite, five 128 KB lists at offset 0x100 served a
   chunk each in turn beside such tasks read 61 windows again in 20 rounds
   (`doc/data_path.rst`, Known limits).
-- A shutdown written during a controller reset, two or more cycles before
-  its clear, ends at the clear with SHST 00b. Its event can still reach
-  firmware after the clear, and firmware's acknowledge is then ignored, so
-  a host that waits for SHST 10b waits until it writes CC.SHN again. A
-  CC.SHN write while a shutdown is in force is ignored, so an abrupt
-  shutdown written after a normal one is not reported to firmware. Both
-  are stated in `doc/interface.rst` and are not changed.
+- A CC.SHN write while a shutdown is in force is ignored, so an abrupt
+  shutdown written after a normal one is not reported to firmware. This is
+  stated in `doc/interface.rst` and is not changed.
 - A held Write post record stops the records behind it for up to four
   cycles after an FTL completion of its tag, and for as long as that
   completion waits for its ready. A dropped fast-path Read chunk signals
