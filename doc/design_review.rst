@@ -1497,9 +1497,9 @@ RTL does. No RTL was changed.
        firmware and the acknowledge is ignored, so a host waiting for SHST
        10b waits. A write in the cycle before the clear starts after it.
      - medium
-     - Outcome stated as a Where requests meet row. Not changed in the RTL
-       (listed in the README).
-     - unit_ctrl_fsm (writes at C - 2, C - 1 and C)
+     - Fixed (see the next section). A shutdown started during a reset
+       outlives its clear.
+     - unit_ctrl_fsm (writes at C - 2, C - 1 and C), top_shutdown_in_reset
    * - CS-04
      - CC.SHN 11b (reserved) starts a normal shutdown, where the text named
        01b and 10b only.
@@ -1526,5 +1526,72 @@ RTL does. No RTL was changed.
        clear reaches SHST 10b during the reset, so "the acknowledge is
        ignored" held only from the clear on.
      - low
-     - Row corrected.
+     - Row corrected, and replaced since by the fix of CS-03.
      - scratch run only, not in the suite
+
+Shutdown started during a controller reset
+------------------------------------------
+
+A shutdown started during a controller reset, by the CC write that clears
+CC.EN or by a later one, now outlives the reset's clear and completes,
+while one in force when CC.EN is cleared still ends at the clear. A flop
+in ``okn_ctrl_fsm`` marks a shutdown requested in DRAIN or by the write
+that moves the controller there, and CLEAR ends only an unmarked one. The
+text and the planned RTL were reviewed before the RTL was written, with a
+scratch copy of the planned unit, ``okn_event_fifo`` as the mailbox FIFO
+and a firmware model that follows the reset steps of the interface
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 32 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-01
+     - A shutdown that outlives the clear needs its event to reach
+       firmware, but the clear empties the mailbox event FIFO. A CC.SHN
+       write after firmware's last EVT_POP before CTRL_ACK[0] would have
+       its event emptied, and SHST would stay 01b for good.
+     - high
+     - The event of a marked shutdown is held in ``okn_ctrl_fsm`` until
+       the clear is over.
+     - unit_ctrl_fsm, top_shutdown_in_reset
+   * - SR-02
+     - In the plan the held event was left out of the pick but not out of
+       the push valid. After a CC write of EN 0 and SHN 01b an empty event
+       entered the FIFO every cycle, firmware never found the FIFO empty
+       and never acknowledged the reset, so the drain hung.
+     - high
+     - The push valid is taken from the same held condition as the pick,
+       and ``a_event_kind`` in the unit's checker allows only the unit's
+       four event kinds at its event port.
+     - unit_ctrl_fsm (assertion on), top_shutdown_in_reset
+   * - SR-03
+     - The plan held every shutdown event through DRAIN and CLEAR. A
+       shutdown in force when CC.EN is cleared, whose event was still
+       pending (behind a fatal event or a full FIFO), then reached
+       firmware only after the clear, with SHST already 00b.
+     - medium
+     - Only the event of a marked shutdown is held. The text states what
+       happens to the event of a shutdown that ends at the clear.
+     - unit_ctrl_fsm
+   * - SR-04
+     - CTRL_ACK[1] names no shutdown. Firmware's late acknowledge of a
+       shutdown that has ended counts for a marked shutdown of a later
+       reset, whose event is still held, and SHST reads 10b before
+       firmware has seen it.
+     - medium
+     - Not fixed, because it needs a sequence bit in the event and the
+       acknowledge. The text says the acknowledge counts for the shutdown
+       in force, and the README lists the window.
+     - not in the suite
+   * - SR-05
+     - The order of the shutdown event and the enabled event of an enable
+       that takes effect at the clear was not stated.
+     - low
+     - Stated: the shutdown event comes first.
+     - top_shutdown_in_reset

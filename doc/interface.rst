@@ -1134,10 +1134,15 @@ written during the reset takes effect at the clear and does not end such a
 shutdown, so the controller becomes ready with the shutdown in force and
 admits nothing, as after a CC write that sets CC.EN and CC.SHN together.
 
-The shutdown event of a shutdown started during a controller reset is sent
-to firmware only after the clear, because the clear empties the mailbox
-event FIFO. Firmware's shutdown acknowledge is taken whenever a shutdown is
-in force, also before firmware has seen its event.
+The event of a shutdown started during a controller reset is sent to
+firmware only after the clear, because the clear empties the mailbox event
+FIFO. It comes ahead of the enabled event of an enable that takes effect at
+the clear. The event of a shutdown that ends at the clear is sent at once,
+as in any other state. It can reach firmware after the clear, or be emptied
+by the clear if firmware has not popped it by then. CTRL_ACK[1] counts for
+the shutdown in force when it arrives and is ignored while none is. An
+acknowledge written during a reset before firmware has seen the event of a
+shutdown started in that reset therefore counts for that shutdown.
 
 A CC.SHN write while a shutdown is in force changes nothing and sends no
 event, so an abrupt shutdown written after a normal one is not reported.
@@ -1196,7 +1201,7 @@ Where requests meet
      - with the write taking effect in cycle t and the clear in cycle C
        (the first cycle in which CSTS reads RDY 0 and CFS 0), a shutdown
        started with t at most C - 1 stays in force after the clear, and its
-       event reaches the mailbox after C. SHST reaches 10b once firmware
+       event reaches the mailbox after C, ahead of any enabled event. SHST reaches 10b once firmware
        has acknowledged and nothing is in flight, with the shutdown
        acknowledge before or after the reset acknowledge. If a shutdown is
        already in force when CC.EN is cleared, a write with t at most C - 1

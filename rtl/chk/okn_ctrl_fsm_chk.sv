@@ -46,6 +46,11 @@ module okn_ctrl_fsm_chk
       ctrl_mbx_event
   ));
 
+  a_event_kind :
+  assert property (disable iff (!checks_on_q)
+    ctrl_mbx_event_valid |-> ctrl_mbx_event.kind inside {EVT_FATAL, EVT_CTRL_RESET, EVT_SHUTDOWN,
+                                                          EVT_ENABLED});
+
   a_mbx_qcfg_held :
   assert property (disable iff (!checks_on_q)
     mbx_ctrl_qcfg_valid && !ctrl_mbx_qcfg_ready |=> mbx_ctrl_qcfg_valid && $stable(

@@ -119,6 +119,7 @@ module okn_ctrl_fsm
   logic              abort_ack_stale_q;
   logic              cfs_q;
   logic              shutdown_q;
+  logic              shutdown_in_reset_q;
   logic        [1:0] shst_q;
   logic              shutdown_ack_q;
   logic              wrr_q;
@@ -257,9 +258,27 @@ module okn_ctrl_fsm
   end
 
   // Shutdown is tracked beside the enable state, because CC.SHN can be written in any state.
+  logic in_reset;
+  logic shutdown_end;
+
   assign shutdown_request = bar_ctrl_cc_write && (cc_shn != SHN_NONE) && !shutdown_q;
   assign shutdown_done = (shst_q == SHST_OCCURRING) && shutdown_ack_q && wr_ctrl_idle
       && (arb_ctrl_inflight == mbx_ctrl_fw_held);
+  assign in_reset = (state_q == ST_DRAIN) || (state_next == ST_DRAIN);
+
+  // A shutdown requested during a reset outlives its clear, so the host still sees it complete.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shutdown_in_reset_q <= 1'b0;
+    end else begin
+      if (shutdown_request || !in_reset) begin
+        shutdown_in_reset_q <= shutdown_request && in_reset;
+      end
+    end
+  end
+
+  assign shutdown_end = ((state_q == ST_CLEAR) && !shutdown_in_reset_q)
+      || ((state_q == ST_DISABLED) && start_enable);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,7 +288,7 @@ module okn_ctrl_fsm
       if (shutdown_request) begin
         shutdown_q <= 1'b1;
         shst_q     <= SHST_OCCURRING;
-      end else if ((state_q == ST_CLEAR) || ((state_q == ST_DISABLED) && start_enable)) begin
+      end else if (shutdown_end) begin
         shutdown_q <= 1'b0;
         shst_q     <= SHST_NORMAL;
       end else if (shutdown_done) begin
@@ -378,6 +397,7 @@ module okn_ctrl_fsm
   logic      [          NUM_FATAL_CAUSES-1:0] fatal_set;
   logic                                       reset_pend_q;
   logic                                       shutdown_pend_q;
+  logic                                       shutdown_send;
   logic                                       abrupt_q;
   logic                                       enabled_pend_q;
   logic                                       event_push_valid;
@@ -397,6 +417,10 @@ module okn_ctrl_fsm
   assign fatal_set[FATAL_BAD_CONFIG] = bad_config;
   assign enabled_set = (state_q == ST_LOAD_SQ) && !enable_fall;
 
+  // The clear empties the mailbox event FIFO, so the event of a shutdown that outlives the
+  // reset waits here until the clear is over.
+  assign shutdown_send = shutdown_pend_q && !shutdown_in_reset_q;
+
   always_comb begin
     fatal_pick = '0;
     reset_pick = 1'b0;
@@ -415,7 +439,7 @@ module okn_ctrl_fsm
     end else if (reset_pend_q) begin
       reset_pick      = 1'b1;
       event_push.kind = EVT_CTRL_RESET;
-    end else if (shutdown_pend_q) begin
+    end else if (shutdown_send) begin
       shutdown_pick   = 1'b1;
       event_push.kind = EVT_SHUTDOWN;
       event_push.data = 24'(abrupt_q);
@@ -425,8 +449,7 @@ module okn_ctrl_fsm
     end
   end
 
-  assign event_push_valid = (fatal_pend_q != '0) || reset_pend_q || shutdown_pend_q
-      || enabled_pend_q;
+  assign event_push_valid = (fatal_pend_q != '0) || reset_pend_q || shutdown_send || enabled_pend_q;
   assign event_push_fire = event_push_valid && event_push_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin

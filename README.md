@@ -272,6 +272,13 @@ failure of the same test fails the run. Every missed target and missing feature 
   review, not in the suite, five 128 KB lists at offset 0x100 served a
   chunk each in turn beside such tasks read 61 windows again in 20 rounds
   (`doc/data_path.rst`, Known limits).
+- The shutdown acknowledge (CTRL_ACK[1]) names no shutdown. An
+  acknowledge of a shutdown that has already ended, written after the host
+  has started another, counts for the new one, so SHST can read 10b before
+  firmware has seen the new shutdown's event. The event of a shutdown
+  started during a controller reset waits for the clear, so for such a
+  shutdown that window lasts the whole reset. A sequence bit in the event
+  and in the acknowledge would close it.
 - A CC.SHN write while a shutdown is in force is ignored, so an abrupt
   shutdown written after a normal one is not reported to firmware. This is
   stated in `doc/interface.rst` and is not changed.
