@@ -1132,7 +1132,8 @@ above, whether firmware's shutdown acknowledge comes before or after its
 reset acknowledge and the clear, and keeps it after the clear. An enable
 written during the reset takes effect at the clear and does not end such a
 shutdown, so the controller becomes ready with the shutdown in force and
-admits nothing, as after a CC write that sets CC.EN and CC.SHN together.
+admits nothing, as after a CC write that sets CC.EN and CC.SHN together
+while the controller is disabled.
 
 The event of a shutdown started during a controller reset is sent to
 firmware only after the clear, because the clear empties the mailbox event
