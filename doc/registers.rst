@@ -425,7 +425,9 @@ consistent.
        and during a controller reset (with the CC.EN clear or in the drain,
        acknowledged before the reset acknowledge or after the clear, with an
        enable in the drain and a second reset), its event only after the
-       clear, and a shutdown in force when CC.EN is cleared
+       clear and ahead of the enabled event, and a shutdown in force when
+       CC.EN is cleared, with its event sent or still pending behind a full
+       FIFO
    * - ``fw_mailbox``
      - reset values, 350 random setting writes with read-back and output
        checks, ignored writes, forwarded tag order and FW_HELD, completion

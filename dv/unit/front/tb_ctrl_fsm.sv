@@ -786,6 +786,7 @@ module tb_ctrl_fsm;
     int unsigned ready_percent_before;
     longint      clear_cycle;
     logic        abrupt;
+    logic        enabled_seen;
 
     abrupt = (shn == CC_SHN_ABRUPT);
     ready_percent_before = event_ready_percent;
@@ -861,15 +862,23 @@ module tb_ctrl_fsm;
     end
     expect_status(2'b10, 1'b0, reenable, 1'b0, $sformatf("%s, acknowledged", what));
 
-    // exactly one event, after the clear
+    // exactly one event, after the clear and ahead of the enabled event
     expect_event(EVT_SHUTDOWN, 24'(abrupt), event_start, what);
     idle_cycles(20);
     check_shutdown_events(event_start, 1, what);
+    enabled_seen = 1'b0;
     for (int i = event_start; i < event_seen.size(); i++) begin
-      if (event_seen[i].event_value.kind == EVT_SHUTDOWN && event_seen[i].cycle <= clear_cycle) begin
-        fail($sformatf(
-             "%s: shutdown event in cycle %0d, clear in %0d", what, event_seen[i].cycle, clear_cycle
-             ));
+      if (event_seen[i].event_value.kind == EVT_ENABLED) enabled_seen = 1'b1;
+      if (event_seen[i].event_value.kind == EVT_SHUTDOWN) begin
+        if (event_seen[i].cycle <= clear_cycle) begin
+          fail($sformatf(
+               "%s: shutdown event in cycle %0d, clear in %0d",
+               what,
+               event_seen[i].cycle,
+               clear_cycle
+               ));
+        end
+        if (enabled_seen) fail($sformatf("%s: enabled event ahead of the shutdown event", what));
       end
     end
 
@@ -945,6 +954,78 @@ module tb_ctrl_fsm;
     idle_cycles(20);
     expect_status(2'b00, 1'b0, 1'b0, 1'b0, $sformatf("%s, acknowledged after the clear", what));
     check_shutdown_events(event_start, 0, what);
+
+    enable_and_check(CC_GOOD_RR, $sformatf("%s, enable", what));
+    expect_status(2'b00, 1'b0, 1'b1, 1'b1, $sformatf("%s, enable", what));
+    event_ready_percent = ready_percent_before;
+  endtask
+
+  // SHUTDOWN EVENT PENDING AT A CONTROLLER RESET
+  // Four fatal events fill the event FIFO against a stopped mailbox, so the event of a shutdown
+  // written while ready is still pending when CC.EN is cleared. That shutdown ends at the clear,
+  // and its event is not held, so it leaves in the drain behind the reset event.
+  task automatic shutdown_event_pending_at_reset_and_check(input string what);
+    int unsigned event_start;
+    int unsigned ready_percent_before;
+    longint      clear_cycle;
+    fw_event_t   shutdown_event;
+
+    shutdown_event = '{kind: EVT_SHUTDOWN, data: 24'd0};
+    ready_percent_before = event_ready_percent;
+    while (ctrl_mbx_event_valid) @(negedge clk);
+    event_ready_percent = 0;
+    @(negedge clk);
+    event_start = event_seen.size();
+
+    // event FIFO full
+    @(negedge clk);
+    fetch_ctrl_fatal = 1'b1;
+    cpl_ctrl_fatal   = 1'b1;
+    intr_ctrl_fatal  = 1'b1;
+    @(negedge clk);
+    fetch_ctrl_fatal = 1'b0;
+    cpl_ctrl_fatal   = 1'b0;
+    intr_ctrl_fatal  = 1'b0;
+    idle_cycles(4);
+    pulse(fetch_ctrl_fatal);
+    idle_cycles(3);
+    write_cc(CC_GOOD_RR | CC_SHN_NORMAL);
+    idle_cycles(2);
+    expect_status(2'b01, 1'b1, 1'b1, 1'b0, $sformatf("%s, SHN while ready", what));
+
+    // mailbox opened in the drain
+    rd_ctrl_idle = 1'b0;
+    write_cc((CC_GOOD_RR & ~CC_EN) | CC_SHN_NORMAL);
+    drain_start_cycle = cycle;
+    idle_cycles(2);
+    event_ready_percent = 100;
+    idle_cycles(20);
+    if (!ctrl_all_quiesce) fail($sformatf("%s: drain ended early", what));
+    if (event_seen.size() != event_start + 6) begin
+      fail($sformatf(
+           "%s: %0d events in the drain, expected 6", what, event_seen.size() - event_start));
+    end else if (event_seen[event_start+4].event_value.kind != EVT_CTRL_RESET
+                 || event_seen[event_start+5].event_value != shutdown_event
+                 || !event_seen[event_start+5].in_reset) begin
+      fail($sformatf(
+           "%s: last events %p %p, expected reset and shutdown in the drain",
+           what,
+           event_seen[event_start+4].event_value,
+           event_seen[event_start+5].event_value
+           ));
+    end
+
+    rd_ctrl_idle = 1'b1;
+    ftl_nvme_abort_ack = 1'b1;
+    idle_cycles($urandom_range(1, 6));
+    pulse(mbx_ctrl_reset_ack);
+    wait_clear(clear_cycle, what);
+    ftl_nvme_abort_ack = 1'b0;
+    expect_status(2'b00, 1'b0, 1'b0, 1'b0, $sformatf("%s, C + 1", what));
+    idle_cycles(20);
+    if (event_seen.size() != event_start + 6) begin
+      fail($sformatf("%s: %0d events in all, expected 6", what, event_seen.size() - event_start));
+    end
 
     enable_and_check(CC_GOOD_RR, $sformatf("%s, enable", what));
     expect_status(2'b00, 1'b0, 1'b1, 1'b1, $sformatf("%s, enable", what));
@@ -1302,6 +1383,7 @@ module tb_ctrl_fsm;
     shutdown_in_reset_and_check(CC_SHN_ABRUPT, 1'b1, 1'b0, 1'b0, "abrupt SHN with the EN clear");
     shutdown_in_reset_and_check(CC_SHN_NORMAL, 1'b0, 1'b0, 1'b1, "SHN in the drain, then CC.EN");
     shutdown_in_force_reset_and_check("shutdown in force at CC.EN clear");
+    shutdown_event_pending_at_reset_and_check("shutdown event pending at CC.EN clear");
 
     idle_cycles(20);
     if (errors == 0) begin
