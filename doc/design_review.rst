@@ -1594,4 +1594,4 @@ specification.
        that takes effect at the clear was not stated.
      - low
      - Stated: the shutdown event comes first.
-     - top_shutdown_in_reset
+     - unit_ctrl_fsm, top_shutdown_in_reset
