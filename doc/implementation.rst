@@ -672,7 +672,9 @@ Every unit was synthesized alone under the present SDC at its layout sizes
 (``syn/run_flow.sh unit NAME pnr``, the rows and cuts of
 ``syn/asap7/pnr_params.txt``; release sizes where the unit has no row) and
 timed before placement at the slow corner. The "before" columns are of
-1f992dc, the "after" columns of the present RTL. A piece with cut instances
+1f992dc, the "after" columns of the present RTL. The ``okn_ctrl_fsm`` row
+was run again on 1095741, after the unit's shutdown change, which came
+after the runs of the other units. A piece with cut instances
 treats a chain of buffers from one of its ports to a cut pin as a wire of
 the parent (the ``CUT PINS`` exception of the SDC), and every path with a
 gate on it keeps the port budget on the piece's side of the cut.
@@ -689,7 +691,7 @@ gate on it keeps the port budget on the piece's side of the cut.
    * - ``okn_ctrl_fsm``
      - 179.9
      - 0
-     - 179.9
+     - 200.0
      - 0
      - event FIFO read pointer to ``ctrl_mbx_event``
    * - ``okn_bar_regs``
@@ -1390,11 +1392,11 @@ maps with the speed script like the layout runs.
    * - ``okn_ctrl_fsm``
      - 1,000
      - release
-     - as at release
+     - 1,174
 
 Cells at the layout sizes were measured on the sources of 81a688a, on
-those of 37c8cf9 for ``okn_prp``, whose RTL changed in between, and on
-7b6abeb for the pieces below. On 37c8cf9 ``okn_fw_mailbox`` has 33,622
+those of 37c8cf9 for ``okn_prp``, whose RTL changed in between, on
+7b6abeb for the pieces below, and on 1095741 for ``okn_ctrl_fsm``. On 37c8cf9 ``okn_fw_mailbox`` has 33,622
 cells at release sizes with the speed script, still under 40,000. The
 trials at smaller sizes below were made on 81a688a. We looked for smaller
 sizes wherever a unit was past about 30,000 cells at the reduced sizes:
@@ -1589,14 +1591,14 @@ exercised by a run.
      - Flow time
    * - ``okn_ctrl_fsm``
      - release
-     - 5496e4c
-     - 5496e4c
+     - 1095741
+     - 1095741
      - 497
-     - 1,455
+     - 1,462
      - 0
-     - 24.1 x 24.1
+     - 24.2 x 24.2
      - 30.0 %
-     - 32 min
+     - 5 min
    * - ``okn_bar_regs``
      - release
      - 6bf6617
@@ -1662,10 +1664,10 @@ exercised by a run.
    * - ``okn_ctrl_fsm``
      - 0
      - 0
-     - 134.5
-     - 15.1
-     - 349.0
-     - 6.6
+     - 175.0
+     - 19.6
+     - 380.7
+     - 8.9
      - pass
    * - ``okn_bar_regs``
      - 0
@@ -1767,15 +1769,22 @@ scripts are those of acc9d94, with the flow's default ``NUM_CORES=3``. The
 The RTL of ``okn_sqe_fetch`` (ae8500d), ``okn_dm_to_dev``,
 ``okn_dm_to_host`` and ``okn_cpl`` (ef3ef8e) was not laid out. At most two layouts ran
 at once and the smaller units went first, so no run of these was started.
-``okn_ctrl_fsm`` was not laid out again, because its RTL has not changed
-since its clean layout.
 
-The ``okn_ctrl_fsm`` row is of its layout on 5496e4c, whose RTL of the
-unit is the present one, with the routed database timed under the SDC of
-42daced (the unit has no feedthrough, so the cut-pin exception added since
-does not touch it). Its worst setup check at WC is the recovery of
-``rst_n`` at the flops (134.5 ps). ``okn_axi_wr_mux`` has no layout of the
-present RTL. Under the port delays of 30 % its earlier RTL routed clean with
+The ``okn_ctrl_fsm`` row is of ``make unitpnr UNIT=okn_ctrl_fsm`` on
+1095741, the RTL with the shutdown that outlives a controller reset, with
+the flow's default ``NUM_CORES=3``. Its worst setup path at WC runs from
+the event FIFO read pointer to ``ctrl_mbx_event`` (175.0 ps), and at BC
+from ``mbx_ctrl_qcfg_valid`` into ``ctrl_all_qcfg`` (380.7 ps). The worst
+hold path at both corners runs from ``intr_ctrl_fatal`` into
+``fatal_pend_q``. The peak memory was 1.6 GB, in detailed routing. The
+same command on the RTL before the change (669818e) gave the earlier
+layout's figures again (1,455 cells, 134.5, 15.1, 349.0 and 6.6 ps), with
+its worst setup path at WC from ``arb_ctrl_stat_busy`` into
+``ctrl_all_qcfg``. The new flop (``shutdown_in_reset_q``) is on none of
+the paths that the reports list. The flow took 5 min against the earlier
+32, on a machine at a load average of 8 to 13.
+
+``okn_axi_wr_mux`` has no layout of the present RTL. Under the port delays of 30 % its earlier RTL routed clean with
 55.5 ps of setup slack at WC, and under the present SDC that RTL was
 stopped in repair after clock tree synthesis at -328.9 ps.
 

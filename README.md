@@ -190,7 +190,7 @@ instance as a unit of its own (`cut` in its row). On the present RTL and
 SDC, `okn_ctrl_fsm`, `okn_bar_regs`, `okn_axi_rd_mux` and `okn_intr`, and
 the `okn_gcra` piece of `okn_regulator`, are routed with no DRC violation
 and positive setup and hold slack at WC and BC (`make unitpnr UNIT=NAME`),
-with 134.5, 74.4, 38.9, 11.0 and 66.2 ps of setup slack at WC. The other
+with 175.0, 74.4, 38.9, 11.0 and 66.2 ps of setup slack at WC. The other
 layouts are in Known issues, and the figures of each are in
 `doc/implementation.rst`.
 The synthesized netlist of `okn_top` at small sizes completes a PRP1-only
