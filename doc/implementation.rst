@@ -1260,10 +1260,11 @@ port of the block:
      - -137.5
      - 9
 
-The present RTL (55e6a20, ``make synth``) has 825,972 cells and 330
-macros, its synthesis took 21 min on a machine running other builds, and
-it misses 1739 ps before placement by 82.9 ps on 111 endpoints (3,191.9 ps
-in all). Every failing path starts at ``ftl_buf_req_valid``:
+The present RTL (1095741, ``make synth``) has 826,139 cells and 330
+macros. Its synthesis took 22 min of flow time on a machine at a load
+average of 5 to 13, with a peak of 3.2 GB, and it misses 1739 ps before
+placement by 77.2 ps on 162 endpoints (4,167.3 ps in all). Every failing
+path starts at an FTL port of the block:
 
 .. list-table::
    :header-rows: 1
@@ -1275,23 +1276,37 @@ in all). Every failing path starts at ``ftl_buf_req_valid``:
    * - ``ftl_buf_req_valid`` through the media port arbitration of
        ``okn_stage_buf`` and the slot grant to the Write records of
        ``okn_data_mover`` (``rec_pending_q``)
-     - 81
-     - -82.9
-     - 19
+     - 83
+     - -77.2
+     - 20
+   * - ``ftl_nvme_cmd_ready`` to the write enable and counts of the FTL
+       queue RAM of ``okn_parse``
+     - 37
+     - -43.9
+     - 16
    * - ``ftl_buf_req_valid`` through the media port arbitration to the read
        data register of ``okn_fw_mailbox``
      - 30
      - -27.6
      - 16
+   * - ``ftl_nvme_cpl`` through the completion tag match of the Write post
+       to its pick and free slot registers (``pick_tag_s1``,
+       ``free_slot``)
+     - 12
+     - -27.0
+     - 12
 
-Both are the media port feedthroughs that ``okn_stage_buf`` still has
-alone (Under the port budget), followed by logic of the unit behind them.
-An earlier run (8e9c1c8, 775,898 cells, before the last changes of
+The first and third rows are the media port feedthroughs that
+``okn_stage_buf`` still has alone (Under the port budget), followed by
+logic of the unit behind them. The run before, on 55e6a20, had 825,972
+cells and 330 macros and missed by 82.9 ps on 111 endpoints (3,191.9 ps
+in all), which were 81 of the first row at -82.9 ps and 30 of the third
+at -27.6 ps. It took 21 min on a machine running other builds. Between
+the two runs only ``okn_ctrl_fsm`` changed, so the second and fourth rows
+are logic that the earlier run mapped faster. The second row also failed
+in a run on 8e9c1c8 (775,898 cells, before the last changes of
 ``okn_prp``, ``okn_queue_arb``, ``okn_regulator_verdict``, the regulator
-lead bound and the PRP list window marks) also missed on 32 endpoints
-from ``ftl_nvme_cmd_ready`` to the write enable of the FTL queue RAM of
-``okn_parse``, by 37.2 ps. ``okn_parse`` has not changed since, and that
-path has no failing endpoint in this run.
+lead bound and the PRP list window marks), on 32 endpoints by 37.2 ps.
 
 The paths of an earlier whole-block run that these units no longer show
 are gone since the second timing attempts. This includes the path from
@@ -1304,7 +1319,7 @@ Unit layouts
 ------------
 
 The block is laid out unit by unit. At the reduced sizes ``okn_top`` still
-synthesizes to about 423,000 cells, and at the gate sizes to 308,206, both
+synthesizes to about 423,000 cells, and at the gate sizes to 329,320, both
 far past the 40,000 cells that the flow routes in reasonable time on these
 machines. ``make pnr`` runs ``make unitpnr`` for each unit instanced in
 ``okn_top``, or for each piece of a unit that is laid out in pieces, one
@@ -1886,11 +1901,17 @@ synthesized netlist of a unit or of the release block.
 
 These are the two queues of the formal proofs. Command tags are 16 rather
 than eight because the enabled admin SQ holds eight of its own, and the
-I/O queue needs the rest. At these sizes the netlist still has 308,206
-cells (58,734 um2), because the FIFOs and arrays of 4,096 bits or fewer
-that carry 256-bit data stay in flops at any queue count.
-On the shared machine the synthesis took 26 min, and the two simulations
-with their compilation 11 min.
+I/O queue needs the rest. At these sizes the netlist still has 329,320
+cells (62,983 um2) and 60 macros, because the FIFOs and arrays of 4,096
+bits or fewer that carry 256-bit data stay in flops at any queue count.
+In the run on 60bb4a2, whose RTL is that of 1095741, the synthesis took
+5 min of flow time on a machine at a load average of about 7, and the two
+simulations with their compilation 2.5 min, with a peak of 3.5 GB. Timed
+before placement at the slow corner, this netlist misses 1739 ps by
+30.4 ps on 33 endpoints, all at registers that fail in the whole-block
+run, the Write records of ``okn_data_mover`` (17, from
+``ftl_buf_req_valid``) and the mailbox read data (16). The tests below run
+without delays, so the miss does not touch them.
 
 Directed Read
 ~~~~~~~~~~~~~
@@ -1925,7 +1946,7 @@ then written.
 The same testbench runs on the RTL with Verilator at the same sizes (the
 ``OKN_GATE_RTL`` define sets them with ``defparam``). We checked that it
 can fail on a copy of the RTL whose CQE phase tag was inverted, where it
-reported phase 0. Both rows below are of the present RTL.
+reported phase 0. Both rows below are of the RTL of 1095741.
 
 .. list-table::
    :header-rows: 1
@@ -2008,8 +2029,11 @@ then every control output stayed unknown and the test failed.
 The unknown data outputs carry payloads from registers without reset, each
 qualified by a valid that is known. In the gate-size run they are
 ``dma_host_aw``, ``dma_host_w``, ``dma_host_ar``, ``nvme_ftl_cmd`` and
-``buf_ftl_rdata``. The release
-``okn_top`` run takes 11 min for 885,400 cells. The ``okn_ctrl_fsm``,
+``buf_ftl_rdata``, and the release run gives the same five. The
+``okn_top`` rows and the ``okn_ctrl_fsm`` row are of the RTL of 1095741,
+the release row from ``make gate UNIT=okn_top`` on the ``make synth``
+netlist (826,139 cells), which took 4.3 min with a peak of 10.0 GB in
+Icarus. The ``okn_ctrl_fsm``,
 ``okn_bar_regs``, ``okn_axi_rd_mux``, ``okn_gcra`` and ``okn_intr`` rows
 come from the layouts of the unit layout tables (``make gate UNIT=NAME``),
 and the ``okn_axi_wr_mux`` row from its layout under the port delays of

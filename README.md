@@ -130,7 +130,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | FTL Read rate while firmware runs data tasks at its slot limit | at least 8/9 of the rate alone | 0.95 of it (30.33 against 31.89 bytes/cycle) | `make test` (top_fw_slot_limit_ftl) |
 | Read of another tenant beside a 128 KB Get Log Page served as 32 tasks | no Read held one host round trip (1,150 cycles) past its worst time alone, none half of one | worst 0 cycles past it in the CI build on seed 1, 0 or 1 over seeds 1 to 8, and 129 at most over seeds 1 to 4 of six variants of the conditions (below). No command read one of its list windows twice | `make test` (top_fw_ft01_read_stream), `make seeds` |
 | host-to-device task behind a group 0 Write backlog | no longer than the worst 4 KB Write of another group | 2,639 against 3,388 cycles; group 0 share 0.31 of the host data reads with tasks | `make test` (top_fw_h2d_write_backlog) |
-| whole block at release sizes, slow corner before placement | 1739 ps | missed by 82.9 ps on 111 endpoints, all on paths from the FTL buffer request valid; 825,972 cells (known issue) | `make synth` |
+| whole block at release sizes, slow corner before placement | 1739 ps | missed by 77.2 ps on 162 endpoints, all on paths from FTL ports (buffer request valid, command ready, completion); 826,139 cells (known issue) | `make synth` |
 | admitted rate, three backlogged dual contracts, behind the real arbiter | within 0.5% of sustained | 1.00000, 1.00000, 1.00000 of contract over 20,000 commands each | `make test` (reg_arb_rate) |
 | admitted rate, one backlogged group with tau_s = 0 at a time, T_s 14, 16, 20 and 24 | within 0.5% of sustained | 0.99996, 1.00000, 0.99710, 0.99972 over 20,000 commands each | `make test` (reg_arb_rate_tau0_short) |
 | same, three groups at once, T_s 33.3, 40.5 and 47 | within 0.5% of sustained | 0.99688, 0.99750, 0.99688 of the whole-cycle rate over 20,000 commands each | `make test` (reg_arb_rate_tau0) |
@@ -176,9 +176,9 @@ keeps 35 % of the period on each side of a unit port and gives a
 feedthrough 221.7 ps. Under it, synthesized alone at their layout sizes
 before placement (`syn/run_flow.sh unit NAME pnr`), 15 of the 20 units and
 pieces meet 1739 ps and five miss by 26.2 to 351.4 ps (Known issues). The
-whole block at release sizes (`make synth`) has 825,972 cells and 330
-macros, and misses 1739 ps before placement by 82.9 ps on 111 endpoints,
-every one on a path from the FTL buffer request valid (Known issues).
+whole block at release sizes (`make synth`) has 826,139 cells and 330
+macros, and misses 1739 ps before placement by 77.2 ps on 162 endpoints,
+every one on a path from an FTL port (Known issues).
 The block is laid out unit by unit (`make pnr`), because even at reduced
 sizes it is far past 40,000 cells. A unit of more than 40,000 cells at
 release sizes is laid out at its row of `syn/asap7/pnr_params.txt`
@@ -220,12 +220,16 @@ failure of the same test fails the run. Every missed target and missing feature 
   misses. A chain of two feedthroughs is not covered by the budget, and the
   skew to a neighbouring unit is covered for hold only by the 20 ps hold
   uncertainty.
-- The whole block (`make synth`) misses 1739 ps before placement by 82.9
-  ps on 111 endpoints, against 359.5 ps on 314 before the port budget
+- The whole block (`make synth`) misses 1739 ps before placement by 77.2
+  ps on 162 endpoints, against 359.5 ps on 314 before the port budget
   changes. The FTL buffer request valid runs through the media port
   feedthroughs of `okn_stage_buf` into the Write records of
-  `okn_data_mover` (81 endpoints, -82.9 ps) and into the mailbox read data
-  (30, -27.6 ps).
+  `okn_data_mover` (83 endpoints, -77.2 ps) and into the mailbox read data
+  (30, -27.6 ps). The FTL command ready reaches the FTL queue RAM of
+  `okn_parse` (37, -43.9 ps), and the FTL completion tag the Write post
+  pick (12, -27.0 ps). These two did not fail in the run before, on the
+  same RTL but for `okn_ctrl_fsm`, which missed by 82.9 ps on 111
+  endpoints.
 - Four of the 14 units of `okn_top` and one piece are laid out clean under
   this SDC on the present RTL, and `make pnr` has not been run as a whole.
   The others have no clean layout on the present RTL:
