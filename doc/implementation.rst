@@ -672,7 +672,9 @@ Every unit was synthesized alone under the present SDC at its layout sizes
 (``syn/run_flow.sh unit NAME pnr``, the rows and cuts of
 ``syn/asap7/pnr_params.txt``; release sizes where the unit has no row) and
 timed before placement at the slow corner. The "before" columns are of
-1f992dc, the "after" columns of the present RTL. A piece with cut instances
+1f992dc, the "after" columns of the present RTL. The ``okn_ctrl_fsm`` row
+was run again on 1095741, after the unit's shutdown change, which came
+after the runs of the other units. A piece with cut instances
 treats a chain of buffers from one of its ports to a cut pin as a wire of
 the parent (the ``CUT PINS`` exception of the SDC), and every path with a
 gate on it keeps the port budget on the piece's side of the cut.
@@ -689,7 +691,7 @@ gate on it keeps the port budget on the piece's side of the cut.
    * - ``okn_ctrl_fsm``
      - 179.9
      - 0
-     - 179.9
+     - 200.0
      - 0
      - event FIFO read pointer to ``ctrl_mbx_event``
    * - ``okn_bar_regs``
@@ -1258,10 +1260,11 @@ port of the block:
      - -137.5
      - 9
 
-The present RTL (55e6a20, ``make synth``) has 825,972 cells and 330
-macros, its synthesis took 21 min on a machine running other builds, and
-it misses 1739 ps before placement by 82.9 ps on 111 endpoints (3,191.9 ps
-in all). Every failing path starts at ``ftl_buf_req_valid``:
+The present RTL (1095741, ``make synth``) has 826,139 cells and 330
+macros. Its synthesis took 22 min of flow time on a machine at a load
+average of 5 to 13, with a peak of 3.2 GB, and it misses 1739 ps before
+placement by 77.2 ps on 162 endpoints (4,167.3 ps in all). Every failing
+path starts at an FTL port of the block:
 
 .. list-table::
    :header-rows: 1
@@ -1273,23 +1276,37 @@ in all). Every failing path starts at ``ftl_buf_req_valid``:
    * - ``ftl_buf_req_valid`` through the media port arbitration of
        ``okn_stage_buf`` and the slot grant to the Write records of
        ``okn_data_mover`` (``rec_pending_q``)
-     - 81
-     - -82.9
-     - 19
+     - 83
+     - -77.2
+     - 20
+   * - ``ftl_nvme_cmd_ready`` to the write enable and counts of the FTL
+       queue RAM of ``okn_parse``
+     - 37
+     - -43.9
+     - 16
    * - ``ftl_buf_req_valid`` through the media port arbitration to the read
        data register of ``okn_fw_mailbox``
      - 30
      - -27.6
      - 16
+   * - ``ftl_nvme_cpl`` through the completion tag match of the Write post
+       to its pick and free slot registers (``pick_tag_s1``,
+       ``free_slot``)
+     - 12
+     - -27.0
+     - 12
 
-Both are the media port feedthroughs that ``okn_stage_buf`` still has
-alone (Under the port budget), followed by logic of the unit behind them.
-An earlier run (8e9c1c8, 775,898 cells, before the last changes of
+The first and third rows are the media port feedthroughs that
+``okn_stage_buf`` still has alone (Under the port budget), followed by
+logic of the unit behind them. The run before, on 55e6a20, had 825,972
+cells and 330 macros and missed by 82.9 ps on 111 endpoints (3,191.9 ps
+in all), which were 81 of the first row at -82.9 ps and 30 of the third
+at -27.6 ps. It took 21 min on a machine running other builds. Between
+the two runs only ``okn_ctrl_fsm`` changed, so the second and fourth rows
+are logic that the earlier run mapped faster. The second row also failed
+in a run on 8e9c1c8 (775,898 cells, before the last changes of
 ``okn_prp``, ``okn_queue_arb``, ``okn_regulator_verdict``, the regulator
-lead bound and the PRP list window marks) also missed on 32 endpoints
-from ``ftl_nvme_cmd_ready`` to the write enable of the FTL queue RAM of
-``okn_parse``, by 37.2 ps. ``okn_parse`` has not changed since, and that
-path has no failing endpoint in this run.
+lead bound and the PRP list window marks), on 32 endpoints by 37.2 ps.
 
 The paths of an earlier whole-block run that these units no longer show
 are gone since the second timing attempts. This includes the path from
@@ -1302,7 +1319,7 @@ Unit layouts
 ------------
 
 The block is laid out unit by unit. At the reduced sizes ``okn_top`` still
-synthesizes to about 423,000 cells, and at the gate sizes to 308,206, both
+synthesizes to about 423,000 cells, and at the gate sizes to 329,320, both
 far past the 40,000 cells that the flow routes in reasonable time on these
 machines. ``make pnr`` runs ``make unitpnr`` for each unit instanced in
 ``okn_top``, or for each piece of a unit that is laid out in pieces, one
@@ -1390,11 +1407,11 @@ maps with the speed script like the layout runs.
    * - ``okn_ctrl_fsm``
      - 1,000
      - release
-     - as at release
+     - 1,174
 
 Cells at the layout sizes were measured on the sources of 81a688a, on
-those of 37c8cf9 for ``okn_prp``, whose RTL changed in between, and on
-7b6abeb for the pieces below. On 37c8cf9 ``okn_fw_mailbox`` has 33,622
+those of 37c8cf9 for ``okn_prp``, whose RTL changed in between, on
+7b6abeb for the pieces below, and on 1095741 for ``okn_ctrl_fsm``. On 37c8cf9 ``okn_fw_mailbox`` has 33,622
 cells at release sizes with the speed script, still under 40,000. The
 trials at smaller sizes below were made on 81a688a. We looked for smaller
 sizes wherever a unit was past about 30,000 cells at the reduced sizes:
@@ -1589,14 +1606,14 @@ exercised by a run.
      - Flow time
    * - ``okn_ctrl_fsm``
      - release
-     - 5496e4c
-     - 5496e4c
+     - 1095741
+     - 1095741
      - 497
-     - 1,455
+     - 1,462
      - 0
-     - 24.1 x 24.1
+     - 24.2 x 24.2
      - 30.0 %
-     - 32 min
+     - 5 min
    * - ``okn_bar_regs``
      - release
      - 6bf6617
@@ -1662,10 +1679,10 @@ exercised by a run.
    * - ``okn_ctrl_fsm``
      - 0
      - 0
-     - 134.5
-     - 15.1
-     - 349.0
-     - 6.6
+     - 175.0
+     - 19.6
+     - 380.7
+     - 8.9
      - pass
    * - ``okn_bar_regs``
      - 0
@@ -1767,15 +1784,22 @@ scripts are those of acc9d94, with the flow's default ``NUM_CORES=3``. The
 The RTL of ``okn_sqe_fetch`` (ae8500d), ``okn_dm_to_dev``,
 ``okn_dm_to_host`` and ``okn_cpl`` (ef3ef8e) was not laid out. At most two layouts ran
 at once and the smaller units went first, so no run of these was started.
-``okn_ctrl_fsm`` was not laid out again, because its RTL has not changed
-since its clean layout.
 
-The ``okn_ctrl_fsm`` row is of its layout on 5496e4c, whose RTL of the
-unit is the present one, with the routed database timed under the SDC of
-42daced (the unit has no feedthrough, so the cut-pin exception added since
-does not touch it). Its worst setup check at WC is the recovery of
-``rst_n`` at the flops (134.5 ps). ``okn_axi_wr_mux`` has no layout of the
-present RTL. Under the port delays of 30 % its earlier RTL routed clean with
+The ``okn_ctrl_fsm`` row is of ``make unitpnr UNIT=okn_ctrl_fsm`` on
+1095741, the RTL with the shutdown that outlives a controller reset, with
+the flow's default ``NUM_CORES=3``. Its worst setup path at WC runs from
+the event FIFO read pointer to ``ctrl_mbx_event`` (175.0 ps), and at BC
+from ``mbx_ctrl_qcfg_valid`` into ``ctrl_all_qcfg`` (380.7 ps). The worst
+hold path at both corners runs from ``intr_ctrl_fatal`` into
+``fatal_pend_q``. The peak memory was 1.6 GB, in detailed routing. The
+same command on the RTL before the change (669818e) gave the earlier
+layout's figures again (1,455 cells, 134.5, 15.1, 349.0 and 6.6 ps), with
+its worst setup path at WC from ``arb_ctrl_stat_busy`` into
+``ctrl_all_qcfg``. The new flop (``shutdown_in_reset_q``) is on none of
+the paths that the reports list. The flow took 5 min against the earlier
+32, on a machine at a load average of 8 to 13.
+
+``okn_axi_wr_mux`` has no layout of the present RTL. Under the port delays of 30 % its earlier RTL routed clean with
 55.5 ps of setup slack at WC, and under the present SDC that RTL was
 stopped in repair after clock tree synthesis at -328.9 ps.
 
@@ -1877,11 +1901,17 @@ synthesized netlist of a unit or of the release block.
 
 These are the two queues of the formal proofs. Command tags are 16 rather
 than eight because the enabled admin SQ holds eight of its own, and the
-I/O queue needs the rest. At these sizes the netlist still has 308,206
-cells (58,734 um2), because the FIFOs and arrays of 4,096 bits or fewer
-that carry 256-bit data stay in flops at any queue count.
-On the shared machine the synthesis took 26 min, and the two simulations
-with their compilation 11 min.
+I/O queue needs the rest. At these sizes the netlist still has 329,320
+cells (62,983 um2) and 60 macros, because the FIFOs and arrays of 4,096
+bits or fewer that carry 256-bit data stay in flops at any queue count.
+In the run on 60bb4a2, whose RTL is that of 1095741, the synthesis took
+5 min of flow time on a machine at a load average of about 7, and the two
+simulations with their compilation 2.5 min, with a peak of 3.5 GB. Timed
+before placement at the slow corner, this netlist misses 1739 ps by
+30.4 ps on 33 endpoints, all at registers that fail in the whole-block
+run, the Write records of ``okn_data_mover`` (17, from
+``ftl_buf_req_valid``) and the mailbox read data (16). The tests below run
+without delays, so the miss does not touch them.
 
 Directed Read
 ~~~~~~~~~~~~~
@@ -1916,7 +1946,7 @@ then written.
 The same testbench runs on the RTL with Verilator at the same sizes (the
 ``OKN_GATE_RTL`` define sets them with ``defparam``). We checked that it
 can fail on a copy of the RTL whose CQE phase tag was inverted, where it
-reported phase 0. Both rows below are of the present RTL.
+reported phase 0. Both rows below are of the RTL of 1095741.
 
 .. list-table::
    :header-rows: 1
@@ -1999,8 +2029,11 @@ then every control output stayed unknown and the test failed.
 The unknown data outputs carry payloads from registers without reset, each
 qualified by a valid that is known. In the gate-size run they are
 ``dma_host_aw``, ``dma_host_w``, ``dma_host_ar``, ``nvme_ftl_cmd`` and
-``buf_ftl_rdata``. The release
-``okn_top`` run takes 11 min for 885,400 cells. The ``okn_ctrl_fsm``,
+``buf_ftl_rdata``, and the release run gives the same five. The
+``okn_top`` rows and the ``okn_ctrl_fsm`` row are of the RTL of 1095741,
+the release row from ``make gate UNIT=okn_top`` on the ``make synth``
+netlist (826,139 cells), which took 4.3 min with a peak of 10.0 GB in
+Icarus. The ``okn_ctrl_fsm``,
 ``okn_bar_regs``, ``okn_axi_rd_mux``, ``okn_gcra`` and ``okn_intr`` rows
 come from the layouts of the unit layout tables (``make gate UNIT=NAME``),
 and the ``okn_axi_wr_mux`` row from its layout under the port delays of
