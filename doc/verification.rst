@@ -399,6 +399,20 @@ Tests
        doorbell register event each, and the enables after them work. A
        CC.SHN of 01b while disabled gives SHST 01b, the shutdown event and
        SHST 10b after the acknowledge
+   * - ``top_shutdown_in_reset``
+     - a normal shutdown started during a controller reset, by a CC write
+       about 26 cycles after the one that clears CC.EN, by one after the
+       reset event reached firmware, and by the write that clears CC.EN,
+       each with the shutdown acknowledge before and after the reset
+       acknowledge, traffic before every reset. SHST reads 01b after the
+       write and 10b after both acknowledges, also 400 cycles after the
+       clear, with RDY and CFS clear, exactly one shutdown event after the
+       clear, and no host read or FTL command while disabled. The enable
+       from disabled then gives SHST 00b and RDY, and traffic completes. A
+       shutdown complete when CC.EN is cleared ends at the clear. An enable
+       written in the drain gives RDY with the shutdown in force, its event
+       ahead of the enabled event and nothing admitted, and the next
+       controller reset ends it
    * - ``top_lat_*``, ``top_bw_*``
      - the latency and bandwidth targets, host memory in fixed mode
 

@@ -56,7 +56,7 @@ TOP_TESTS_COVER := msix_covered_cqe byte_tat_lead
 TOP_TESTS += $(TOP_TESTS_COVER)
 
 # CC writes that leave CC.EN at 0 while the controller is disabled
-TOP_TESTS_CC := cc_write_disabled
+TOP_TESTS_CC := cc_write_disabled shutdown_in_reset
 TOP_TESTS += $(TOP_TESTS_CC)
 
 TB_INCS := dv/tb/okn_tb_tests.sv dv/tb/okn_tb_tests_model.sv dv/tb/okn_tb_tests_review.sv \
