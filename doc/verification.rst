@@ -404,12 +404,15 @@ Tests
        about 26 cycles after the one that clears CC.EN, by one after the
        reset event reached firmware, and by the write that clears CC.EN,
        each with the shutdown acknowledge before and after the reset
-       acknowledge, traffic before every reset. SHST reads 01b after the
-       write and 10b after both acknowledges, also 400 cycles after the
+       acknowledge and with traffic before the reset. SHST reads 01b after
+       the write and 10b after both acknowledges, also 400 cycles after the
        clear, with RDY and CFS clear, exactly one shutdown event after the
        clear, and no host read or FTL command while disabled. The enable
-       from disabled then gives SHST 00b and RDY, and traffic completes. A
-       shutdown complete when CC.EN is cleared ends at the clear. An enable
+       from disabled then gives SHST 00b and RDY, and traffic completes.
+       The shutdown write is also swept from 4 cycles before to 24 cycles
+       after the reset acknowledge, across the clear, with the same
+       outcome. A shutdown complete when CC.EN is cleared ends at the
+       clear, and an acknowledge after that clear is ignored. An enable
        written in the drain gives RDY with the shutdown in force, its event
        ahead of the enabled event and nothing admitted, and the next
        controller reset ends it

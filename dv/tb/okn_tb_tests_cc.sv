@@ -177,6 +177,8 @@ localparam int SHD_HOLD = 400;  // cycles CSTS is watched after the shutdown has
 localparam int SHD_GAP_EARLY = 16;  // with the B response, about 26 cycles between the CC writes
 localparam int SHD_GAP_LATE = 300;  // counted from the reset event reaching firmware
 localparam int SHD_ONE_WRITE = -1;
+localparam int SHD_SWEEP_FIRST = -4;  // cycles from the reset acknowledge to the shutdown write
+localparam int SHD_SWEEP_LAST = 24;
 
 // Firmware acknowledges by hand. Before a reset acknowledge it pops every event, or the clear
 // would empty the FIFO under it.
@@ -294,7 +296,7 @@ task automatic shd_traffic();
   end_idle(100000);
 endtask
 
-task automatic shd_enable_traffic(input string label);
+task automatic shd_enable(input string label);
   bit ok;
   logic [31:0] csts;
   u_drv.enable(32, 1'b0, 1'b0, 0, ok);
@@ -302,6 +304,10 @@ task automatic shd_enable_traffic(input string label);
   read_csts(csts);
   check(csts[3:0] == 4'h1, $sformatf(
         "%s: CSTS %h after the enable from disabled, expected RDY 1 and SHST 00b", label, csts));
+endtask
+
+task automatic shd_enable_traffic(input string label);
+  shd_enable(label);
   shd_traffic();
 endtask
 
@@ -390,6 +396,79 @@ task automatic shd_run(input string label, input int shutdown_gap, input bit lat
   shd_forget();
 
   // shutdown kept while disabled
+  shd_hold(label, 32'h8);
+  shutdowns = shd_shutdown_events(first_event, label);
+  resets = u_fw.event_count(EVT_CTRL_RESET) - reset_before;
+  check(shutdowns == 1, $sformatf("%s: %0d shutdown events, expected 1", label, shutdowns));
+  check(resets == 1, $sformatf("%s: %0d controller reset events, expected 1", label, resets));
+  u_fw.reset_ack_owed = 1'b0;
+  u_fw.shutdown_ack_owed = 1'b0;
+endtask
+
+// FTL abort request fall, logged to place the swept shutdown write against the clear
+bit shd_abort_before;
+longint unsigned shd_abort_fall;
+
+always @(posedge clk) begin
+  if (shd_abort_before && !nvme_ftl_abort_req) shd_abort_fall <= cycle;
+  shd_abort_before <= nvme_ftl_abort_req;
+end
+
+// The shutdown write is moved across the clear in steps of one cycle against the reset
+// acknowledge. Taken before the clear or after it, the shutdown must be in force after it and
+// report one event.
+task automatic shd_sweep_run(input int offset);
+  string label;
+  bit ok;
+  bit found;
+  int first_event;
+  int shutdown_before;
+  int reset_before;
+  int shutdowns;
+  int resets;
+  longint unsigned shutdown_write;
+  logic [31:0] write_csts;
+  logic [31:0] csts;
+  label = $sformatf("shutdown write at offset %0d to the reset acknowledge", offset);
+  first_event = u_fw.events.size();
+  shutdown_before = u_fw.event_count(EVT_SHUTDOWN);
+  reset_before = u_fw.event_count(EVT_CTRL_RESET);
+
+  // reset, then the acknowledge and the shutdown write together
+  u_drv.bar_write(BAR_CC, u_drv.cc_value(1'b0, 1'b0, 2'b00));
+  shd_wait_events(EVT_CTRL_RESET, reset_before + 1, found);
+  check(found, $sformatf("%s: no controller reset event", label));
+  fork
+    begin
+      repeat (offset < 0 ? -offset : 0) @(posedge clk);
+      shd_ack(label, 2'b01);
+    end
+    begin
+      repeat (offset > 0 ? offset : 0) @(posedge clk);
+      u_drv.bar_write(BAR_CC, u_drv.cc_value(1'b0, 1'b0, 2'b01));
+      shutdown_write = u_drv.last_write_cycle;
+      read_csts(write_csts);
+    end
+  join
+  shd_poll(32'h3, 32'h0, csts, ok);
+  check(ok, $sformatf("%s: CSTS.RDY did not clear after the reset acknowledge", label));
+  $display("shutdown_in_reset %s: write %0d cycles after the FTL abort request fell, CSTS %h",
+           label, longint'(shutdown_write) - longint'(shd_abort_fall), write_csts);
+  check(write_csts[3:2] == 2'b01, $sformatf(
+        "%s: CSTS %h after the shutdown write, expected SHST 01b", label, write_csts));
+
+  // acknowledge once the event is in
+  shd_wait_events(EVT_SHUTDOWN, shutdown_before + 1, found);
+  check(found, $sformatf("%s: no shutdown event", label));
+  read_csts(csts);
+  check(csts[3:0] == 4'h4, $sformatf(
+        "%s: CSTS %h after the clear, expected SHST 01b with RDY 0 and CFS 0", label, csts));
+  shd_ack(label, 2'b10);
+  shd_poll(32'hC, 32'h8, csts, ok);
+  check(ok && csts[3:0] == 4'h8, $sformatf(
+        "%s: CSTS %h after the shutdown acknowledge, expected SHST 10b with RDY 0", label, csts));
+  shd_forget();
+
   shd_hold(label, 32'h8);
   shutdowns = shd_shutdown_events(first_event, label);
   resets = u_fw.event_count(EVT_CTRL_RESET) - reset_before;
@@ -578,6 +657,13 @@ task automatic test_shutdown_in_reset();
       shd_enable_traffic(label);
     end
   end
+
+  // shutdown write across the clear
+  for (int offset = SHD_SWEEP_FIRST; offset <= SHD_SWEEP_LAST; offset++) begin
+    shd_sweep_run(offset);
+    shd_enable("sweep");
+  end
+  shd_traffic();
 
   shd_in_force_at_reset("shutdown in force at the reset");
   shd_enable_traffic("shutdown in force at the reset");
