@@ -1595,3 +1595,37 @@ specification.
      - low
      - Stated: the shutdown event comes first.
      - unit_ctrl_fsm, top_shutdown_in_reset
+   * - SR-06
+     - A random bench of the unit with a model written from the text took
+       the cycle of ``bar_ctrl_cc_write`` for the cycle t in which the write
+       takes effect. An enable seen in CLEAR then left a marked shutdown in
+       force, where the text for a write at C ends it.
+     - low
+     - The RTL matches the text, because the write pulse comes a cycle
+       after the write takes effect. The unit note now gives that offset.
+     - scratch bench only, not in the suite
+   * - SR-07
+     - The cycle C of the clear was defined as the first cycle in which
+       CSTS reads RDY 0 and CFS 0, which does not exist for a reset begun
+       before RDY was set, or with a fatal pulse at the end of the drain.
+     - low
+     - C is now the cycle in which the end of the drain has cleared RDY
+       and CFS.
+     - text only
+   * - SR-08
+     - While disabled with a shutdown in force, a CC write that sets CC.EN
+       with CC.SHN not 00b ends the shutdown and starts none, so the
+       controller runs with CC.SHN set. The text did not cover it.
+     - low
+     - Stated. Not changed, because it predates this fix.
+     - scratch bench only, not in the suite
+   * - SR-09
+     - The text does not give the cycle in which SHST becomes 10b, when the
+       enabled event is raised (none comes for an enable cut short in
+       LOAD_CQ), the abrupt flag of a shutdown event merged with a later
+       request while still pending, or the outcome of CC.EN cleared again
+       in C after an enable written during the drain.
+     - low
+     - Not stated. None of these was changed by this fix, and the last was
+       not run.
+     - not in the suite

@@ -1147,6 +1147,8 @@ shutdown started in that reset therefore counts for that shutdown.
 
 A CC.SHN write while a shutdown is in force changes nothing and sends no
 event, so an abrupt shutdown written after a normal one is not reported.
+While the controller is disabled, a CC write that sets CC.EN ends the
+shutdown in force and starts none, whatever its CC.SHN.
 
 Where requests meet
 -------------------
@@ -1200,8 +1202,9 @@ Where requests meet
      - accepted; CSTS reads the state before the sequence has progressed
    * - a CC write that starts a shutdown during a controller reset
      - with the write taking effect in cycle t and the clear in cycle C
-       (the first cycle in which CSTS reads RDY 0 and CFS 0), a shutdown
-       started with t at most C - 1 stays in force after the clear, and its
+       (the cycle in which the end of the drain has cleared CSTS.RDY and
+       CSTS.CFS, so after a reset from ready the first cycle in which CSTS
+       reads RDY 0), a shutdown started with t at most C - 1 stays in force after the clear, and its
        event reaches the mailbox after C, ahead of any enabled event. SHST reaches 10b once firmware
        has acknowledged and nothing is in flight, with the shutdown
        acknowledge before or after the reset acknowledge. If a shutdown is

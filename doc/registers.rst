@@ -138,10 +138,18 @@ shutdown event. SHST becomes 10b once a shutdown acknowledge has been seen,
 DISABLED, and one that is in force when CC.EN is cleared also ends at the
 next CLEAR. A flop marks a shutdown requested in DRAIN or by the write that
 moves the controller to DRAIN. The mark is kept through DRAIN and dropped
-after CLEAR, and a marked shutdown survives CLEAR. The shutdown event is not
-offered to the unit's event FIFO in DRAIN or CLEAR, because
-``ctrl_all_clear`` empties the mailbox event FIFO, and the event of a
-shutdown that outlives the clear must reach firmware.
+after CLEAR, and a marked shutdown survives CLEAR. The event of a marked
+shutdown is not offered to the unit's event FIFO while the mark is set,
+because ``ctrl_all_clear`` empties the mailbox event FIFO, and the event of a
+shutdown that outlives the clear must reach firmware. The event of an
+unmarked shutdown is offered at once.
+
+``bar_ctrl_cc_write`` comes one cycle after the CC write takes effect in
+``okn_bar_regs``, and CLEAR is the cycle C of the interface specification.
+A write seen in CLEAR has therefore taken effect in C - 1 and counts as
+written during the reset. A write that sets CC.EN there starts the enable
+check in CLEAR but leaves a marked shutdown in force, and one seen in the
+following DISABLED cycle is an enable from DISABLED.
 
 Queue commands from the mailbox go out on the same broadcast register. They
 wait while the admin pair is loaded, are forwarded in READY and are taken
