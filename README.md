@@ -127,9 +127,9 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | 128 KB Reads, PRP1 offsets 0 and 0x100 | at least 27.4 bytes/cycle | 31.38 | `make test` (top_bw_read) |
 | 128 KB Writes, PRP1 offsets 0 and 0x100 | at least 27.4 bytes/cycle | 27.60 | `make test` (top_bw_write) |
 | ten 128 KB Writes, then ten Reads, rung together on one SQ, PRP1 offset 0x100, PRP list from entry 510 of its page | at least 27.4 bytes/cycle | 27.91 (Writes), 31.92 (Reads) | `make test` (top_bw_list_page_end) |
-| FTL Read rate while firmware runs data tasks at its slot limit | at least 8/9 of the rate alone | 0.95 of it (30.33 against 31.89 bytes/cycle) | `make test` (top_fw_slot_limit_ftl) |
+| FTL Read rate while firmware runs data tasks at its slot limit | at least 8/9 of the rate alone | 0.96 of it (30.63 against 31.88 bytes/cycle) | `make test` (top_fw_slot_limit_ftl) |
 | Read of another tenant beside a 128 KB Get Log Page served as 32 tasks | no Read held one host round trip (1,150 cycles) past its worst time alone, none half of one | worst 0 cycles past it in the CI build on seed 1, 0 or 1 over seeds 1 to 8, and 129 at most over seeds 1 to 4 of six variants of the conditions (below). No command read one of its list windows twice | `make test` (top_fw_ft01_read_stream), `make seeds` |
-| host-to-device task behind a group 0 Write backlog | no longer than the worst 4 KB Write of another group | 2,639 against 3,388 cycles; group 0 share 0.31 of the host data reads with tasks | `make test` (top_fw_h2d_write_backlog) |
+| host-to-device task behind a group 0 Write backlog | no longer than the worst 4 KB Write of another group | 2,480 against 3,752 cycles; group 0 share 0.31 of the host data reads with tasks | `make test` (top_fw_h2d_write_backlog) |
 | whole block at release sizes, slow corner before placement | 1739 ps | missed by 77.2 ps on 162 endpoints, all on paths from FTL ports (buffer request valid, command ready, completion); 826,139 cells (known issue) | `make synth` |
 | admitted rate, three backlogged dual contracts, behind the real arbiter | within 0.5% of sustained | 1.00000, 1.00000, 1.00000 of contract over 20,000 commands each | `make test` (reg_arb_rate) |
 | admitted rate, one backlogged group with tau_s = 0 at a time, T_s 14, 16, 20 and 24 | within 0.5% of sustained | 0.99996, 1.00000, 0.99710, 0.99972 over 20,000 commands each | `make test` (reg_arb_rate_tau0_short) |
@@ -138,7 +138,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | zero-limit rates over 101,000 commands per group: T_s 14, 16, 20, 24 one at a time, then 33.3, 40.5, 47 at once | within 0.5% of sustained | 0.99984, 1.00000, 0.99634, 0.99958, then 0.99688, 0.99750, 0.99688 | `make rate` (rate_tau0_short, rate_tau0) |
 | longest run at the peak spacing | at most MBS | at most MBS in every case | `make test` (reg_arb_burst) |
 | commands in any window w | at most 1 + (w + tau)/T | never exceeded | `make test` (reg_arb_window, every reg_arb test) |
-| one queue, 2 us host latency, one command per 575, 200 or 150 cycles, tau_s = 0 | within 0.5% of contract | 1.00000 at each (reg_arb, 1,063 to 3,950 commands); 0.01% and 0.03% off at 575 and 150 over 400 commands (top level) | `make test` (reg_arb_dr13, top_single_queue_contract) |
+| one queue, 2 us host latency, one command per 575, 200 or 150 cycles, tau_s = 0 | within 0.5% of contract | 1.00000, 1.00000 and 0.99999 (reg_arb, 1,063 to 3,950 commands); 0.01% and 0.03% off at 575 and 150 over 400 commands (top level) | `make test` (reg_arb_dr13, top_single_queue_contract) |
 | same, one command per 144 cycles | within 0.5% of contract | 2.14% off over 400 commands | `make test` (top_single_queue_contract_144, known issue) |
 | byte contracts, mixed lengths | byte bound plus one 1 MB transfer per queue | within it | `make test` (reg_arb_bytes) |
 | group idle past 2^39 cycles | conforms | first admission 4 cycles after the doorbell, then at contract | `make test` (reg_arb_idle) |
@@ -373,15 +373,15 @@ failure of the same test fails the run. Every missed target and missing feature 
   only when every SQ that names it is idle. A refusal on the reserve
   pointer against the CQ tail, like the one for SQs, would remove the case
   (QC-01 in `doc/design_review.rst`).
-- `.ci/run` took 41.5 minutes on the 8-core machine with eight test jobs
-  (lint 21 s, test 27 min, elab 42 s, mutants 11 min, formal 1.8 min,
-  coverage 41 s), beside a whole-block synthesis, two unit layouts and a
-  gate-level run, against an aim of half an hour. It ended "172 passed, 0
-  failed". Its CPU time was not measured. An earlier run with the
-  top-level tests on two seeds took 227 minutes of CPU time, so a 2-core
-  machine would need somewhat less than 100 minutes with one seed, near
-  the two hours a run may take. A 2-core machine has not been tried. The
-  regulator rate cases run on 20,000 commands in CI and on 101,000 in
+- `.ci/run` took 21.6 minutes on the 8-core machine with eight test jobs
+  and no other build running (lint 12 s, test 12.1 min, elab 30 s,
+  mutants 7.3 min, formal 61 s, coverage 26 s), on 7a29c11, whose RTL,
+  tests and scripts are those of this README, with an empty HOME. It ended
+  "177 passed, 0 failed". Its CPU time was not measured. An earlier run
+  with the top-level tests on two seeds took 227 minutes of CPU time, so a
+  2-core machine would need somewhat less than 100 minutes with one seed,
+  near the two hours a run may take. A 2-core machine has not been tried.
+  The regulator rate cases run on 20,000 commands in CI and on 101,000 in
   `make rate`.
 - Verilator counts branches inside procedural blocks only, and the top-level
   coverage build has no toggle coverage. Expression and FSM coverage are not
