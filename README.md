@@ -128,7 +128,7 @@ latency mode (100 cycles for latency, 1,150 cycles for bandwidth), seed 1.
 | 128 KB Writes, PRP1 offsets 0 and 0x100 | at least 27.4 bytes/cycle | 27.60 | `make test` (top_bw_write) |
 | ten 128 KB Writes, then ten Reads, rung together on one SQ, PRP1 offset 0x100, PRP list from entry 510 of its page | at least 27.4 bytes/cycle | 27.91 (Writes), 31.92 (Reads) | `make test` (top_bw_list_page_end) |
 | FTL Read rate while firmware runs data tasks at its slot limit | at least 8/9 of the rate alone | 0.96 of it (30.63 against 31.88 bytes/cycle) | `make test` (top_fw_slot_limit_ftl) |
-| Read of another tenant beside a 128 KB Get Log Page served as 32 tasks | no Read held one host round trip (1,150 cycles) past its worst time alone, none half of one | worst 0 cycles past it in the CI build on seed 1, 0 or 1 over seeds 1 to 8, and 129 at most over seeds 1 to 4 of six variants of the conditions (below). No command read one of its list windows twice | `make test` (top_fw_ft01_read_stream), `make seeds` |
+| Read of another tenant beside a 128 KB Get Log Page served as 32 tasks | no Read held one host round trip (1,150 cycles) past its worst time alone, none half of one | worst 0 cycles past it in the CI build on seed 1 and on each of seeds 1 to 8, and 129 at most over seeds 1 to 4 of six variants of the conditions (below). No command read one of its list windows twice | `make test` (top_fw_ft01_read_stream), `make seeds` |
 | host-to-device task behind a group 0 Write backlog | no longer than the worst 4 KB Write of another group | 2,480 against 3,752 cycles; group 0 share 0.31 of the host data reads with tasks | `make test` (top_fw_h2d_write_backlog) |
 | whole block at release sizes, slow corner before placement | 1739 ps | missed by 77.2 ps on 162 endpoints, all on paths from FTL ports (buffer request valid, command ready, completion); 826,139 cells (known issue) | `make synth` |
 | admitted rate, three backlogged dual contracts, behind the real arbiter | within 0.5% of sustained | 1.00000, 1.00000, 1.00000 of contract over 20,000 commands each | `make test` (reg_arb_rate) |
