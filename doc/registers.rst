@@ -123,7 +123,8 @@ The drain ends in the cycle after all of these hold together:
 
 RDY and CFS keep their values through the drain and fall together as it
 ends, so a host that waits for RDY to clear sees the reset finished and CFS
-already clear. CLEAR then pulses ``ctrl_all_clear`` and clears SHST. If CC.EN
+already clear. CLEAR then pulses ``ctrl_all_clear`` and clears SHST, unless
+the shutdown was started during this reset (see below). If CC.EN
 is set by then, the enable check runs on the CC value of that cycle and the
 admin pair is loaded right after the clear, never in the same cycle.
 
@@ -133,8 +134,22 @@ because CC.SHN can be written at any time. A CC write with SHN not zero
 while no shutdown is running sets SHST to 01b, drops run and sends the
 shutdown event. SHST becomes 10b once a shutdown acknowledge has been seen,
 ``wr_ctrl_idle`` holds and ``arb_ctrl_inflight`` equals
-``mbx_ctrl_fw_held``. A shutdown stays in force until the next CLEAR or an
-enable from DISABLED.
+``mbx_ctrl_fw_held``. A shutdown stays in force until an enable from
+DISABLED, and one that is in force when CC.EN is cleared also ends at the
+next CLEAR. A flop marks a shutdown requested in DRAIN or by the write that
+moves the controller to DRAIN. The mark is kept through DRAIN and dropped
+after CLEAR, and a marked shutdown survives CLEAR. The event of a marked
+shutdown is not offered to the unit's event FIFO while the mark is set,
+because ``ctrl_all_clear`` empties the mailbox event FIFO, and the event of a
+shutdown that outlives the clear must reach firmware. The event of an
+unmarked shutdown is offered at once.
+
+``bar_ctrl_cc_write`` comes one cycle after the CC write takes effect in
+``okn_bar_regs``, and CLEAR is the cycle C of the interface specification.
+A write seen in CLEAR has therefore taken effect in C - 1 and counts as
+written during the reset. A write that sets CC.EN there starts the enable
+check in CLEAR but leaves a marked shutdown in force, and one seen in the
+following DISABLED cycle is an enable from DISABLED.
 
 Queue commands from the mailbox go out on the same broadcast register. They
 wait while the admin pair is loaded, are forwarded in READY and are taken
@@ -414,7 +429,13 @@ consistent.
        during the admin load, SQ CREATEs refused on the busy bit, a CREATE
        of the admin SQ waiting behind its load and refused, events under backpressure and against a
        stopped mailbox (FIFO full, kinds held in pending bits), outputs during
-       ``rst_n``, ``rst_n`` inside a drain
+       ``rst_n``, ``rst_n`` inside a drain, CC.SHN written around the clear
+       and during a controller reset (with the CC.EN clear or in the drain,
+       acknowledged before the reset acknowledge or after the clear, with an
+       enable in the drain and a second reset), its event only after the
+       clear and ahead of the enabled event, and a shutdown in force when
+       CC.EN is cleared, with its event sent or still pending behind a full
+       FIFO
    * - ``fw_mailbox``
      - reset values, 350 random setting writes with read-back and output
        checks, ignored writes, forwarded tag order and FW_HELD, completion
